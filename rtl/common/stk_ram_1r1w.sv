@@ -1,0 +1,44 @@
+// ============================================================================
+// stk_ram_1r1w.sv
+// One-read one-write RAM wrapper, behavioural model
+// ============================================================================
+
+module stk_ram_1r1w #(
+    parameter int unsigned DEPTH  = 64,
+    parameter int unsigned WIDTH  = 32,
+    localparam int unsigned ADDR_W = (DEPTH <= 1) ? 1 : $clog2(DEPTH)
+) (
+    input  logic              clk_i,
+    input  logic              wr_en_i,
+    input  logic [ADDR_W-1:0] wr_addr_i,
+    input  logic [ WIDTH-1:0] wr_data_i,
+    input  logic              rd_en_i,
+    input  logic [ADDR_W-1:0] rd_addr_i,
+    output logic [ WIDTH-1:0] rd_data_o
+);
+
+  // Read data follows the read address by one cycle. A read and a write to
+  // the same address in one cycle return the old contents.
+  logic [WIDTH-1:0] mem[DEPTH];
+
+  always_ff @(posedge clk_i) begin
+    if (wr_en_i) begin
+      mem[wr_addr_i] <= wr_data_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rd_en_i) begin
+      rd_data_o <= mem[rd_addr_i];
+    end
+  end
+
+  // ---- Assertions ------------------------------------------------------------
+`ifndef SYNTHESIS
+  a_wr_addr_range :
+  assert property (@(posedge clk_i) wr_en_i |-> (32'(wr_addr_i) < DEPTH));
+  a_rd_addr_range :
+  assert property (@(posedge clk_i) rd_en_i |-> (32'(rd_addr_i) < DEPTH));
+`endif
+
+endmodule
