@@ -210,18 +210,22 @@ cells is one to one.
 3.4 Physical rows
 -----------------
 
-The physical row is ROW_BASE plus the row offset. A tenant covers
-``rows = 2^(WIN_LOG2 - 4 - free channel bits - free bank bits)`` rows (at least
-one) from ROW_BASE in each of its cells. STATUS.MAP_CONFLICT is set while any
-of the following holds:
+The physical row is ROW_BASE plus the row offset. A tenant covers 2^k rows
+from ROW_BASE in each of its cells, where k is the number of window offset bits
+below WIN_LOG2 that land in the row offset. A select at or above WIN_LOG2 names
+a bit that is always zero inside the window, so it consumes nothing and k is
+WIN_LOG2 minus the number of consumed selects below WIN_LOG2.
+STATUS.MAP_CONFLICT is set while any of the following holds:
 
 * two map selects are equal,
-* a tenant's row range passes row 2^15 - 1,
+* an enabled tenant's row range passes row 2^15 - 1,
 * two enabled tenants share a cell (a channel and a bank that both may use) and
   their row ranges overlap.
 
 While MAP_CONFLICT is set the host ports accept nothing. So no line of one
-tenant can reach another tenant's memory.
+tenant can reach another tenant's memory. The check is pipelined, and
+MAP_CONFLICT reads 1 for the two cycles after any map register write while it
+settles.
 
 3.5 Tenant of a request
 -----------------------
@@ -405,7 +409,10 @@ Lines are protected by a shortened RS(72,64) code over GF(2^8). The code, the
 byte order of the 576-bit codeword, the decoder status and the poison pattern
 are specified in the ECC section (ecc.rst). Each channel has a 72-bit erasure
 mask (ERASURE_MASK), applied by COMMIT.ERASURE. A commit of a mask with more than
-8 bits set is refused with PSLVERR and the active mask is unchanged. The decoder
+8 bits set is refused with PSLVERR and the active mask is unchanged. A commit
+made while the decoder is still computing the previous mask is held and applied
+when that computation ends, and a newer commit replaces a held one.
+STATUS.ERASURE_PENDING covers both. The decoder
 adds a fixed latency of at most 12 cycles and keeps response order.
 
 9 Errors
@@ -466,6 +473,15 @@ registers (STATIC) can be written only while STATUS.INIT_BUSY and
 STATUS.INIT_DONE are both clear. Map registers (MAP) can be written only while
 no request is outstanding in the block. A write of zero to a timing register is
 illegal.
+
+PREADY is low while ``rst_ni`` is low and high in every access phase after
+reset. Offsets with PADDR[1:0] not zero or at or above 0x1000 are unmapped.
+Reserved bits read 0 and writes to them are ignored. Legality is judged on the
+field value alone, so a value whose field bits are all zero is a write of zero.
+A COMMIT write is refused whole when any channel it names has a mask of more
+than 8 lanes. A write to CTRL.INIT_START while INIT_BUSY or INIT_DONE is set is
+accepted and does nothing. A counter written in the cycle of an event is
+cleared and then counts the event.
 
 11.2 Global registers
 ---------------------

@@ -1,0 +1,114 @@
+/* ============================================================================
+ * stk_regs_header.c
+ * Register header lookup for the stk_regs testbench
+ * ============================================================================
+ */
+
+#include <string.h>
+
+#include "stk_hbmc_regs.h"
+
+/* ---- Header entries ------------------------------------------------------ */
+
+struct header_entry {
+  const char *name;
+  unsigned offset;
+  unsigned stride;
+  unsigned reset;
+};
+
+static const struct header_entry header_entries[] = {
+    {"ID", STK_ID_OFFSET, 0u, STK_ID_RESET},
+    {"CONFIG", STK_CONFIG_OFFSET, 0u, STK_CONFIG_RESET_AXI},
+    {"CTRL", STK_CTRL_OFFSET, 0u, STK_CTRL_RESET},
+    {"COMMIT", STK_COMMIT_OFFSET, 0u, STK_COMMIT_RESET},
+    {"STATUS", STK_STATUS_OFFSET, 0u, STK_STATUS_RESET},
+    {"IRQ_STATUS", STK_IRQ_STATUS_OFFSET, 0u, STK_IRQ_STATUS_RESET},
+    {"IRQ_ENABLE", STK_IRQ_ENABLE_OFFSET, 0u, STK_IRQ_ENABLE_RESET},
+    {"PHY_ERROR", STK_PHY_ERROR_OFFSET, 0u, STK_PHY_ERROR_RESET},
+    {"T_RCD_RD", STK_T_RCD_RD_OFFSET, 0u, STK_T_RCD_RD_RESET},
+    {"T_RCD_WR", STK_T_RCD_WR_OFFSET, 0u, STK_T_RCD_WR_RESET},
+    {"T_RP", STK_T_RP_OFFSET, 0u, STK_T_RP_RESET},
+    {"T_RAS", STK_T_RAS_OFFSET, 0u, STK_T_RAS_RESET},
+    {"T_RC", STK_T_RC_OFFSET, 0u, STK_T_RC_RESET},
+    {"T_RRD_S", STK_T_RRD_S_OFFSET, 0u, STK_T_RRD_S_RESET},
+    {"T_RRD_L", STK_T_RRD_L_OFFSET, 0u, STK_T_RRD_L_RESET},
+    {"T_FAW", STK_T_FAW_OFFSET, 0u, STK_T_FAW_RESET},
+    {"T_CCD_S", STK_T_CCD_S_OFFSET, 0u, STK_T_CCD_S_RESET},
+    {"T_CCD_L", STK_T_CCD_L_OFFSET, 0u, STK_T_CCD_L_RESET},
+    {"T_RD2WR", STK_T_RD2WR_OFFSET, 0u, STK_T_RD2WR_RESET},
+    {"T_WR2RD_S", STK_T_WR2RD_S_OFFSET, 0u, STK_T_WR2RD_S_RESET},
+    {"T_WR2RD_L", STK_T_WR2RD_L_OFFSET, 0u, STK_T_WR2RD_L_RESET},
+    {"T_RD2PRE", STK_T_RD2PRE_OFFSET, 0u, STK_T_RD2PRE_RESET},
+    {"T_WR2PRE", STK_T_WR2PRE_OFFSET, 0u, STK_T_WR2PRE_RESET},
+    {"T_RREFD", STK_T_RREFD_OFFSET, 0u, STK_T_RREFD_RESET},
+    {"T_RFC_AB", STK_T_RFC_AB_OFFSET, 0u, STK_T_RFC_AB_RESET},
+    {"T_RFC_PB", STK_T_RFC_PB_OFFSET, 0u, STK_T_RFC_PB_RESET},
+    {"T_REFI", STK_T_REFI_OFFSET, 0u, STK_T_REFI_RESET},
+    {"T_XP", STK_T_XP_OFFSET, 0u, STK_T_XP_RESET},
+    {"T_CKE", STK_T_CKE_OFFSET, 0u, STK_T_CKE_RESET},
+    {"T_XS", STK_T_XS_OFFSET, 0u, STK_T_XS_RESET},
+    {"T_CKESR", STK_T_CKESR_OFFSET, 0u, STK_T_CKESR_RESET},
+    {"T_MOD", STK_T_MOD_OFFSET, 0u, STK_T_MOD_RESET},
+    {"LATENCY", STK_LATENCY_OFFSET, 0u, STK_LATENCY_RESET},
+    {"REFRESH", STK_REFRESH_OFFSET, 0u, STK_REFRESH_RESET},
+    {"IDLE_CLOSE", STK_IDLE_CLOSE_OFFSET, 0u, STK_IDLE_CLOSE_RESET},
+    {"INIT_LEN", STK_INIT_LEN_OFFSET, 0u, STK_INIT_LEN_RESET},
+    {"INIT_TRAIN_TIMEOUT", STK_INIT_TRAIN_TIMEOUT_OFFSET, 0u, STK_INIT_TRAIN_TIMEOUT_RESET},
+    {"INIT_ENTRY", STK_INIT_ENTRY_OFFSET(0), STK_INIT_ENTRY_OFFSET(1) - STK_INIT_ENTRY_OFFSET(0),
+     STK_INIT_ENTRY_RESET},
+    {"MAP_COLUMN", STK_MAP_COLUMN_OFFSET, 0u, STK_MAP_COLUMN_RESET},
+    {"MAP_CHANNEL", STK_MAP_CHANNEL_OFFSET, 0u, STK_MAP_CHANNEL_RESET},
+    {"MAP_BANK_GROUP", STK_MAP_BANK_GROUP_OFFSET, 0u, STK_MAP_BANK_GROUP_RESET},
+    {"MAP_BANK", STK_MAP_BANK_OFFSET, 0u, STK_MAP_BANK_RESET},
+    {"MAP_CTRL", STK_MAP_CTRL_OFFSET, 0u, STK_MAP_CTRL_RESET},
+    {"WIN_BASE_LO", STK_WIN_BASE_LO_OFFSET(0),
+     STK_WIN_BASE_LO_OFFSET(1) - STK_WIN_BASE_LO_OFFSET(0), STK_WIN_BASE_LO_RESET},
+    {"WIN_BASE_HI", STK_WIN_BASE_HI_OFFSET(0),
+     STK_WIN_BASE_HI_OFFSET(1) - STK_WIN_BASE_HI_OFFSET(0), STK_WIN_BASE_HI_RESET},
+    {"WIN_SIZE", STK_WIN_SIZE_OFFSET(0), STK_WIN_SIZE_OFFSET(1) - STK_WIN_SIZE_OFFSET(0),
+     STK_WIN_SIZE_RESET},
+    {"CONFINE", STK_CONFINE_OFFSET(0), STK_CONFINE_OFFSET(1) - STK_CONFINE_OFFSET(0),
+     STK_CONFINE_RESET},
+    {"ROW_BASE", STK_ROW_BASE_OFFSET(0), STK_ROW_BASE_OFFSET(1) - STK_ROW_BASE_OFFSET(0),
+     STK_ROW_BASE_RESET},
+    {"WIN_CTRL", STK_WIN_CTRL_OFFSET(0), STK_WIN_CTRL_OFFSET(1) - STK_WIN_CTRL_OFFSET(0),
+     STK_WIN_CTRL_RESET},
+    {"PORT_CFG", STK_PORT_CFG_OFFSET(0), STK_PORT_CFG_OFFSET(1) - STK_PORT_CFG_OFFSET(0),
+     STK_PORT_CFG_RESET},
+    {"QUANTUM", STK_QUANTUM_OFFSET(0), STK_QUANTUM_OFFSET(1) - STK_QUANTUM_OFFSET(0),
+     STK_QUANTUM_RESET},
+    {"ERASURE_MASK0", STK_ERASURE_MASK0_OFFSET(0),
+     STK_ERASURE_MASK0_OFFSET(1) - STK_ERASURE_MASK0_OFFSET(0), STK_ERASURE_MASK_RESET},
+    {"ERASURE_MASK1", STK_ERASURE_MASK1_OFFSET(0),
+     STK_ERASURE_MASK1_OFFSET(1) - STK_ERASURE_MASK1_OFFSET(0), STK_ERASURE_MASK_RESET},
+    {"ERASURE_MASK2", STK_ERASURE_MASK2_OFFSET(0),
+     STK_ERASURE_MASK2_OFFSET(1) - STK_ERASURE_MASK2_OFFSET(0), STK_ERASURE_MASK_RESET},
+    {"CNT_CORRECTED", STK_CNT_CORRECTED_OFFSET(0),
+     STK_CNT_CORRECTED_OFFSET(1) - STK_CNT_CORRECTED_OFFSET(0), STK_CNT_RESET},
+    {"CNT_UNCORRECTABLE", STK_CNT_UNCORRECTABLE_OFFSET(0),
+     STK_CNT_UNCORRECTABLE_OFFSET(1) - STK_CNT_UNCORRECTABLE_OFFSET(0), STK_CNT_RESET},
+    {"CNT_POISON", STK_CNT_POISON_OFFSET(0), STK_CNT_POISON_OFFSET(1) - STK_CNT_POISON_OFFSET(0),
+     STK_CNT_RESET},
+    {"CNT_PHY_ERROR", STK_CNT_PHY_ERROR_OFFSET(0),
+     STK_CNT_PHY_ERROR_OFFSET(1) - STK_CNT_PHY_ERROR_OFFSET(0), STK_CNT_RESET},
+};
+
+/* ---- Lookup -------------------------------------------------------------- */
+
+/* Returns 1 and fills offset, stride and reset when the header names the
+   register, 0 otherwise. The build compiles this file as C++ too. */
+#ifdef __cplusplus
+extern "C"
+#endif
+int stk_header_lookup(const char *name, unsigned *offset, unsigned *stride, unsigned *reset) {
+  for (unsigned i = 0; i < sizeof(header_entries) / sizeof(header_entries[0]); i++) {
+    if (strcmp(header_entries[i].name, name) == 0) {
+      *offset = header_entries[i].offset;
+      *stride = header_entries[i].stride;
+      *reset = header_entries[i].reset;
+      return 1;
+    }
+  }
+  return 0;
+}

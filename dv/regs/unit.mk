@@ -1,0 +1,36 @@
+# ============================================================================
+# unit.mk
+# stk_regs unit test
+# ============================================================================
+
+UNIT_TESTS += test-regs
+
+REGS_BUILD := $(BUILD)/regs
+REGS_RTL   := rtl/common/stk_pkg.sv \
+              rtl/regs/stk_regs_pkg.sv \
+              rtl/regs/stk_regs_map.sv \
+              rtl/regs/stk_regs_conflict.sv \
+              rtl/regs/stk_regs_ecc.sv \
+              rtl/regs/stk_regs.sv
+REGS_TB    := dv/regs/stk_regs_if.sv \
+              dv/regs/tb_regs_pkg.sv \
+              dv/regs/tb_regs.sv \
+              dv/regs/stk_regs_header.c
+REGS_TABLE := dv/tests/cases/regs_map.txt
+REGS_SEED  ?= 1
+
+.PHONY: test-regs
+
+$(REGS_BUILD)/obj/Vtb_regs: $(REGS_RTL) $(REGS_TB) rtl/regs/stk_hbmc_regs.h dv/regs/unit.mk
+	@mkdir -p $(REGS_BUILD)
+	$(VERILATOR) --binary --timing --assert -j 2 --build-jobs 2 \
+	  -Wno-fatal -Wno-lint -Wno-style $(LINT_WAIVERS) \
+	  --x-assign unique --x-initial unique \
+	  -CFLAGS "-O1 -I$(CURDIR)/rtl/regs" \
+	  -Mdir $(REGS_BUILD)/obj --top-module tb_regs \
+	  $(REGS_RTL) $(REGS_TB) > $(REGS_BUILD)/build.log 2>&1 \
+	  || { tail -40 $(REGS_BUILD)/build.log; echo "FAIL: test-regs build"; exit 1; }
+
+test-regs: $(REGS_BUILD)/obj/Vtb_regs
+	$(REGS_BUILD)/obj/Vtb_regs +table=$(REGS_TABLE) \
+	  +verilator+seed+$(REGS_SEED) +verilator+rand+reset+2

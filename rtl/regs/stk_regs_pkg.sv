@@ -1,0 +1,244 @@
+// ============================================================================
+// stk_regs_pkg.sv
+// Register offsets, fields, limits and reset values
+// ============================================================================
+
+package stk_regs_pkg;
+
+  import stk_pkg::*;
+
+  // Some constants serve only the header cross-check and later counters.
+  /* verilator lint_off UNUSEDPARAM */
+
+  // ---- Address decode --------------------------------------------------------
+  // A register is named by its page (address bits 11:8) and its word within
+  // the page (address bits 7:2).
+
+  localparam int unsigned REG_OFFSET_W = 12;
+  localparam int unsigned REG_PAGE_W = 4;
+  localparam int unsigned REG_WORD_W = 6;
+
+  typedef enum logic [REG_PAGE_W-1:0] {
+    PAGE_GLOBAL = 4'h0,
+    PAGE_TIMING = 4'h1,
+    PAGE_INIT   = 4'h2,
+    PAGE_MAP    = 4'h3,
+    PAGE_TENANT = 4'h4,
+    PAGE_PORT   = 4'h6,
+    PAGE_QOS    = 4'h7,
+    PAGE_ECC    = 4'h8
+  } stk_reg_page_e;
+
+  // ---- Global page -----------------------------------------------------------
+
+  typedef enum logic [REG_WORD_W-1:0] {
+    WORD_ID         = 6'd0,
+    WORD_CONFIG     = 6'd1,
+    WORD_CTRL       = 6'd2,
+    WORD_COMMIT     = 6'd3,
+    WORD_STATUS     = 6'd4,
+    WORD_IRQ_STATUS = 6'd5,
+    WORD_IRQ_ENABLE = 6'd6,
+    WORD_PHY_ERROR  = 6'd7
+  } stk_global_word_e;
+
+  localparam logic [31:0] ID_VALUE = 32'h53544B01;
+
+  localparam int unsigned CTRL_INIT_START = 0;
+
+  localparam int unsigned COMMIT_TIMING = 0;
+  localparam int unsigned COMMIT_QOS = 1;
+  localparam int unsigned COMMIT_ERASURE = 4;
+
+  localparam int unsigned STATUS_INIT_DONE = 0;
+  localparam int unsigned STATUS_INIT_BUSY = 1;
+  localparam int unsigned STATUS_INIT_FAIL = 2;
+  localparam int unsigned STATUS_TIMING_PENDING = 3;
+  localparam int unsigned STATUS_ERASURE_PENDING = 4;
+  localparam int unsigned STATUS_ERASURE_FULL = 8;
+  localparam int unsigned STATUS_MAP_CONFLICT = 12;
+  localparam int unsigned STATUS_IDLE = 13;
+
+  localparam int unsigned IRQ_W = 7;
+  localparam int unsigned IRQ_UNCORRECTABLE = 0;
+  localparam int unsigned IRQ_POISON = 1;
+  localparam int unsigned IRQ_PHY_ERROR = 4;
+  localparam int unsigned IRQ_INIT_FAIL = 5;
+  localparam int unsigned IRQ_ERASURE_FULL = 6;
+  localparam logic [IRQ_W-1:0] IRQ_MASK = 7'b111_0011;
+
+  localparam int unsigned PHY_ERROR_MISSING = 0;
+  localparam int unsigned PHY_ERROR_SPURIOUS = 4;
+
+  // Per-channel fields of STATUS, COMMIT and PHY_ERROR are four bits wide.
+  localparam int unsigned MAX_CHANNELS = 4;
+
+  // ---- Timing page -----------------------------------------------------------
+
+  localparam int unsigned NUM_TIMING = 24;
+
+  typedef enum logic [REG_WORD_W-1:0] {
+    WORD_T_RCD_RD   = 6'd0,
+    WORD_T_RCD_WR   = 6'd1,
+    WORD_T_RP       = 6'd2,
+    WORD_T_RAS      = 6'd3,
+    WORD_T_RC       = 6'd4,
+    WORD_T_RRD_S    = 6'd5,
+    WORD_T_RRD_L    = 6'd6,
+    WORD_T_FAW      = 6'd7,
+    WORD_T_CCD_S    = 6'd8,
+    WORD_T_CCD_L    = 6'd9,
+    WORD_T_RD2WR    = 6'd10,
+    WORD_T_WR2RD_S  = 6'd11,
+    WORD_T_WR2RD_L  = 6'd12,
+    WORD_T_RD2PRE   = 6'd13,
+    WORD_T_WR2PRE   = 6'd14,
+    WORD_T_RREFD    = 6'd15,
+    WORD_T_RFC_AB   = 6'd16,
+    WORD_T_RFC_PB   = 6'd17,
+    WORD_T_REFI     = 6'd18,
+    WORD_T_XP       = 6'd19,
+    WORD_T_CKE      = 6'd20,
+    WORD_T_XS       = 6'd21,
+    WORD_T_CKESR    = 6'd22,
+    WORD_T_MOD      = 6'd23,
+    WORD_LATENCY    = 6'd32,
+    WORD_REFRESH    = 6'd33,
+    WORD_IDLE_CLOSE = 6'd34
+  } stk_timing_word_e;
+
+  // Reference timing set, in DRAM clocks
+  localparam stk_timing_t TIMING_REFERENCE = '{
+      t_rcd_rd  : 8'd20,
+      t_rcd_wr  : 8'd14,
+      t_rp      : 8'd20,
+      t_ras     : 8'd45,
+      t_rc      : 8'd65,
+      t_rrd_s   : 8'd6,
+      t_rrd_l   : 8'd9,
+      t_faw     : 8'd22,
+      t_ccd_s   : 8'd2,
+      t_ccd_l   : 8'd4,
+      t_rd2wr   : 8'd16,
+      t_wr2rd_s : 8'd14,
+      t_wr2rd_l : 8'd21,
+      t_rd2pre  : 8'd6,
+      t_wr2pre  : 8'd32,
+      t_rrefd   : 8'd12,
+      t_rfc_ab  : 12'd504,
+      t_rfc_pb  : 12'd230,
+      t_refi    : 16'd5616,
+      t_xp      : 8'd11,
+      t_cke     : 8'd8,
+      t_xs      : 12'd519,
+      t_ckesr   : 8'd11,
+      t_mod     : 8'd22
+  };
+
+  // Field mask of each timing register, by word
+  localparam logic [15:0] TIMING_MASK[NUM_TIMING] = '{
+      16'h00FF,  // T_RCD_RD
+      16'h00FF,  // T_RCD_WR
+      16'h00FF,  // T_RP
+      16'h00FF,  // T_RAS
+      16'h00FF,  // T_RC
+      16'h00FF,  // T_RRD_S
+      16'h00FF,  // T_RRD_L
+      16'h00FF,  // T_FAW
+      16'h00FF,  // T_CCD_S
+      16'h00FF,  // T_CCD_L
+      16'h00FF,  // T_RD2WR
+      16'h00FF,  // T_WR2RD_S
+      16'h00FF,  // T_WR2RD_L
+      16'h00FF,  // T_RD2PRE
+      16'h00FF,  // T_WR2PRE
+      16'h00FF,  // T_RREFD
+      16'h0FFF,  // T_RFC_AB
+      16'h0FFF,  // T_RFC_PB
+      16'hFFFF,  // T_REFI
+      16'h00FF,  // T_XP
+      16'h00FF,  // T_CKE
+      16'h0FFF,  // T_XS
+      16'h00FF,  // T_CKESR
+      16'h00FF  // T_MOD
+  };
+
+
+  // ---- Channel control -------------------------------------------------------
+
+  localparam int unsigned RL_MIN = 2;
+  localparam int unsigned WL_MIN = 4;
+  localparam int unsigned POSTPONE_MIN = 1;
+  localparam int unsigned POSTPONE_MAX = 8;
+  localparam int unsigned PULLIN_MAX = 8;
+
+  localparam stk_chan_ctrl_t CHAN_CTRL_RESET = '{
+      rl               : 5'd8,
+      wl               : 5'd6,
+      ref_mode         : REF_ALL_BANK,
+      ref_postpone_max : 4'd8,
+      ref_pullin_max   : 4'd8,
+      idle_close       : 8'd16
+  };
+
+  // ---- Init page -------------------------------------------------------------
+
+  localparam logic [REG_WORD_W-1:0] WORD_INIT_LEN = 6'd0;
+  localparam logic [REG_WORD_W-1:0] WORD_INIT_TRAIN_TIMEOUT = 6'd1;
+  localparam int unsigned INIT_ENTRY_BIT = 7;
+  localparam int unsigned INIT_LEN_W = 6;
+  localparam int unsigned MAX_INIT_ENTRIES = 32;
+
+  // ---- Map, tenant and port pages --------------------------------------------
+
+  typedef enum logic [REG_WORD_W-1:0] {
+    WORD_MAP_COLUMN     = 6'd0,
+    WORD_MAP_CHANNEL    = 6'd1,
+    WORD_MAP_BANK_GROUP = 6'd2,
+    WORD_MAP_BANK       = 6'd3,
+    WORD_MAP_CTRL       = 6'd4
+  } stk_map_word_e;
+
+  // Tenant t occupies words 8t to 8t + 5 of its page
+  localparam int unsigned TENANT_REG_W = 3;
+
+  typedef enum logic [TENANT_REG_W-1:0] {
+    TREG_WIN_BASE_LO = 3'd0,
+    TREG_WIN_BASE_HI = 3'd1,
+    TREG_WIN_SIZE    = 3'd2,
+    TREG_CONFINE     = 3'd3,
+    TREG_ROW_BASE    = 3'd4,
+    TREG_WIN_CTRL    = 3'd5
+  } stk_tenant_reg_e;
+
+  localparam int unsigned WIN_LOG2_MAX = 25;
+  localparam int unsigned WIN_SIZE_W = 5;
+  localparam int unsigned WIN_BASE_LO_LINE_W = 26;
+
+  localparam stk_map_cfg_t MAP_CFG_RESET = '{
+      col_sel        : {4'd3, 4'd2, 4'd1, 4'd0},
+      channel_sel    : {4'd5, 4'd4},
+      bank_group_sel : {4'd7, 4'd6},
+      bank_sel       : {4'd9, 4'd8},
+      xor_en         : 1'b0
+  };
+
+  // ---- ECC page --------------------------------------------------------------
+  // Address bit 7 selects counters over masks, bits 6:4 the channel and
+  // bits 3:2 the register.
+
+  localparam int unsigned ECC_COUNTER_BIT = 7;
+  localparam int unsigned ECC_REG_W = 2;
+  localparam int unsigned NUM_MASK_WORDS = 3;
+  localparam int unsigned NUM_COUNTERS = 4;
+
+  typedef enum logic [ECC_REG_W-1:0] {
+    CNT_CORRECTED     = 2'd0,
+    CNT_UNCORRECTABLE = 2'd1,
+    CNT_POISON        = 2'd2,
+    CNT_PHY_ERROR     = 2'd3
+  } stk_counter_e;
+
+  /* verilator lint_on UNUSEDPARAM */
+
+endpackage
