@@ -1,0 +1,561 @@
+// ============================================================================
+// stk_port_axi.sv
+// AXI4 host port front end
+// ============================================================================
+
+module stk_port_axi #(
+    parameter stk_pkg::stk_cfg_t CFG        = stk_pkg::STK_CFG_AXI,
+    parameter int unsigned       PORT_INDEX = 0,
+    parameter type               axi_req_t  = stk_pkg::stk_axi_req_t,
+    parameter type               axi_rsp_t  = stk_pkg::stk_axi_rsp_t,
+    parameter type               req_t      = stk_pkg::stk_chan_req_t
+) (
+    input  logic                     clk_i,
+    input  logic                     rst_ni,
+    input  logic                     open_i,
+    input  axi_req_t                 axi_req_i,
+    output axi_rsp_t                 axi_rsp_o,
+    input  stk_pkg::stk_port_cfg_t   port_cfg_i,
+    input  stk_pkg::stk_map_cfg_t    map_cfg_i,
+    input  stk_pkg::stk_tenant_cfg_t tenant_cfg_i[stk_pkg::NUM_TENANTS],
+    output logic                     adm_valid_o [    CFG.num_channels],
+    output req_t                     adm_req_o   [    CFG.num_channels],
+    input  logic                     adm_grant_i [    CFG.num_channels],
+    output stk_pkg::stk_wdata_t      wdata_o,
+    input  logic                     rsp_valid_i,
+    input  stk_pkg::stk_line_rsp_t   rsp_i,
+    output logic                     idle_o
+);
+
+  import stk_pkg::*;
+  import stk_port_pkg::*;
+
+  localparam int unsigned RD_N = CFG.rd_outstanding;
+  localparam int unsigned WR_N = CFG.wr_outstanding;
+  localparam int unsigned RD_IW = $clog2(RD_N);
+  localparam int unsigned WR_IW = $clog2(WR_N);
+  localparam int unsigned RSP_SLOTS = CFG.rd_outstanding;
+  localparam int unsigned RSP_SLOT_IW = $clog2(RSP_SLOTS);
+  localparam int unsigned WBUF_LINES = CFG.wr_outstanding;
+  localparam int unsigned WBUF_W = $clog2(WBUF_LINES);
+  localparam int unsigned CH_N = CFG.num_channels;
+  localparam int unsigned CH_IW = (CH_N <= 1) ? 1 : $clog2(CH_N);
+  localparam int unsigned MAP_LATENCY = stk_amap_pkg::AMAP_LATENCY;
+
+  // ==========================================================================
+  // Open for transfers
+  // ==========================================================================
+  // Ready is taken from a flop that reset clears, so no handshake completes
+  // while the port is in reset, even when open_i is already high.
+
+  logic live_q;
+  logic accept;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      live_q <= 1'b0;
+    end else begin
+      live_q <= 1'b1;
+    end
+  end
+
+  assign accept = open_i && live_q;
+
+  // ==========================================================================
+  // Tenant
+  // ==========================================================================
+
+  stk_tenant_t ar_tenant;
+  stk_tenant_t aw_tenant;
+
+  assign ar_tenant = (port_cfg_i.tenant_src == TENANT_FROM_USER) ?
+      axi_req_i.ar.user[TENANT_W-1:0] : port_cfg_i.tenant_id;
+  assign aw_tenant = (port_cfg_i.tenant_src == TENANT_FROM_USER) ?
+      axi_req_i.aw.user[TENANT_W-1:0] : port_cfg_i.tenant_id;
+
+  // ==========================================================================
+  // Read acceptance and split
+  // ==========================================================================
+
+  logic                               rd_trk_avail;
+  logic          [         RD_IW-1:0] rd_trk_index;
+  logic                               ar_fire;
+  stk_port_cmd_t                      ar_cmd;
+  stk_port_cmd_t                      ar_head;
+  logic                               ar_queue_full;
+  logic                               ar_queue_empty;
+  logic                               ar_pop;
+  logic          [$clog2(RD_N+1)-1:0] unused_ar_count;
+
+  assign axi_rsp_o.ar_ready = accept && rd_trk_avail;
+  assign ar_fire            = axi_req_i.ar_valid && axi_rsp_o.ar_ready;
+
+  assign ar_cmd.addr        = axi_req_i.ar.addr;
+  assign ar_cmd.len         = axi_req_i.ar.len;
+  assign ar_cmd.size        = axi_req_i.ar.size;
+  assign ar_cmd.burst       = axi_req_i.ar.burst;
+  assign ar_cmd.tenant      = ar_tenant;
+  assign ar_cmd.tracker     = TRK_W'(rd_trk_index);
+
+  // Every waiting burst holds a tracker, so the queue cannot overflow
+  stk_port_ram_fifo #(
+      .data_t(stk_port_cmd_t),
+      .DEPTH (RD_N)
+  ) u_ar_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .push_i     (ar_fire),
+      .push_data_i(ar_cmd),
+      .full_o     (ar_queue_full),
+      .pop_i      (ar_pop && !ar_queue_empty),
+      .pop_data_o (ar_head),
+      .empty_o    (ar_queue_empty),
+      .count_o    (unused_ar_count)
+  );
+
+  logic                             rd_line_valid;
+  logic                             rd_line_ready;
+  stk_port_line_t                   rd_line;
+  logic                             slot_avail;
+  logic           [RSP_SLOT_IW-1:0] slot_index;
+  logic                             rd_line_fire;
+
+  stk_port_split #(
+      .WRITE(1'b0)
+  ) u_rd_split (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .cmd_valid_i (!ar_queue_empty),
+      .cmd_ready_o (ar_pop),
+      .cmd_i       (ar_head),
+      .line_valid_o(rd_line_valid),
+      .line_ready_i(rd_line_ready),
+      .line_o      (rd_line)
+  );
+
+  // ==========================================================================
+  // Write acceptance, split and data
+  // ==========================================================================
+
+  logic                               wr_trk_avail;
+  logic          [         WR_IW-1:0] wr_trk_index;
+  logic                               aw_fire;
+  stk_port_cmd_t                      aw_cmd;
+  stk_port_cmd_t                      aw_head;
+  logic                               aw_queue_full;
+  logic                               aw_queue_empty;
+  logic                               aw_pop;
+  logic          [$clog2(WR_N+1)-1:0] unused_aw_count;
+
+  assign axi_rsp_o.aw_ready = accept && wr_trk_avail;
+  assign aw_fire            = axi_req_i.aw_valid && axi_rsp_o.aw_ready;
+
+  assign aw_cmd.addr        = axi_req_i.aw.addr;
+  assign aw_cmd.len         = axi_req_i.aw.len;
+  assign aw_cmd.size        = axi_req_i.aw.size;
+  assign aw_cmd.burst       = axi_req_i.aw.burst;
+  assign aw_cmd.tenant      = aw_tenant;
+  assign aw_cmd.tracker     = TRK_W'(wr_trk_index);
+
+  stk_port_ram_fifo #(
+      .data_t(stk_port_cmd_t),
+      .DEPTH (WR_N)
+  ) u_aw_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .push_i     (aw_fire),
+      .push_data_i(aw_cmd),
+      .full_o     (aw_queue_full),
+      .pop_i      (aw_pop && !aw_queue_empty),
+      .pop_data_o (aw_head),
+      .empty_o    (aw_queue_empty),
+      .count_o    (unused_aw_count)
+  );
+
+  logic                         wr_line_valid;
+  logic                         wr_line_ready;
+  stk_port_line_t               wr_line;
+  logic                         wr_line_fire;
+  logic                         wbuf_avail;
+  logic            [WBUF_W-1:0] wbuf_index;
+  logic                         desc_ready;
+  stk_port_wdesc_t              desc;
+
+  stk_port_split #(
+      .WRITE(1'b1)
+  ) u_wr_split (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .cmd_valid_i (!aw_queue_empty),
+      .cmd_ready_o (aw_pop),
+      .cmd_i       (aw_head),
+      .line_valid_o(wr_line_valid),
+      .line_ready_i(wr_line_ready),
+      .line_o      (wr_line)
+  );
+
+  // A write line takes its buffer line at split
+  assign wr_line_ready = wbuf_avail && desc_ready;
+  assign wr_line_fire  = wr_line_valid && wr_line_ready;
+
+  assign desc.index   = WBUF_IDX_W'(wbuf_index);
+  assign desc.line    = wr_line.line;
+  assign desc.tenant  = wr_line.tenant;
+  assign desc.tracker = wr_line.tracker;
+  assign desc.beats   = wr_line.beats;
+  assign desc.last    = wr_line.last;
+
+  logic                             wfill_en;
+  logic            [WBUF_IDX_W-1:0] wfill_index;
+  stk_wdata_t                       wfill_data;
+  logic                             wdone_valid;
+  logic                             wdone_ready;
+  stk_port_wdone_t                  wdone;
+  logic                             last_mismatch;
+
+  stk_port_wmerge u_wmerge (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .open_i         (accept),
+      .desc_valid_i   (wr_line_fire),
+      .desc_ready_o   (desc_ready),
+      .desc_i         (desc),
+      .w_valid_i      (axi_req_i.w_valid),
+      .w_i            (axi_req_i.w),
+      .w_ready_o      (axi_rsp_o.w_ready),
+      .wr_en_o        (wfill_en),
+      .wr_index_o     (wfill_index),
+      .wr_data_o      (wfill_data),
+      .done_valid_o   (wdone_valid),
+      .done_ready_i   (wdone_ready),
+      .done_o         (wdone),
+      .last_mismatch_o(last_mismatch)
+  );
+
+  // ==========================================================================
+  // Address map, shared by read lines and completed write lines
+  // ==========================================================================
+
+  typedef struct packed {
+    logic                  write;
+    logic                  partial;
+    stk_tenant_t           tenant;
+    logic [RSP_SLOT_W-1:0] index;
+    logic [TRK_W-1:0]      tracker;
+  } map_side_t;
+
+  logic           map_prefer_write_q;
+  logic           map_take_read;
+  logic           map_take_write;
+  logic           map_valid;
+  stk_line_addr_t map_line;
+  stk_tenant_t    map_tenant;
+  map_side_t      map_side;
+  logic           map_out_valid;
+  stk_phys_addr_t map_phys;
+  logic           map_in_window;
+
+  assign map_take_write = wdone_valid && (map_prefer_write_q || !(rd_line_valid && slot_avail));
+  assign map_take_read  = rd_line_valid && slot_avail && !map_take_write;
+  assign rd_line_ready  = slot_avail && !map_take_write;
+  assign rd_line_fire   = rd_line_valid && rd_line_ready;
+  assign wdone_ready    = map_take_write;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      map_prefer_write_q <= 1'b0;
+    end else if (map_take_write) begin
+      map_prefer_write_q <= 1'b0;
+    end else if (map_take_read) begin
+      map_prefer_write_q <= 1'b1;
+    end
+  end
+
+  assign map_valid = map_take_read || map_take_write;
+  assign map_line = map_take_write ? wdone.line : rd_line.line;
+  assign map_tenant = map_take_write ? wdone.tenant : rd_line.tenant;
+
+  assign map_side.write = map_take_write;
+  assign map_side.partial = map_take_write && wdone.partial;
+  assign map_side.tenant = map_tenant;
+  assign map_side.index = map_take_write ? RSP_SLOT_W'(wdone.index) : RSP_SLOT_W'(slot_index);
+  assign map_side.tracker = wdone.tracker;
+
+  stk_amap #(
+      .CFG(CFG)
+  ) u_amap (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .valid_i     (map_valid),
+      .line_i      (map_line),
+      .tenant_i    (map_tenant),
+      .map_cfg_i   (map_cfg_i),
+      .tenant_cfg_i(tenant_cfg_i),
+      .valid_o     (map_out_valid),
+      .phys_o      (map_phys),
+      .in_window_o (map_in_window)
+  );
+
+  map_side_t side_q[MAP_LATENCY];
+
+  always_ff @(posedge clk_i) begin
+    side_q[0] <= map_side;
+    for (int unsigned i = 1; i < MAP_LATENCY; i++) begin
+      side_q[i] <= side_q[i-1];
+    end
+  end
+
+  map_side_t out_side;
+  logic      out_read_ok;
+  logic      out_read_decerr;
+  logic      out_write_ok;
+  logic      out_write_decerr;
+
+  assign out_side         = side_q[MAP_LATENCY-1];
+  assign out_read_ok      = map_out_valid && !out_side.write && map_in_window;
+  assign out_read_decerr  = map_out_valid && !out_side.write && !map_in_window;
+  assign out_write_ok     = map_out_valid && out_side.write && map_in_window;
+  assign out_write_decerr = map_out_valid && out_side.write && !map_in_window;
+
+  // ==========================================================================
+  // Virtual output queues
+  // ==========================================================================
+
+  req_t                  voq_req;
+  logic                  wr_present;
+  logic [RSP_SLOT_W-1:0] wr_present_index;
+  logic                  wr_granted;
+  logic                  voq_empty;
+
+  always_comb begin
+    voq_req            = '0;
+    voq_req.write      = out_side.write;
+    voq_req.partial    = out_side.partial;
+    voq_req.tenant     = out_side.tenant;
+    voq_req.port       = PORT_W'(PORT_INDEX);
+    voq_req.slot       = out_side.index;
+    voq_req.bank_group = map_phys.bank_group;
+    voq_req.bank       = map_phys.bank;
+    voq_req.row        = map_phys.row;
+    voq_req.column     = map_phys.column;
+  end
+
+  stk_port_voq #(
+      .CFG  (CFG),
+      .req_t(req_t)
+  ) u_voq (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .push_i        (out_read_ok || out_write_ok),
+      .push_channel_i(CH_IW'(map_phys.channel)),
+      .push_req_i    (voq_req),
+      .adm_valid_o   (adm_valid_o),
+      .adm_req_o     (adm_req_o),
+      .adm_grant_i   (adm_grant_i),
+      .wr_present_o  (wr_present),
+      .wr_index_o    (wr_present_index),
+      .wr_granted_o  (wr_granted),
+      .empty_o       (voq_empty)
+  );
+
+  // ==========================================================================
+  // Write buffer
+  // ==========================================================================
+
+  logic [WBUF_LINES-1:0] wbuf_free;
+  logic [WBUF_LINES-1:0] wbuf_used;
+  logic [     WR_IW-1:0] granted_tracker;
+
+  always_comb begin
+    wbuf_free = '0;
+    if (wr_granted) begin
+      wbuf_free[wr_present_index[WBUF_W-1:0]] = 1'b1;
+    end
+    if (out_write_decerr) begin
+      wbuf_free[out_side.index[WBUF_W-1:0]] = 1'b1;
+    end
+  end
+
+  stk_port_wbuf #(
+      .LINES(WBUF_LINES),
+      .TAG_W(WR_IW)
+  ) u_wbuf (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .alloc_avail_o(wbuf_avail),
+      .alloc_index_o(wbuf_index),
+      .alloc_i      (wr_line_fire),
+      .alloc_tag_i  (wr_line.tracker[WR_IW-1:0]),
+      .wr_en_i      (wfill_en),
+      .wr_index_i   (wfill_index[WBUF_W-1:0]),
+      .wr_data_i    (wfill_data),
+      .rd_en_i      (wr_present),
+      .rd_index_i   (wr_present_index[WBUF_W-1:0]),
+      .rd_tag_o     (granted_tracker),
+      .wdata_o      (wdata_o),
+      .free_i       (wbuf_free),
+      .used_o       (wbuf_used)
+  );
+
+  // ==========================================================================
+  // Write responses
+  // ==========================================================================
+
+  logic wr_idle;
+
+  stk_port_bresp #(
+      .CFG(CFG)
+  ) u_bresp (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .alloc_avail_o   (wr_trk_avail),
+      .alloc_index_o   (wr_trk_index),
+      .alloc_i         (aw_fire),
+      .alloc_id_i      (axi_req_i.aw.id),
+      .split_i         (wr_line_fire),
+      .split_tracker_i (wr_line.tracker[WR_IW-1:0]),
+      .split_last_i    (wr_line.last),
+      .grant_i         (wr_granted),
+      .grant_tracker_i (granted_tracker),
+      .decerr_i        (out_write_decerr),
+      .decerr_tracker_i(out_side.tracker[WR_IW-1:0]),
+      .b_valid_o       (axi_rsp_o.b_valid),
+      .b_ready_i       (axi_req_i.b_ready),
+      .b_o             (axi_rsp_o.b),
+      .idle_o          (wr_idle)
+  );
+
+  // ==========================================================================
+  // Response buffer and read release
+  // ==========================================================================
+
+  logic      [  RSP_SLOTS-1:0] slot_used;
+  logic      [  RSP_SLOTS-1:0] slot_arrived;
+  logic      [  RSP_SLOTS-1:0] slot_decerr;
+  logic                        rbuf_rd_en;
+  logic      [RSP_SLOT_IW-1:0] rbuf_rd_slot;
+  stk_resp_e                   rbuf_rd_resp;
+  stk_data_t                   rbuf_rd_data;
+  logic                        slot_free;
+  logic      [RSP_SLOT_IW-1:0] slot_free_index;
+  logic                        rd_idle;
+
+
+  stk_port_rbuf #(
+      .SLOTS(RSP_SLOTS)
+  ) u_rbuf (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .alloc_avail_o(slot_avail),
+      .alloc_slot_o (slot_index),
+      .alloc_i      (rd_line_fire),
+      .rsp_valid_i  (rsp_valid_i),
+      .rsp_i        (rsp_i),
+      .decerr_i     (out_read_decerr),
+      .decerr_slot_i(out_side.index[RSP_SLOT_IW-1:0]),
+      .used_o       (slot_used),
+      .arrived_o    (slot_arrived),
+      .decerr_o     (slot_decerr),
+      .rd_en_i      (rbuf_rd_en),
+      .rd_slot_i    (rbuf_rd_slot),
+      .rd_resp_o    (rbuf_rd_resp),
+      .rd_data_o    (rbuf_rd_data),
+      .free_i       (slot_free),
+      .free_slot_i  (slot_free_index)
+  );
+
+  stk_port_release #(
+      .CFG(CFG)
+  ) u_release (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .alloc_avail_o  (rd_trk_avail),
+      .alloc_index_o  (rd_trk_index),
+      .alloc_i        (ar_fire),
+      .alloc_id_i     (axi_req_i.ar.id),
+      .alloc_beats_i  (BEATS_W'(axi_req_i.ar.len) + 1'b1),
+      .link_i         (rd_line_fire),
+      .link_slot_i    (slot_index),
+      .link_tracker_i (rd_line.tracker[RD_IW-1:0]),
+      .link_first_i   (rd_line.first),
+      .link_beats_i   (LINE_BEATS_W'(rd_line.beats)),
+      .arrive_a_i     (rsp_valid_i),
+      .arrive_a_slot_i(rsp_i.slot[RSP_SLOT_IW-1:0]),
+      .arrive_b_i     (out_read_decerr),
+      .arrive_b_slot_i(out_side.index[RSP_SLOT_IW-1:0]),
+      .arrived_i      (slot_arrived),
+      .decerr_i       (slot_decerr),
+      .rd_en_o        (rbuf_rd_en),
+      .rd_slot_o      (rbuf_rd_slot),
+      .rd_resp_i      (rbuf_rd_resp),
+      .rd_data_i      (rbuf_rd_data),
+      .free_o         (slot_free),
+      .free_slot_o    (slot_free_index),
+      .r_valid_o      (axi_rsp_o.r_valid),
+      .r_ready_i      (axi_req_i.r_ready),
+      .r_o            (axi_rsp_o.r),
+      .idle_o         (rd_idle)
+  );
+
+  assign idle_o = rd_idle && wr_idle;
+
+  // Reads need no last-line mark, writes no first-line mark
+  logic unused_line_marks;
+  assign unused_line_marks = ^{rd_line.last, wr_line.first, wr_present_index};
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+`ifndef SYNTHESIS
+  a_ar_queue_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ar_fire |-> !ar_queue_full);
+  a_aw_queue_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) aw_fire |-> !aw_queue_full);
+  a_closed_quiet :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !open_i |-> !axi_rsp_o.ar_ready && !axi_rsp_o.aw_ready && !axi_rsp_o.w_ready);
+  a_wlast :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !last_mismatch);
+  a_idle_empty :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   idle_o |-> voq_empty && slot_used == '0 && wbuf_used == '0);
+
+  // ---- AXI master rules ------------------------------------------------------
+  a_ar_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   axi_req_i.ar_valid && !axi_rsp_o.ar_ready |=>
+                   axi_req_i.ar_valid && $stable(
+      axi_req_i.ar
+  ));
+  a_aw_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   axi_req_i.aw_valid && !axi_rsp_o.aw_ready |=>
+                   axi_req_i.aw_valid && $stable(
+      axi_req_i.aw
+  ));
+  a_w_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   axi_req_i.w_valid && !axi_rsp_o.w_ready |=>
+                   axi_req_i.w_valid && $stable(
+      axi_req_i.w
+  ));
+
+  // ---- AXI slave rules -------------------------------------------------------
+  a_r_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   axi_rsp_o.r_valid && !axi_req_i.r_ready |=>
+                   axi_rsp_o.r_valid && $stable(
+      axi_rsp_o.r
+  ));
+  a_b_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   axi_rsp_o.b_valid && !axi_req_i.b_ready |=>
+                   axi_rsp_o.b_valid && $stable(
+      axi_rsp_o.b
+  ));
+  a_no_exokay_r :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   axi_rsp_o.r_valid |-> axi_rsp_o.r.resp != RESP_EXOKAY);
+`endif
+
+endmodule

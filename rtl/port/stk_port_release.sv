@@ -1,0 +1,408 @@
+// ============================================================================
+// stk_port_release.sv
+// AXI read reorder release in per-ID order
+// ============================================================================
+
+module stk_port_release #(
+    parameter  stk_pkg::stk_cfg_t CFG    = stk_pkg::STK_CFG_AXI,
+    localparam int unsigned       TRK_N  = CFG.rd_outstanding,
+    localparam int unsigned       SLOTS  = CFG.rd_outstanding,
+    localparam int unsigned       TRK_IW = (TRK_N <= 1) ? 1 : $clog2(TRK_N),
+    localparam int unsigned       SLOT_W = (SLOTS <= 1) ? 1 : $clog2(SLOTS)
+) (
+    input  logic                                                 clk_i,
+    input  logic                                                 rst_ni,
+    // Tracker allocation at AR
+    output logic                                                 alloc_avail_o,
+    output logic                [                    TRK_IW-1:0] alloc_index_o,
+    input  logic                                                 alloc_i,
+    input  logic                [             stk_pkg::ID_W-1:0] alloc_id_i,
+    input  logic                [     stk_port_pkg::BEATS_W-1:0] alloc_beats_i,
+    // Line split, in acceptance order
+    input  logic                                                 link_i,
+    input  logic                [                    SLOT_W-1:0] link_slot_i,
+    input  logic                [                    TRK_IW-1:0] link_tracker_i,
+    input  logic                                                 link_first_i,
+    input  logic                [stk_port_pkg::LINE_BEATS_W-1:0] link_beats_i,
+    // Lines landing in the response buffer
+    input  logic                                                 arrive_a_i,
+    input  logic                [                    SLOT_W-1:0] arrive_a_slot_i,
+    input  logic                                                 arrive_b_i,
+    input  logic                [                    SLOT_W-1:0] arrive_b_slot_i,
+    input  logic                [                     SLOTS-1:0] arrived_i,
+    input  logic                [                     SLOTS-1:0] decerr_i,
+    // Response buffer read and slot release
+    output logic                                                 rd_en_o,
+    output logic                [                    SLOT_W-1:0] rd_slot_o,
+    input  stk_pkg::stk_resp_e                                   rd_resp_i,
+    input  stk_pkg::stk_data_t                                   rd_data_i,
+    output logic                                                 free_o,
+    output logic                [                    SLOT_W-1:0] free_slot_o,
+    // R channel
+    output logic                                                 r_valid_o,
+    input  logic                                                 r_ready_i,
+    output stk_pkg::stk_axi_r_t                                  r_o,
+    output logic                                                 idle_o
+);
+
+  import stk_pkg::*;
+  import stk_port_pkg::*;
+
+  localparam int unsigned R_DEPTH = 4;
+  localparam int unsigned R_COUNT_W = $clog2(R_DEPTH + 1);
+
+  // ==========================================================================
+  // Trackers
+  // ==========================================================================
+
+  logic [ TRK_N-1:0] trk_free;
+  logic [ TRK_N-1:0] trk_used;
+  logic [ TRK_N-1:0] trk_valid;
+  logic [ TRK_N-1:0] trk_head;
+  logic [  ID_W-1:0] trk_id            [TRK_N];
+  logic [ TRK_N-1:0] trk_next_valid;
+  logic [TRK_IW-1:0] trk_next          [TRK_N];
+  logic              trk_release;
+  logic [TRK_IW-1:0] trk_release_index;
+
+  assign trk_free = trk_release ? (TRK_N'(1) << trk_release_index) : '0;
+
+  stk_port_alloc #(
+      .N(TRK_N)
+  ) u_trk_alloc (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .avail_o  (alloc_avail_o),
+      .index_o  (alloc_index_o),
+      .take_i   (alloc_i),
+      .release_i(trk_free),
+      .used_o   (trk_used)
+  );
+
+  stk_port_id_order #(
+      .N   (TRK_N),
+      .ID_W(ID_W)
+  ) u_id_order (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .alloc_i      (alloc_i),
+      .alloc_index_i(alloc_index_o),
+      .alloc_id_i   (alloc_id_i),
+      .free_i       (trk_release),
+      .free_index_i (trk_release_index),
+      .valid_o      (trk_valid),
+      .head_o       (trk_head),
+      .id_o         (trk_id),
+      .next_valid_o (trk_next_valid),
+      .next_o       (trk_next)
+  );
+
+  logic [     BEATS_W-1:0] trk_beats_q       [TRK_N];
+  logic [      SLOT_W-1:0] trk_first_slot_q  [TRK_N];
+  logic [LINE_BEATS_W-1:0] trk_first_beats_q [TRK_N];
+  logic [       TRK_N-1:0] trk_first_ready_q;
+
+  always_ff @(posedge clk_i) begin
+    if (alloc_i) begin
+      trk_beats_q[alloc_index_o] <= alloc_beats_i;
+    end
+    if (link_i && link_first_i) begin
+      trk_first_slot_q[link_tracker_i]  <= link_slot_i;
+      trk_first_beats_q[link_tracker_i] <= link_beats_i;
+    end
+  end
+
+  // ==========================================================================
+  // Line lists
+  // ==========================================================================
+  // The lines of one transaction form a list through their slots, built in
+  // split order. A slot stays allocated until its successor is linked, so a
+  // late link never lands on a reused slot.
+
+  logic [      TRK_IW-1:0] slot_owner_q      [SLOTS];
+  logic [       SLOTS-1:0] slot_first_q;
+  logic [       SLOTS-1:0] slot_next_valid_q;
+  logic [      SLOT_W-1:0] slot_next_q       [SLOTS];
+  logic [LINE_BEATS_W-1:0] slot_next_beats_q [SLOTS];
+  logic [      SLOT_W-1:0] prev_slot_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_first_q      <= '0;
+      slot_next_valid_q <= '0;
+      prev_slot_q       <= '0;
+    end else if (link_i) begin
+      slot_first_q[link_slot_i]      <= link_first_i;
+      slot_next_valid_q[link_slot_i] <= 1'b0;
+      if (!link_first_i) begin
+        slot_next_valid_q[prev_slot_q] <= 1'b1;
+      end
+      prev_slot_q <= link_slot_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (link_i) begin
+      slot_owner_q[link_slot_i] <= link_tracker_i;
+      if (!link_first_i) begin
+        slot_next_q[prev_slot_q]       <= link_slot_i;
+        slot_next_beats_q[prev_slot_q] <= link_beats_i;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Pick the next transaction
+  // ==========================================================================
+  // A transaction may start once its first line has landed and no older
+  // transaction of its ID remains, other than the one active or queued next,
+  // which finish before it.
+
+  logic                    act_valid_q;
+  logic [      TRK_IW-1:0] act_trk_q;
+  logic [        ID_W-1:0] act_id_q;
+  logic [     BEATS_W-1:0] act_txn_left_q;
+  logic [      SLOT_W-1:0] act_slot_q;
+  logic [LINE_BEATS_W-1:0] act_line_left_q;
+  logic                    act_line_done_q;
+
+  logic                    nxt_valid_q;
+  logic [      TRK_IW-1:0] nxt_trk_q;
+  logic [        ID_W-1:0] nxt_id_q;
+  logic [     BEATS_W-1:0] nxt_beats_q;
+  logic [      SLOT_W-1:0] nxt_slot_q;
+  logic [LINE_BEATS_W-1:0] nxt_line_beats_q;
+
+  logic [       TRK_N-1:0] after_active;
+  logic [       TRK_N-1:0] after_next;
+  logic [       TRK_N-1:0] eligible;
+  logic [       TRK_N-1:0] pick_onehot;
+  logic [      TRK_IW-1:0] pick_index;
+  logic                    pick_valid;
+  logic                    pick_take;
+  logic                    load;
+
+  always_comb begin
+    after_active = '0;
+    after_next   = '0;
+    if (act_valid_q && trk_next_valid[act_trk_q]) begin
+      after_active[trk_next[act_trk_q]] = 1'b1;
+    end
+    if (nxt_valid_q && trk_next_valid[nxt_trk_q]) begin
+      after_next[trk_next[nxt_trk_q]] = 1'b1;
+    end
+  end
+
+  assign eligible = trk_valid & trk_first_ready_q & (trk_head | after_active | after_next);
+
+  stk_port_pick #(
+      .N(TRK_N)
+  ) u_pick (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (eligible),
+      .advance_i(pick_take),
+      .grant_o  (pick_onehot),
+      .index_o  (pick_index),
+      .valid_o  (pick_valid)
+  );
+
+  assign pick_take = pick_valid && (!nxt_valid_q || load);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      nxt_valid_q <= 1'b0;
+    end else if (pick_take) begin
+      nxt_valid_q <= 1'b1;
+    end else if (load) begin
+      nxt_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pick_take) begin
+      nxt_trk_q        <= pick_index;
+      nxt_id_q         <= trk_id[pick_index];
+      nxt_beats_q      <= trk_beats_q[pick_index];
+      nxt_slot_q       <= trk_first_slot_q[pick_index];
+      nxt_line_beats_q <= trk_first_beats_q[pick_index];
+    end
+  end
+
+  // ---- First line landed -----------------------------------------------------
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      trk_first_ready_q <= '0;
+    end else begin
+      for (int unsigned t = 0; t < TRK_N; t++) begin
+        if (pick_take && 32'(pick_index) == t) begin
+          trk_first_ready_q[t] <= 1'b0;
+        end
+        if (arrive_a_i && slot_first_q[arrive_a_slot_i] &&
+            32'(slot_owner_q[arrive_a_slot_i]) == t) begin
+          trk_first_ready_q[t] <= 1'b1;
+        end
+        if (arrive_b_i && slot_first_q[arrive_b_slot_i] &&
+            32'(slot_owner_q[arrive_b_slot_i]) == t) begin
+          trk_first_ready_q[t] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Active transaction, one beat per cycle
+  // ==========================================================================
+
+  logic [R_COUNT_W-1:0] r_count;
+  logic                 in_flight_q;
+  logic                 credit_ok;
+  logic                 issue;
+  logic                 last_of_line;
+  logic                 last_of_txn;
+  logic                 link_ok;
+  logic                 advance_now;
+  logic                 advance_late;
+  logic                 finish;
+
+  assign credit_ok    = (32'(r_count) + 32'(in_flight_q)) < R_DEPTH;
+  assign issue        = act_valid_q && !act_line_done_q && arrived_i[act_slot_q] && credit_ok;
+  assign last_of_line = (act_line_left_q == LINE_BEATS_W'(1));
+  assign last_of_txn  = (act_txn_left_q == BEATS_W'(1));
+  assign link_ok      = slot_next_valid_q[act_slot_q];
+  assign advance_now  = issue && last_of_line && !last_of_txn && link_ok;
+  assign advance_late = act_valid_q && act_line_done_q && link_ok;
+  assign finish       = issue && last_of_txn;
+  assign load         = nxt_valid_q && (!act_valid_q || finish);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      act_valid_q     <= 1'b0;
+      act_line_done_q <= 1'b0;
+    end else if (load) begin
+      act_valid_q     <= 1'b1;
+      act_line_done_q <= 1'b0;
+    end else if (finish) begin
+      act_valid_q     <= 1'b0;
+      act_line_done_q <= 1'b0;
+    end else if (advance_now || advance_late) begin
+      act_line_done_q <= 1'b0;
+    end else if (issue && last_of_line) begin
+      act_line_done_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (load) begin
+      act_trk_q       <= nxt_trk_q;
+      act_id_q        <= nxt_id_q;
+      act_txn_left_q  <= nxt_beats_q;
+      act_slot_q      <= nxt_slot_q;
+      act_line_left_q <= nxt_line_beats_q;
+    end else begin
+      if (issue) begin
+        act_txn_left_q  <= act_txn_left_q - 1'b1;
+        act_line_left_q <= act_line_left_q - 1'b1;
+      end
+      if (advance_now || advance_late) begin
+        act_slot_q      <= slot_next_q[act_slot_q];
+        act_line_left_q <= slot_next_beats_q[act_slot_q];
+      end
+    end
+  end
+
+  assign trk_release       = finish;
+  assign trk_release_index = act_trk_q;
+
+  assign rd_en_o           = issue;
+  assign rd_slot_o         = act_slot_q;
+  assign free_o            = (issue && last_of_line && (last_of_txn || link_ok)) || advance_late;
+  assign free_slot_o       = act_slot_q;
+
+  // ==========================================================================
+  // R output
+  // ==========================================================================
+
+  logic                  beat_last_q;
+  logic                  beat_decerr_q;
+  logic       [ID_W-1:0] beat_id_q;
+  stk_axi_r_t            r_push;
+  logic                  r_full;
+  logic                  r_empty;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_flight_q <= 1'b0;
+    end else begin
+      in_flight_q <= issue;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (issue) begin
+      beat_last_q   <= last_of_txn;
+      beat_decerr_q <= decerr_i[act_slot_q];
+      beat_id_q     <= act_id_q;
+    end
+  end
+
+  // A line outside the window carries no data from any tenant
+  assign r_push.id   = beat_id_q;
+  assign r_push.data = beat_decerr_q ? '0 : rd_data_i;
+  assign r_push.resp = beat_decerr_q ? RESP_DECERR : rd_resp_i;
+  assign r_push.last = beat_last_q;
+
+  stk_fifo #(
+      .data_t(stk_axi_r_t),
+      .DEPTH (R_DEPTH)
+  ) u_r (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .push_i     (in_flight_q),
+      .push_data_i(r_push),
+      .full_o     (r_full),
+      .pop_i      (r_valid_o && r_ready_i),
+      .pop_data_o (r_o),
+      .empty_o    (r_empty),
+      .count_o    (r_count)
+  );
+
+  assign r_valid_o = !r_empty;
+  assign idle_o    = (trk_used == '0) && r_empty && !in_flight_q;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+`ifndef SYNTHESIS
+  a_r_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) in_flight_q |-> !r_full);
+  a_alloc_avail :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_i |-> alloc_avail_o);
+  a_link_tracker_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) link_i |-> trk_valid[link_tracker_i]);
+  a_link_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   link_i && !link_first_i |-> slot_owner_q[prev_slot_q] == link_tracker_i);
+  a_link_beats :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) link_i |-> link_beats_i != '0);
+  a_active_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   act_valid_q |-> trk_valid[act_trk_q] &&
+                   slot_owner_q[act_slot_q] == act_trk_q);
+  a_finish_head :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) finish |-> trk_head[act_trk_q]);
+  a_pick_not_active :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   pick_take |-> !(act_valid_q && pick_index == act_trk_q) &&
+                   !(nxt_valid_q && pick_index == nxt_trk_q));
+  a_r_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   r_valid_o && !r_ready_i |=> r_valid_o && $stable(
+      r_o
+  ));
+  a_pick_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(pick_onehot));
+`endif
+
+endmodule
