@@ -1,0 +1,1136 @@
+// ============================================================================
+// stk_sched_tb_pkg.sv
+// Scheduler testbench models, reference and checks
+// ============================================================================
+
+package stk_sched_tb_pkg;
+  import stk_pkg::*;
+
+  typedef enum int {
+    K_READ,
+    K_WRITE,
+    K_RMW
+  } kind_e;
+
+  typedef enum int {
+    S_PENDING,
+    S_RMW_READ,
+    S_RMW_MERGED,
+    S_WRITTEN,
+    S_DONE
+  } state_e;
+
+  // ==========================================================================
+  // Log
+  // ==========================================================================
+
+  class tb_log;
+    longint cycle;
+    int     errors;
+
+    function void fail(string msg);
+      errors++;
+      if (errors <= 20) begin
+        $display("ERROR: cycle %0d: %s", cycle, msg);
+      end
+    endfunction
+  endclass
+
+  // ==========================================================================
+  // Request record
+  // ==========================================================================
+
+  class sched_req;
+    int     id;
+    kind_e  kind;
+    int     bank;
+    int     row;
+    int     column;
+    int     port;
+    int     slot;
+    int     entry;
+    int     rmw_slot;
+    state_e state;
+    longint enq_cycle;
+
+    function int line_key();
+      return (bank << 19) | (row << 4) | column;
+    endfunction
+  endclass
+
+  class return_exp;
+    longint   due;
+    int       line;
+    sched_req rmw_req;
+    sched_req candidates[$];
+  endclass
+
+  class timed_evt;
+    longint due;
+    int     entry;
+    bit     rmw;
+    int     slot;
+  endclass
+
+  // ==========================================================================
+  // Phase settings
+  // ==========================================================================
+
+  class phase_cfg;
+    string name;
+    int    cycles;
+    int    banks;
+    int    rows;
+    int    columns;
+    int    enq_pct;
+    int    read_pct;
+    int    rmw_pct;
+    int    ready_pct;
+    int    drain_pct;
+    int    hold_pct;
+    bit    ref_per_bank;
+    int    ref_banks;
+    int    ref_interval;
+    int    ref_urgent_after;
+    int    rl;
+    int    idle_close;
+    int    reset_at;
+  endclass
+
+  // ==========================================================================
+  // Bank model
+  // ==========================================================================
+  // Timing readiness is random and independent of the bank state, so the
+  // scheduler's own state checks are exercised. Bank state follows the
+  // issued commands, with RDA and WRA closing the bank.
+
+  class bank_model;
+    tb_log           log;
+    bit              open      [NUM_BANKS];
+    int              row       [NUM_BANKS];
+    stk_bank_ready_t now       [NUM_BANKS];
+    stk_chan_ready_t chan_now;
+    int              ready_pct;
+
+    function new(tb_log log);
+      this.log  = log;
+      ready_pct = 50;
+      reset();
+    endfunction
+
+    function void reset();
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        open[b] = 1'b0;
+        row[b]  = 0;
+      end
+    endfunction
+
+    function stk_slot_t random_slot();
+      stk_slot_t s;
+      s.ok   = ($urandom_range(99) < 32'(ready_pct));
+      s.slot = SLOT_W'($urandom_range(SLOTS - 1));
+      return s;
+    endfunction
+
+    function stk_bank_ready_t random_bank();
+      stk_bank_ready_t r;
+      r.act   = random_slot();
+      r.pre   = random_slot();
+      r.rd    = random_slot();
+      r.wr    = random_slot();
+      r.refpb = random_slot();
+      return r;
+    endfunction
+
+    function stk_chan_ready_t random_chan();
+      stk_chan_ready_t r;
+      r       = '0;
+      r.prea  = random_slot();
+      r.refab = random_slot();
+      return r;
+    endfunction
+
+    function bit any_open();
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (open[b]) return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
+    function void drive(virtual stk_sched_tb_if vif);
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        vif.bank_state_i[b].open = open[b];
+        vif.bank_state_i[b].row  = ROW_W'(row[b]);
+        now[b]                   = random_bank();
+        vif.ready_now_i[b]       = now[b];
+        vif.ready_next_i[b]      = random_bank();
+      end
+      chan_now        = random_chan();
+      vif.chan_now_i  = chan_now;
+      vif.chan_next_i = random_chan();
+    endfunction
+
+    function void check_slot(string what, stk_slot_t ready, logic [SLOT_W-1:0] slot);
+      if (!ready.ok) begin
+        log.fail($sformatf("%s issued without timing readiness", what));
+      end else if (ready.slot != slot) begin
+        log.fail($sformatf("%s at slot %0d, earliest legal slot is %0d", what, slot, ready.slot));
+      end
+    endfunction
+  endclass
+
+  // ==========================================================================
+  // Refresh model
+  // ==========================================================================
+
+  class ref_model;
+    tb_log log;
+    bit    active;
+    bit    urgent;
+    bit    per_bank;
+    int    bank;
+    int    age;
+    int    interval;
+    int    urgent_after;
+    int    banks;
+    int    issued;
+    int    urgent_bound;
+
+    function new(tb_log log);
+      this.log     = log;
+      urgent_bound = 400;
+      reset();
+    endfunction
+
+    function void reset();
+      active = 1'b0;
+      urgent = 1'b0;
+      age    = 0;
+    endfunction
+
+    function bit affects(int b);
+      return active && (!per_bank || (bank == b));
+    endfunction
+
+    function void drive(virtual stk_sched_tb_if vif);
+      vif.ref_req_i.valid    = active;
+      vif.ref_req_i.urgent   = urgent;
+      vif.ref_req_i.per_bank = per_bank;
+      vif.ref_req_i.bank     = BANK_ID_W'(bank);
+    endfunction
+
+    function void done();
+      active = 1'b0;
+      urgent = 1'b0;
+      age    = 0;
+      issued++;
+    endfunction
+
+    function void tick(bit allowed);
+      if (active) begin
+        age++;
+        if (age >= urgent_after) begin
+          urgent = 1'b1;
+        end
+        if (age == urgent_after + urgent_bound) begin
+          log.fail($sformatf("urgent refresh not issued within %0d cycles", urgent_bound));
+        end
+      end else if (allowed && (interval > 0) && ($urandom_range(interval - 1) == 0)) begin
+        active = 1'b1;
+        urgent = 1'b0;
+        age    = 0;
+        bank   = $urandom_range(banks - 1);
+      end
+    endfunction
+  endclass
+
+  // ==========================================================================
+  // Write buffer, RMW buffer and response buffer model
+  // ==========================================================================
+  // Stands in for the write-buffer frees, the decoder's RMW completions and
+  // the channel response buffer's credit returns. Each event kind is at most
+  // one per cycle.
+
+  class buffer_model;
+    timed_evt free_q     [$];
+    timed_evt done_q     [$];
+    int       rsp_held;
+    int       drain_pct;
+    timed_evt free_now;
+    timed_evt done_now;
+    bit       credit_now;
+
+    function void reset();
+      free_q.delete();
+      done_q.delete();
+      rsp_held   = 0;
+      free_now   = null;
+      done_now   = null;
+      credit_now = 1'b0;
+    endfunction
+
+    function void add_free(longint due, int entry, bit rmw, int slot);
+      timed_evt e = new();
+      e.due   = due;
+      e.entry = entry;
+      e.rmw   = rmw;
+      e.slot  = slot;
+      free_q.push_back(e);
+    endfunction
+
+    function void add_done(longint due, int entry);
+      timed_evt e = new();
+      e.due   = due;
+      e.entry = entry;
+      done_q.push_back(e);
+    endfunction
+
+    function timed_evt take_due(ref timed_evt q[$], input longint cycle);
+      int best = -1;
+      for (int i = 0; i < q.size(); i++) begin
+        if (q[i].due <= cycle && (best < 0 || q[i].due < q[best].due)) begin
+          best = i;
+        end
+      end
+      if (best < 0) return null;
+      begin
+        timed_evt e = q[best];
+        q.delete(best);
+        return e;
+      end
+    endfunction
+
+    function void drive(virtual stk_sched_tb_if vif, longint cycle);
+      free_now   = take_due(free_q, cycle);
+      done_now   = take_due(done_q, cycle);
+      credit_now = (rsp_held > 0) && ($urandom_range(99) < 32'(drain_pct));
+      if (credit_now) begin
+        rsp_held--;
+      end
+      vif.wbuf_free_i         = '0;
+      vif.rmw_free_i          = '0;
+      vif.rmw_done_i          = '0;
+      vif.rsp_credit_return_i = credit_now;
+      if (free_now != null) begin
+        vif.wbuf_free_i.valid = 1'b1;
+        vif.wbuf_free_i.entry = ENTRY_W'(free_now.entry);
+        vif.rmw_free_i.valid  = free_now.rmw;
+        vif.rmw_free_i.slot   = RMW_SLOT_W'(free_now.slot);
+      end
+      if (done_now != null) begin
+        vif.rmw_done_i.valid = 1'b1;
+        vif.rmw_done_i.entry = ENTRY_W'(done_now.entry);
+      end
+    endfunction
+
+    function bit empty();
+      return (free_q.size() == 0) && (done_q.size() == 0) && (free_now == null) &&
+          (done_now == null);
+    endfunction
+  endclass
+
+  // ==========================================================================
+  // Same-address order reference
+  // ==========================================================================
+  // Requests are kept in enqueue order. Plain reads of one line are
+  // interchangeable, so an RD is first counted against the reads at the front
+  // of its line and matched to one of them when its tag returns.
+
+  class order_ref;
+    tb_log     log;
+    sched_req  pend          [ $];
+    sched_req  occupant      [];
+    int        anon[int];
+    return_exp returns       [ $];
+    bit        rmw_slot_busy [];
+    int        rmw_in_flight;
+    int        rd_in_flight;
+    int        rsp_depth;
+    int        rmw_depth;
+    int        written;
+    int        next_id;
+    int        completed;
+
+    function new(tb_log log, int depth, int rsp_depth, int rmw_depth);
+      this.log       = log;
+      this.rsp_depth = rsp_depth;
+      this.rmw_depth = rmw_depth;
+      occupant       = new[depth];
+      rmw_slot_busy  = new[rmw_depth];
+      reset();
+    endfunction
+
+    function void reset();
+      pend.delete();
+      anon.delete();
+      returns.delete();
+      foreach (occupant[i]) occupant[i] = null;
+      foreach (rmw_slot_busy[i]) rmw_slot_busy[i] = 1'b0;
+      rmw_in_flight = 0;
+      rd_in_flight  = 0;
+      written       = 0;
+    endfunction
+
+    function int anon_of(int line);
+      return anon.exists(line) ? anon[line] : 0;
+    endfunction
+
+    function int pending_total();
+      int total = pend.size();
+      foreach (anon[line]) total -= anon[line];
+      return total;
+    endfunction
+
+    function bit quiet();
+      return (pend.size() == 0) && (written == 0) && (returns.size() == 0);
+    endfunction
+
+    // Requests still waiting for their final command on one bank and row
+    function int same_row_pending(int bank, int row);
+      int count = 0;
+      foreach (pend[i]) begin
+        if (pend[i].bank == bank && pend[i].row == row) count++;
+      end
+      foreach (anon[line]) begin
+        if ((line >> 19) == bank && ((line >> 4) & 32'h7fff) == row) count -= anon[line];
+      end
+      return count;
+    endfunction
+
+    function void enqueue(sched_req r, longint cycle);
+      sched_req old = occupant[r.entry];
+      if (old != null) begin
+        if (old.kind != K_READ) begin
+          log.fail($sformatf("entry %0d reused older_count its write buffer line was freed", r.entry
+                   ));
+        end else if (old.state == S_PENDING && anon_of(old.line_key()) == 0) begin
+          log.fail($sformatf("entry %0d reused while its read is still queued", r.entry));
+        end
+      end
+      r.id              = next_id++;
+      r.state           = S_PENDING;
+      r.enq_cycle       = cycle;
+      occupant[r.entry] = r;
+      pend.push_back(r);
+    endfunction
+
+    function void remove(sched_req r);
+      foreach (pend[i]) begin
+        if (pend[i] == r) begin
+          pend.delete(i);
+          return;
+        end
+      end
+      log.fail($sformatf("request %0d missing from the pending list", r.id));
+    endfunction
+
+    // A request of this bank and row that has settled and waits for a command
+    function bit hit_ready(int bank, int row, longint cycle);
+      int waiting = same_row_pending(bank, row);
+      foreach (pend[i]) begin
+        if (pend[i].bank == bank && pend[i].row == row && pend[i].enq_cycle >= cycle - 1) begin
+          waiting--;
+        end
+      end
+      return waiting > 0;
+    endfunction
+
+    // ---- RD issue ----------------------------------------------------------
+
+    function void on_read(int bank, int row, int column, bit ap, longint due);
+      int        line = (bank << 19) | (row << 4) | column;
+      sched_req  front                                     [$];
+      sched_req  first_other;
+      return_exp exp;
+      bit        expect_ap;
+      first_other = null;
+      foreach (pend[i]) begin
+        if (pend[i].line_key() == line) begin
+          if (first_other == null && pend[i].kind == K_READ) begin
+            front.push_back(pend[i]);
+          end else if (first_other == null) begin
+            first_other = pend[i];
+          end
+        end
+      end
+      exp      = new();
+      exp.due  = due;
+      exp.line = line;
+      if (front.size() > anon_of(line)) begin
+        exp.candidates = front;
+        expect_ap = (same_row_pending(bank, row) == 1);
+        anon[line] = anon_of(line) + 1;
+        rd_in_flight++;
+        if (rd_in_flight > rsp_depth) begin
+          log.fail($sformatf("%0d reads hold response credits, limit %0d", rd_in_flight, rsp_depth
+                   ));
+        end
+      end else if (first_other != null && first_other.kind == K_RMW &&
+                   first_other.state == S_PENDING) begin
+        exp.rmw_req       = first_other;
+        first_other.state = S_RMW_READ;
+        expect_ap         = 1'b0;
+        rmw_in_flight++;
+        if (rmw_in_flight > rmw_depth) begin
+          log.fail($sformatf(
+                   "%0d RMW reads hold old-data slots, limit %0d", rmw_in_flight, rmw_depth));
+        end
+      end else begin
+        log.fail($sformatf(
+                 "RD to bank %0d row %0d column %0d with no eligible request", bank, row, column));
+        return;
+      end
+      if (ap != expect_ap) begin
+        log.fail($sformatf("RD auto-precharge %0d, expected %0d", ap, expect_ap));
+      end
+      returns.push_back(exp);
+    endfunction
+
+    // ---- WR issue ----------------------------------------------------------
+
+    function sched_req on_write(stk_wr_issue_t issue, int bank, int row, int column, bit ap);
+      sched_req r = occupant[issue.entry];
+      int       line;
+      int       older_count;
+      bit       overtakes;
+      bit       expect_ap;
+      if (r == null || r.kind == K_READ) begin
+        log.fail($sformatf("WR names entry %0d, which holds no write", issue.entry));
+        return null;
+      end
+      if ((r.kind == K_WRITE && r.state != S_PENDING) ||
+          (r.kind == K_RMW && r.state != S_RMW_MERGED)) begin
+        log.fail($sformatf("WR of request %0d in state %s", r.id, r.state.name()));
+        return null;
+      end
+      if (r.bank != bank || r.row != row || r.column != column) begin
+        log.fail($sformatf(
+                 "WR of entry %0d addresses %0d/%0d/%0d, request is %0d/%0d/%0d",
+                 issue.entry,
+                 bank,
+                 row,
+                 column,
+                 r.bank,
+                 r.row,
+                 r.column
+                 ));
+      end
+      line        = r.line_key();
+      older_count = 0;
+      overtakes   = 1'b0;
+      foreach (pend[i]) begin
+        if (pend[i] == r) break;
+        if (pend[i].line_key() == line) begin
+          older_count++;
+          if (pend[i].kind != K_READ) overtakes = 1'b1;
+        end
+      end
+      if (overtakes || older_count != anon_of(line)) begin
+        log.fail($sformatf("WR of request %0d overtakes an older request of its line", r.id));
+      end
+      if (issue.rmw != (r.kind == K_RMW)) begin
+        log.fail($sformatf("WR of request %0d carries rmw=%0d", r.id, issue.rmw));
+      end
+      if (r.kind == K_RMW && int'(issue.rmw_slot) != r.rmw_slot) begin
+        log.fail($sformatf(
+                 "WR of RMW %0d names slot %0d, its read used %0d", r.id, issue.rmw_slot, r.rmw_slot
+                 ));
+      end
+      expect_ap = (same_row_pending(bank, row) == 1);
+      if (ap != expect_ap) begin
+        log.fail($sformatf("WR auto-precharge %0d, expected %0d", ap, expect_ap));
+      end
+      remove(r);
+      r.state = S_WRITTEN;
+      written++;
+      completed++;
+      return r;
+    endfunction
+
+    // ---- Read return -------------------------------------------------------
+
+    function sched_req on_return(stk_rd_tag_t tag);
+      return_exp exp = returns.pop_front();
+      if (exp.rmw_req != null) begin
+        sched_req r = exp.rmw_req;
+        if (!tag.rmw || int'(tag.entry) != r.entry) begin
+          log.fail($sformatf(
+                   "return tag rmw=%0d entry=%0d, expected the RMW read of entry %0d",
+                   tag.rmw,
+                   tag.entry,
+                   r.entry
+                   ));
+          return null;
+        end
+        if (rmw_slot_busy[tag.rmw_slot]) begin
+          log.fail($sformatf("RMW old-data slot %0d given out twice", tag.rmw_slot));
+        end
+        rmw_slot_busy[tag.rmw_slot] = 1'b1;
+        r.rmw_slot = int'(tag.rmw_slot);
+        return r;
+      end
+      if (tag.rmw) begin
+        log.fail("return tag marks an RMW where a plain read was issued");
+        return null;
+      end
+      foreach (exp.candidates[i]) begin
+        sched_req c = exp.candidates[i];
+        if (c.entry == int'(tag.entry) && c.state == S_PENDING) begin
+          if (c.port != int'(tag.port) || c.slot != int'(tag.slot)) begin
+            log.fail($sformatf(
+                     "read %0d returns with port %0d slot %0d, request has %0d %0d",
+                     c.id,
+                     tag.port,
+                     tag.slot,
+                     c.port,
+                     c.slot
+                     ));
+          end
+          c.state = S_DONE;
+          remove(c);
+          anon[exp.line] = anon[exp.line] - 1;
+          if (anon[exp.line] == 0) anon.delete(exp.line);
+          completed++;
+          return c;
+        end
+      end
+      log.fail($sformatf(
+               "return tag entry %0d matches no read that was eligible at issue", tag.entry));
+      return null;
+    endfunction
+
+    function void on_rmw_done(int entry);
+      sched_req r = occupant[entry];
+      if (r == null || r.kind != K_RMW || r.state != S_RMW_READ) begin
+        log.fail($sformatf("model sent rmw_done for entry %0d not waiting for it", entry));
+        return;
+      end
+      r.state = S_RMW_MERGED;
+    endfunction
+
+    function void on_free(timed_evt e);
+      sched_req r = occupant[e.entry];
+      if (r == null || r.state != S_WRITTEN) begin
+        log.fail($sformatf("model freed entry %0d with no written request", e.entry));
+        return;
+      end
+      r.state = S_DONE;
+      occupant[e.entry] = null;
+      written--;
+      if (e.rmw) begin
+        rmw_slot_busy[e.slot] = 1'b0;
+        rmw_in_flight--;
+      end
+    endfunction
+  endclass
+
+  // ==========================================================================
+  // Environment
+  // ==========================================================================
+
+  class sched_env;
+    virtual stk_sched_tb_if vif;
+    tb_log                  log;
+    bank_model              banks;
+    ref_model               refresh;
+    buffer_model            buffers;
+    order_ref               order;
+    phase_cfg               cfg;
+    int                     depth;
+    int                     rsp_depth;
+    int                     rmw_depth;
+    bit                     enqueue_on;
+    bit                     enq_now;
+    sched_req               enq_req;
+    longint                 last_progress;
+    longint                 col_count;
+    longint                 first_col;
+    longint                 last_col;
+    int                     hold_left;
+    int                     disable_left;
+    int                     age_bound;
+    bit                     age_reported;
+    int                     pre_on_hit;
+    int                     urgent_pre_on_hit;
+    bit                     release_pending;
+
+    function new(virtual stk_sched_tb_if vif, int unsigned seed, int depth, int rsp_depth,
+                 int rmw_depth);
+      this.vif       = vif;
+      this.depth     = depth;
+      this.rsp_depth = rsp_depth;
+      this.rmw_depth = rmw_depth;
+      void'($urandom(seed));
+      log       = new();
+      banks     = new(log);
+      refresh   = new(log);
+      buffers   = new();
+      order     = new(log, depth, rsp_depth, rmw_depth);
+      age_bound = 5000;
+    endfunction
+
+    // ---- Stimulus ----------------------------------------------------------
+
+    function sched_req random_request();
+      sched_req r = new();
+      int       pick = $urandom_range(99);
+      r.kind   = (pick < cfg.read_pct) ? K_READ :
+                 (pick < cfg.read_pct + cfg.rmw_pct) ? K_RMW : K_WRITE;
+      r.bank = $urandom_range(cfg.banks - 1);
+      r.row = $urandom_range(cfg.rows - 1) * 7 + 3;
+      r.column = $urandom_range(cfg.columns - 1);
+      r.port = $urandom_range(MAX_PORTS - 1);
+      r.slot = $urandom_range(127);
+      return r;
+    endfunction
+
+    function stk_chan_req_t to_port(sched_req r);
+      stk_chan_req_t p;
+      p            = '0;
+      p.write      = (r.kind != K_READ);
+      p.partial    = (r.kind == K_RMW);
+      p.tenant     = TENANT_W'($urandom_range(NUM_TENANTS - 1));
+      p.port       = PORT_W'(r.port);
+      p.slot       = RSP_SLOT_W'(r.slot);
+      p.bank_group = BG_W'(r.bank >> BA_W);
+      p.bank       = BA_W'(r.bank);
+      p.row        = ROW_W'(r.row);
+      p.column     = COL_W'(r.column);
+      return p;
+    endfunction
+
+    function void drive_enqueue(sched_req r);
+      enq_now         = (r != null);
+      enq_req         = r;
+      vif.enq_valid_i = enq_now;
+      vif.enq_req_i   = enq_now ? to_port(r) : '0;
+    endfunction
+
+    function void drive_controls();
+      if (hold_left > 0) begin
+        hold_left--;
+      end else if ($urandom_range(999) < 32'(cfg.hold_pct)) begin
+        hold_left = $urandom_range(20, 1);
+      end
+      if (disable_left > 0) begin
+        disable_left--;
+      end
+      vif.hold_i   = (hold_left > 0);
+      vif.enable_i = (disable_left == 0);
+    endfunction
+
+    // ---- One cycle ---------------------------------------------------------
+    // Inputs are driven after the falling edge, outputs are sampled 1 ns
+    // later and the models advance as the rising edge will.
+
+    task automatic cycle(sched_req directed = null);
+      bit first_after_reset = release_pending;
+      @(negedge vif.clk_i);
+      log.cycle++;
+      if (release_pending) begin
+        // First cycle after reset: the queue must take an access at once
+        vif.rst_ni      = 1'b1;
+        release_pending = 1'b0;
+        last_progress   = log.cycle;
+        #0;
+        if (!vif.enq_ready_o || vif.enq_entry_o != '0) begin
+          log.fail("queue not ready in the first cycle after reset");
+        end
+      end
+      drive_controls();
+      banks.drive(vif);
+      refresh.drive(vif);
+      buffers.drive(vif, log.cycle);
+      if (directed != null) begin
+        drive_enqueue(vif.enq_ready_o ? directed : null);
+      end else if (enqueue_on && vif.enq_ready_o && (first_after_reset || ($urandom_range(
+              99
+          ) < 32'(cfg.enq_pct)))) begin
+        drive_enqueue(random_request());
+      end else begin
+        drive_enqueue(null);
+      end
+      #1;
+      check();
+    endtask
+
+    function void check();
+      stk_row_cmd_t row = vif.row_cmd_o;
+      stk_col_cmd_t col = vif.col_cmd_o;
+      bit           issue_ok = vif.enable_i && !vif.hold_i;
+      int           row_bank = int'({row.bank_group, row.bank});
+      int           col_bank = int'({col.bank_group, col.bank});
+      bit           col_rd = col.valid && (col.op == COL_RD || col.op == COL_RDA);
+      bit           col_ap = col.op == COL_RDA || col.op == COL_WRA;
+
+      // ---- Status against the reference ------------------------------------
+      if (vif.busy_o != (order.pending_total() > 0)) begin
+        log.fail($sformatf("busy_o=%0d with %0d requests waiting", vif.busy_o, order.pending_total()
+                 ));
+      end
+      if (vif.idle_o != order.quiet()) begin
+        log.fail($sformatf("idle_o=%0d, reference quiet=%0d", vif.idle_o, order.quiet()));
+      end
+      if ((row.valid || col.valid) && !issue_ok) begin
+        log.fail("command issued while disabled or held");
+      end
+
+      // ---- Read return ------------------------------------------------------
+      begin
+        bit due = (order.returns.size() > 0) && (order.returns[0].due == log.cycle);
+        if (order.returns.size() > 0 && order.returns[0].due < log.cycle) begin
+          log.fail("read return missed its cycle");
+          void'(order.returns.pop_front());
+        end
+        if (vif.rd_return_valid_o != due) begin
+          log.fail(
+              $sformatf(
+              "rd_return_valid_o=%0d, a return is%s due", vif.rd_return_valid_o, due ? "" : " not"
+              ));
+        end
+        if (due && vif.rd_return_valid_o) begin
+          sched_req r = order.on_return(vif.rd_return_tag_o);
+          if (r != null && r.kind == K_RMW) begin
+            buffers.add_done(log.cycle + longint'($urandom_range(14, 1)), r.entry);
+          end else if (r != null) begin
+            buffers.rsp_held++;
+          end
+        end
+      end
+
+      // ---- Column command ---------------------------------------------------
+      if (vif.wr_issue_o.valid != (col.valid && !col_rd)) begin
+        log.fail("wr_issue_o does not match the column command");
+      end
+      if (col.valid) begin
+        last_progress = log.cycle;
+        col_count++;
+        if (first_col < 0) first_col = log.cycle;
+        last_col = log.cycle;
+        banks.check_slot(col_rd ? "RD" : "WR",
+                         col_rd ? banks.now[col_bank].rd : banks.now[col_bank].wr, col.slot);
+        if (!banks.open[col_bank]) begin
+          log.fail($sformatf("column command to closed bank %0d", col_bank));
+        end
+        if (refresh.urgent && refresh.affects(col_bank)) begin
+          log.fail($sformatf("column command to bank %0d under urgent refresh", col_bank));
+        end
+        if (row.valid && (row.op == ROW_PREA || row.op == ROW_REFAB ||
+                          ((row.op == ROW_PRE || row.op == ROW_REFPB) && row_bank == col_bank))) begin
+          log.fail($sformatf("column command meets %s on bank %0d", row.op.name(), col_bank));
+        end
+        if (col_rd) begin
+          order.on_read(col_bank, banks.row[col_bank], int'(col.column), col_ap,
+                        log.cycle + longint'(cfg.rl));
+        end else begin
+          sched_req r = order.on_write(
+              vif.wr_issue_o, col_bank, banks.row[col_bank], int'(col.column), col_ap
+          );
+          if (r != null) begin
+            buffers.add_free(log.cycle + longint'($urandom_range(6, 1)), r.entry, r.kind == K_RMW,
+                             r.rmw_slot);
+          end
+        end
+      end
+
+      // ---- Row command ------------------------------------------------------
+      if (row.valid) begin
+        last_progress = log.cycle;
+        case (row.op)
+          ROW_ACT: begin
+            banks.check_slot("ACT", banks.now[row_bank].act, row.slot);
+            if (banks.open[row_bank]) log.fail($sformatf("ACT to open bank %0d", row_bank));
+            if (refresh.urgent && refresh.affects(row_bank)) begin
+              log.fail($sformatf("ACT to bank %0d under urgent refresh", row_bank));
+            end
+          end
+          ROW_PRE: begin
+            banks.check_slot("PRE", banks.now[row_bank].pre, row.slot);
+            if (!banks.open[row_bank]) log.fail($sformatf("PRE to closed bank %0d", row_bank));
+            if (order.hit_ready(row_bank, banks.row[row_bank], log.cycle)) begin
+              if (refresh.urgent && refresh.affects(row_bank)) urgent_pre_on_hit++;
+              else pre_on_hit++;
+            end
+          end
+          ROW_PREA: begin
+            banks.check_slot("PREA", banks.chan_now.prea, row.slot);
+          end
+          ROW_REFAB: begin
+            banks.check_slot("REFAB", banks.chan_now.refab, row.slot);
+            if (banks.any_open()) log.fail("REFAB with a bank open");
+            if (!refresh.active || refresh.per_bank) log.fail("REFAB not requested");
+            refresh.done();
+          end
+          ROW_REFPB: begin
+            banks.check_slot("REFPB", banks.now[row_bank].refpb, row.slot);
+            if (banks.open[row_bank]) log.fail($sformatf("REFPB to open bank %0d", row_bank));
+            if (!refresh.active || !refresh.per_bank || refresh.bank != row_bank) begin
+              log.fail($sformatf("REFPB to bank %0d not requested", row_bank));
+            end
+            refresh.done();
+          end
+          default: log.fail($sformatf("row command %s not expected", row.op.name()));
+        endcase
+      end
+
+      // ---- Bank state after this cycle --------------------------------------
+      if (row.valid && row.op == ROW_ACT) begin
+        banks.open[row_bank] = 1'b1;
+        banks.row[row_bank]  = int'(row.addr[ROW_W-1:0]);
+      end
+      if (row.valid && row.op == ROW_PRE) banks.open[row_bank] = 1'b0;
+      if (row.valid && row.op == ROW_PREA) banks.reset();
+      if (col.valid && col_ap) banks.open[col_bank] = 1'b0;
+
+      // ---- Events applied at this edge --------------------------------------
+      if (buffers.free_now != null) order.on_free(buffers.free_now);
+      if (buffers.done_now != null) order.on_rmw_done(buffers.done_now.entry);
+      if (buffers.credit_now) order.rd_in_flight--;
+      buffers.free_now = null;
+      buffers.done_now = null;
+
+      // ---- Enqueue ----------------------------------------------------------
+      if (enq_now) begin
+        enq_req.entry = int'(vif.enq_entry_o);
+        if (enq_req.entry >= depth) begin
+          log.fail($sformatf("enq_entry_o %0d out of range", enq_req.entry));
+        end else begin
+          order.enqueue(enq_req, log.cycle);
+        end
+      end
+
+      // ---- Progress ---------------------------------------------------------
+      refresh.tick(1'b1);
+      if (order.pending_total() > 0 && issue_ok && (log.cycle - last_progress > 2000)) begin
+        log.fail("no command issued for 2000 cycles with requests waiting");
+        last_progress = log.cycle;
+      end
+      if (!vif.hold_i && vif.enable_i) begin
+        foreach (order.pend[i]) begin
+          if (!age_reported && (log.cycle - order.pend[i].enq_cycle > longint'(age_bound))) begin
+            log.fail($sformatf(
+                     "request %0d waiting for more than %0d cycles", order.pend[i].id, age_bound));
+            age_reported = 1'b1;
+          end
+          break;
+        end
+      end
+    endfunction
+
+    // ---- Reset -------------------------------------------------------------
+
+    task automatic apply_reset(int cycles);
+      @(negedge vif.clk_i);
+      log.cycle++;
+      vif.rst_ni = 1'b0;
+      drive_enqueue(null);
+      repeat (cycles) begin
+        @(negedge vif.clk_i);
+        log.cycle++;
+      end
+      banks.reset();
+      refresh.reset();
+      buffers.reset();
+      order.reset();
+      vif.rl_i         = 5'(cfg.rl);
+      vif.idle_close_i = 8'(cfg.idle_close);
+      age_reported     = 1'b0;
+      hold_left        = 0;
+      release_pending  = 1'b1;
+    endtask
+
+    function void configure(phase_cfg c);
+      cfg                  = c;
+      banks.ready_pct      = c.ready_pct;
+      buffers.drain_pct    = c.drain_pct;
+      refresh.per_bank     = c.ref_per_bank;
+      refresh.interval     = c.ref_interval;
+      refresh.urgent_after = c.ref_urgent_after;
+      refresh.banks        = c.ref_per_bank ? c.ref_banks : 1;
+    endfunction
+
+    // ---- Phases ------------------------------------------------------------
+
+    task automatic drain(int bound);
+      int waited = 0;
+      enqueue_on = 1'b0;
+      while (!(order.quiet() && buffers.empty() && buffers.rsp_held == 0) && waited < bound) begin
+        cycle();
+        waited++;
+      end
+      if (waited >= bound) begin
+        log.fail($sformatf(
+                 "%s: queue did not drain within %0d cycles (%0d waiting)",
+                 cfg.name,
+                 bound,
+                 order.pending_total()
+                 ));
+      end
+      cycle();
+      if (!vif.idle_o || vif.busy_o) begin
+        log.fail($sformatf("%s: idle_o=%0d busy_o=%0d after drain", cfg.name, vif.idle_o, vif.busy_o
+                 ));
+      end
+    endtask
+
+    task automatic random_phase(phase_cfg c);
+      int start_completed = order.completed;
+      configure(c);
+      enqueue_on = 1'b1;
+      apply_reset(3);
+      disable_left = $urandom_range(5);
+      for (int i = 0; i < c.cycles; i++) begin
+        if (i == c.reset_at && c.reset_at > 0) begin
+          apply_reset($urandom_range(4, 1));
+          disable_left = $urandom_range(3);
+        end
+        cycle();
+      end
+      drain(8000);
+      $display("phase %-8s %0d cycles, %0d requests completed, %0d refreshes", c.name, c.cycles,
+               order.completed - start_completed, refresh.issued);
+    endtask
+
+    // Every request is queued while issue is disabled, then the pickers run
+    // with every command always ready. Column commands must follow back to
+    // back once the rows are open.
+    task automatic stream_phase();
+      phase_cfg c = new();
+      c.name = "stream";
+      c.cycles = 0;
+      c.banks = 1;
+      c.rows = 1;
+      c.columns = 1;
+      c.ready_pct = 100;
+      c.drain_pct = 100;
+      c.hold_pct = 0;
+      c.ref_interval = 0;
+      c.ref_urgent_after = 1000;
+      c.ref_banks = 1;
+      c.rl = 8;
+      c.idle_close = 0;
+      configure(c);
+      apply_reset(2);
+      disable_left = 1000;
+      for (int i = 0; i < depth; i++) begin
+        sched_req r = new();
+        r.kind   = (i < depth / 2) ? K_READ : K_WRITE;
+        r.bank   = (i < depth / 2) ? 0 : 5;
+        r.row    = (i < depth / 2) ? 11 : 21;
+        r.column = i % 16;
+        r.port   = i % MAX_PORTS;
+        r.slot   = i;
+        cycle(r);
+        if (!enq_now) begin
+          log.fail("stream: queue refused an enqueue with entries free");
+        end
+      end
+      cycle();
+      if (vif.enq_ready_o) begin
+        log.fail("stream: enq_ready_o high with every entry taken");
+      end
+      disable_left = 0;
+      col_count = 0;
+      first_col = -1;
+      last_col = -1;
+      drain(2000);
+      if (col_count != longint'(depth) || last_col - first_col + 1 != longint'(depth)) begin
+        log.fail($sformatf(
+                 "stream: %0d column commands over %0d cycles, expected %0d back to back",
+                 col_count,
+                 last_col - first_col + 1,
+                 depth
+                 ));
+      end
+      $display("phase %-8s %0d column commands in %0d cycles", c.name, col_count,
+               last_col - first_col + 1);
+    endtask
+
+    // Open rows close after the idle timeout once the queue is empty.
+    task automatic idle_close_check();
+      int waited = 0;
+      while (banks.any_open() && waited < 300) begin
+        cycle();
+        waited++;
+      end
+      if (banks.any_open()) begin
+        log.fail($sformatf("%s: open rows not closed 300 cycles after the queue emptied", cfg.name
+                 ));
+      end
+    endtask
+
+    function phase_cfg make(string name, int cycles, int banks, int rows, int columns,
+                            int ready_pct, bit per_bank, int rl, int reset_at);
+      phase_cfg c = new();
+      c.name             = name;
+      c.cycles           = cycles;
+      c.banks            = banks;
+      c.rows             = rows;
+      c.columns          = columns;
+      c.enq_pct          = 70;
+      c.read_pct         = 50;
+      c.rmw_pct          = 20;
+      c.ready_pct        = ready_pct;
+      c.drain_pct        = 60;
+      c.hold_pct         = 5;
+      c.ref_per_bank     = per_bank;
+      c.ref_banks        = NUM_BANKS;
+      c.ref_interval     = 400;
+      c.ref_urgent_after = 150;
+      c.rl               = rl;
+      c.idle_close       = 16;
+      c.reset_at         = reset_at;
+      return c;
+    endfunction
+
+    task automatic run();
+      phase_cfg c;
+      vif.rst_ni   = 1'b0;
+      vif.enable_i = 1'b0;
+      vif.hold_i   = 1'b0;
+      drive_enqueue(null);
+      first_col = -1;
+
+      c = make("collide", 12000, 4, 2, 2, 50, 1, 8, 0);
+      random_phase(c);
+      idle_close_check();
+
+      c = make("reset", 8000, 4, 2, 2, 60, 0, 2, 3000 + $urandom_range(1000));
+      random_phase(c);
+
+      c = make("spread", 10000, 16, 8, 16, 70, 0, 31, 0);
+      c.enq_pct = 90;
+      c.drain_pct = 90;
+      random_phase(c);
+      idle_close_check();
+
+      // One bank flooded while its refresh turns urgent
+      c = make("flood", 6000, 1, 1, 4, 80, 1, 8, 0);
+      c.read_pct = 80;
+      c.rmw_pct = 5;
+      c.ref_interval = 50;
+      c.ref_urgent_after = 20;
+      c.ref_banks = 1;
+      random_phase(c);
+
+      stream_phase();
+
+      // An urgent-refresh PRE must have met a settled row hit of its bank.
+      // Idle-close and conflict PREs seldom can, because a column command
+      // closes its row when no other queued entry hits it.
+      $display("PRE meeting a settled row hit: %0d idle or conflict, %0d urgent refresh",
+               pre_on_hit, urgent_pre_on_hit);
+      if (urgent_pre_on_hit == 0) begin
+        log.fail("no urgent-refresh PRE met a row hit of its bank");
+      end
+
+      if (log.errors == 0) begin
+        $display("PASS: test-sched (%0d cycles, %0d requests)", log.cycle, order.next_id);
+      end else begin
+        $display("FAIL: test-sched (%0d errors)", log.errors);
+        $fatal(1, "test-sched failed");
+      end
+    endtask
+  endclass
+
+endpackage
