@@ -145,5 +145,27 @@ Random heads, tenants and quanta   20,000      Equal to the reference model
 Reset under traffic                67          Equal to the reference model
 ================================== =========== ========================================
 
-The clock target of 360 MHz at eight tenants and nine requesters has not yet
-been checked by synthesis.
+6 Synthesis
+===========
+
+The arbiter is synthesized for ASAP7 with the shared synthesis set-up at a
+clock period of 2.78 ns (360 MHz). Input and output ports each keep 30 % of the
+period for the neighbouring units. Slack is taken at the slow (WC) corner
+before placement. The results for both shipped requester counts are listed
+below.
+
+=============== ========== ====== ========== ============ =============================================
+Build           Requesters Cells  Area       Setup slack  Worst path
+=============== ========== ====== ========== ============ =============================================
+AXI (default)   4          1,411  169.6 um2  +340.5 ps    ``req_i`` to ``enq_req_o``, 17 cells
+Native          8          2,183  251.1 um2  +281.5 ps    ``req_valid_i`` to ``enq_req_o``, 17 cells
+=============== ========== ====== ========== ============ =============================================
+
+The AXI row is measured by ``make synth SYN_TOP=stk_qos SYN_F=rtl/qos/stk_qos.f``
+and the native row by the same command with
+``VERILOG_TOP_PARAMS="CFG stk_pkg::STK_CFG_NAT"`` on a clean
+``build/syn/stk_qos``. The flow does not rebuild when only a parameter changes,
+so the work directory must be removed between the two runs. Both worst paths
+run from the port inputs through the tenant and requester choice to the
+granted head, because the grant is combinational. No RTL change was needed.
+Timing after placement and routing has not been run.

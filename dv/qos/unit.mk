@@ -26,4 +26,6 @@ $(QOS_BUILD)/obj/Vtb_qos: $(QOS_RTL) $(QOS_TB) dv/qos/unit.mk
 	  || { tail -40 $(QOS_BUILD)/build.log; echo "FAIL: test-qos build"; exit 1; }
 
 test-qos: $(QOS_BUILD)/obj/Vtb_qos
-	$(QOS_BUILD)/obj/Vtb_qos +verilator+seed+$(QOS_SEED) +verilator+rand+reset+2
+	$(QOS_BUILD)/obj/Vtb_qos +verilator+seed+$(QOS_SEED) +verilator+rand+reset+2 \
+	  | tee $(QOS_BUILD)/run.log
+	@grep -q "^PASS: test-qos" $(QOS_BUILD)/run.log || { echo "FAIL: test-qos (no PASS line)"; exit 1; }

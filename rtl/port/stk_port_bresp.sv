@@ -45,6 +45,7 @@ module stk_port_bresp #(
   logic [  ID_W-1:0] trk_id            [TRK_N];
   logic [ TRK_N-1:0] trk_next_valid;
   logic [TRK_IW-1:0] trk_next          [TRK_N];
+  logic [TRK_IW-1:0] trk_prev          [TRK_N];
   logic              trk_release;
   logic [TRK_IW-1:0] trk_release_index;
 
@@ -75,7 +76,8 @@ module stk_port_bresp #(
       .head_o       (trk_head),
       .id_o         (trk_id),
       .next_valid_o (trk_next_valid),
-      .next_o       (trk_next)
+      .next_o       (trk_next),
+      .prev_o       (trk_prev)
   );
 
   // ---- Lines still to admit --------------------------------------------------
@@ -172,8 +174,10 @@ module stk_port_bresp #(
   // Responses wait for the head of their ID, so no look-ahead is needed
   logic [TRK_N-1:0] unused_next_valid;
   logic [TRK_IW-1:0] unused_next[TRK_N];
+  logic [TRK_IW-1:0] unused_prev[TRK_N];
   assign unused_next_valid = trk_next_valid;
   assign unused_next       = trk_next;
+  assign unused_prev       = trk_prev;
   assign idle_o            = (trk_used == '0) && b_empty;
 
   // ---- Assertions ------------------------------------------------------------

@@ -19,7 +19,8 @@ module stk_port_id_order #(
     output logic [    N-1:0] head_o,
     output logic [ ID_W-1:0] id_o         [N],
     output logic [    N-1:0] next_valid_o,
-    output logic [IDX_W-1:0] next_o       [N]
+    output logic [IDX_W-1:0] next_o       [N],
+    output logic [IDX_W-1:0] prev_o       [N]
 );
 
   // Trackers of one ID form a list in acceptance order. A tracker is the head
@@ -29,17 +30,23 @@ module stk_port_id_order #(
   logic [    N-1:0] tail_q;
   logic [    N-1:0] next_valid_q;
   logic [IDX_W-1:0] next_q       [N];
+  logic [IDX_W-1:0] prev_q       [N];
   logic [ ID_W-1:0] id_q         [N];
 
   // ---- Tail match ------------------------------------------------------------
 
   logic [    N-1:0] tail_match;
+  logic [IDX_W-1:0] tail_index;
   logic             tail_found;
   logic             tail_leaving;
 
   always_comb begin
+    tail_index = '0;
     for (int unsigned i = 0; i < N; i++) begin
       tail_match[i] = valid_q[i] && tail_q[i] && (id_q[i] == alloc_id_i);
+      if (tail_match[i]) begin
+        tail_index = tail_index | IDX_W'(i);
+      end
     end
   end
 
@@ -90,7 +97,8 @@ module stk_port_id_order #(
         next_q[i] <= alloc_index_i;
       end
       if (alloc_i && 32'(alloc_index_i) == i) begin
-        id_q[i] <= alloc_id_i;
+        id_q[i]   <= alloc_id_i;
+        prev_q[i] <= tail_index;
       end
     end
   end
@@ -100,6 +108,10 @@ module stk_port_id_order #(
   assign id_o         = id_q;
   assign next_valid_o = next_valid_q;
   assign next_o       = next_q;
+
+  // A tracker whose predecessor has left is the head of its ID, so a stale
+  // predecessor index is harmless to any user that also checks the head.
+  assign prev_o       = prev_q;
 
   // ---- Assertions ------------------------------------------------------------
 `ifndef SYNTHESIS
@@ -113,6 +125,14 @@ module stk_port_id_order #(
   a_not_both :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    alloc_i && free_i |-> alloc_index_i != free_index_i);
+
+  for (genvar i = 0; i < N; i++) begin : g_prev_check
+    a_prev_links :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     valid_q[i] && !head_q[i] |->
+                     valid_q[prev_q[i]] && next_valid_q[prev_q[i]] &&
+                     32'(next_q[prev_q[i]]) == i);
+  end
 `endif
 
 endmodule

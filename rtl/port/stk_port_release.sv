@@ -62,6 +62,7 @@ module stk_port_release #(
   logic [  ID_W-1:0] trk_id            [TRK_N];
   logic [ TRK_N-1:0] trk_next_valid;
   logic [TRK_IW-1:0] trk_next          [TRK_N];
+  logic [TRK_IW-1:0] trk_prev          [TRK_N];
   logic              trk_release;
   logic [TRK_IW-1:0] trk_release_index;
 
@@ -94,7 +95,8 @@ module stk_port_release #(
       .head_o       (trk_head),
       .id_o         (trk_id),
       .next_valid_o (trk_next_valid),
-      .next_o       (trk_next)
+      .next_o       (trk_next),
+      .prev_o       (trk_prev)
   );
 
   logic [     BEATS_W-1:0] trk_beats_q       [TRK_N];
@@ -156,7 +158,9 @@ module stk_port_release #(
   // ==========================================================================
   // A transaction may start once its first line has landed and no older
   // transaction of its ID remains, other than the one active or queued next,
-  // which finish before it.
+  // which finish before it. The queued transaction keeps only its tracker
+  // index, and its fields are read from the tracker at load, to keep the
+  // tracker field mux out of the pick path.
 
   logic                    act_valid_q;
   logic [      TRK_IW-1:0] act_trk_q;
@@ -168,10 +172,6 @@ module stk_port_release #(
 
   logic                    nxt_valid_q;
   logic [      TRK_IW-1:0] nxt_trk_q;
-  logic [        ID_W-1:0] nxt_id_q;
-  logic [     BEATS_W-1:0] nxt_beats_q;
-  logic [      SLOT_W-1:0] nxt_slot_q;
-  logic [LINE_BEATS_W-1:0] nxt_line_beats_q;
 
   logic [       TRK_N-1:0] after_active;
   logic [       TRK_N-1:0] after_next;
@@ -182,14 +182,12 @@ module stk_port_release #(
   logic                    pick_take;
   logic                    load;
 
+  // Successors are found by comparing each tracker's predecessor with the
+  // active and queued trackers, rather than by decoding their next pointers.
   always_comb begin
-    after_active = '0;
-    after_next   = '0;
-    if (act_valid_q && trk_next_valid[act_trk_q]) begin
-      after_active[trk_next[act_trk_q]] = 1'b1;
-    end
-    if (nxt_valid_q && trk_next_valid[nxt_trk_q]) begin
-      after_next[trk_next[nxt_trk_q]] = 1'b1;
+    for (int unsigned t = 0; t < TRK_N; t++) begin
+      after_active[t] = act_valid_q && (trk_prev[t] == act_trk_q);
+      after_next[t]   = nxt_valid_q && (trk_prev[t] == nxt_trk_q);
     end
   end
 
@@ -221,11 +219,7 @@ module stk_port_release #(
 
   always_ff @(posedge clk_i) begin
     if (pick_take) begin
-      nxt_trk_q        <= pick_index;
-      nxt_id_q         <= trk_id[pick_index];
-      nxt_beats_q      <= trk_beats_q[pick_index];
-      nxt_slot_q       <= trk_first_slot_q[pick_index];
-      nxt_line_beats_q <= trk_first_beats_q[pick_index];
+      nxt_trk_q <= pick_index;
     end
   end
 
@@ -236,7 +230,7 @@ module stk_port_release #(
       trk_first_ready_q <= '0;
     end else begin
       for (int unsigned t = 0; t < TRK_N; t++) begin
-        if (pick_take && 32'(pick_index) == t) begin
+        if (pick_take && pick_onehot[t]) begin
           trk_first_ready_q[t] <= 1'b0;
         end
         if (arrive_a_i && slot_first_q[arrive_a_slot_i] &&
@@ -296,10 +290,10 @@ module stk_port_release #(
   always_ff @(posedge clk_i) begin
     if (load) begin
       act_trk_q       <= nxt_trk_q;
-      act_id_q        <= nxt_id_q;
-      act_txn_left_q  <= nxt_beats_q;
-      act_slot_q      <= nxt_slot_q;
-      act_line_left_q <= nxt_line_beats_q;
+      act_id_q        <= trk_id[nxt_trk_q];
+      act_txn_left_q  <= trk_beats_q[nxt_trk_q];
+      act_slot_q      <= trk_first_slot_q[nxt_trk_q];
+      act_line_left_q <= trk_first_beats_q[nxt_trk_q];
     end else begin
       if (issue) begin
         act_txn_left_q  <= act_txn_left_q - 1'b1;
@@ -370,6 +364,12 @@ module stk_port_release #(
 
   assign r_valid_o = !r_empty;
   assign idle_o    = (trk_used == '0) && r_empty && !in_flight_q;
+
+  // Successors are taken from the predecessor indices instead
+  logic [TRK_N-1:0] unused_next_valid;
+  logic [TRK_IW-1:0] unused_next[TRK_N];
+  assign unused_next_valid = trk_next_valid;
+  assign unused_next       = trk_next;
 
   // ==========================================================================
   // Assertions

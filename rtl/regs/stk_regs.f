@@ -1,0 +1,6 @@
+rtl/common/stk_pkg.sv
+rtl/regs/stk_regs_pkg.sv
+rtl/regs/stk_regs_map.sv
+rtl/regs/stk_regs_conflict.sv
+rtl/regs/stk_regs_ecc.sv
+rtl/regs/stk_regs.sv
