@@ -43,7 +43,8 @@ The block has one clock, ``clk_i``, with a target of 360 MHz, and the APB port
 uses it. The DRAM command clock runs at four times ``clk_i``, so each controller
 cycle holds four command slots (DRAM clocks). There is one asynchronous,
 active-low reset ``rst_ni``. Its release is synchronized inside the block
-(``stk_rst_sync``). There is no other clock domain.
+(``stk_rst_sync``, two stages), so the block leaves reset two cycles after
+``rst_ni`` rises. There is no other clock domain.
 
 1.2 Configuration
 -----------------
@@ -101,9 +102,10 @@ Port                    Dir    Type                     Meaning
 ``phy_init_error_i``    in     logic                    Training failed
 ======================= ====== ======================== ================================
 
-The APB slave has no wait states. PREADY is high in every access phase, a write
-takes effect at the end of its access phase, and PRDATA is valid in the access
-phase. PSTRB is ignored and a write always writes the whole register.
+Once out of reset the APB slave has no wait states. PREADY is high in every
+access phase, a write takes effect at the end of its access phase, and PRDATA
+is valid in the access phase. PSTRB is ignored and a write always writes the
+whole register.
 
 2.2 stk_axi host ports
 ----------------------
@@ -323,6 +325,13 @@ Partial write (RMW) vs host write            The RMW holds its dependents until 
                                              issued, so the pair is atomic in admission order.
 Partial write to an uncorrectable line       The merged line is stored poisoned. BRESP OKAY.
                                              A later read returns SLVERR.
+Scrub write-back vs host write, same line    A scrub counts as a writer in the dependency rule
+                                             until its decoder result. A host write admitted
+                                             after it waits, so the scrub never writes back
+                                             over newer data. A scrub admitted after a host
+                                             write reads that write's data. A scrub that does
+                                             not write back releases its dependents at its
+                                             decoder result. (The scrubber is not built yet.)
 Refresh vs traffic                           Refresh waits for open rows to close. At the
                                              postponement limit new activates and column
                                              commands to the affected banks stop until it issues.
@@ -365,6 +374,13 @@ one cycle ahead, and the column picker skips any bank that the row command of
 the cycle precharges or refreshes. A column command carries auto-precharge when
 no other queued entry hits the same row. A row left open with no queued hit is
 closed after IDLE_CLOSE cycles (0 disables the timeout).
+
+An entry keeps its row open against an older entry that needs another row of
+the bank only while it can issue, that is, while it has no outstanding
+dependency and, for an RMW read, an old-data slot is free. Without this rule an
+RMW holding the last old-data slot and waiting for its row, and an RMW read
+waiting for that slot on the open row, wait for each other forever. An RMW or
+scrub read never carries auto-precharge.
 
 A read issues only when the channel response buffer (or for an RMW the RMW
 buffer) has room for its line, so the fixed-latency read path never overflows.
@@ -445,8 +461,10 @@ Static register written at the wrong time  PSLVERR, register unchanged
 While ``rst_ni`` is low, and after it until init has completed, no host port
 accepts a transfer (AXI ready low, no native credits). Reset clears every queue,
 buffer state and register to its reset value, and the PHY must be trained
-again. Memory contents are whatever the stack holds. The APB slave answers in the
-first cycle after reset is released.
+again. Memory contents are whatever the stack holds. The block leaves reset two
+cycles after ``rst_ni`` rises. An APB access started before that, including one
+in the first cycle after ``rst_ni`` rises, is held with PREADY low and completes
+in the first cycle out of reset.
 
 Init runs as follows:
 
@@ -474,8 +492,8 @@ STATUS.INIT_DONE are both clear. Map registers (MAP) can be written only while
 no request is outstanding in the block. A write of zero to a timing register is
 illegal.
 
-PREADY is low while ``rst_ni`` is low and high in every access phase after
-reset. Offsets with PADDR[1:0] not zero or at or above 0x1000 are unmapped.
+PREADY is low while the block is in reset and high in every access phase
+after it. Offsets with PADDR[1:0] not zero or at or above 0x1000 are unmapped.
 Reserved bits read 0 and writes to them are ignored. Legality is judged on the
 field value alone, so a value whose field bits are all zero is a write of zero.
 A COMMIT write is refused whole when any channel it names has a mask of more
@@ -687,7 +705,8 @@ cycle.
 The row picker chooses from ``ready_next`` and registers its choice. In the
 next cycle the registered command issues at the slot given by ``ready_now``,
 or is dropped if it is no longer legal (a column command of the previous cycle
-may have moved it), and is chosen again later. The column picker skips the bank
+may have moved it) or if its bank has changed state since the choice (an RDA
+of the previous cycle closed it), and is chosen again later. The column picker skips the bank
 of the registered row command when it is a PRE or REFPB, and every bank when it
 is a PREA or REFAB.
 
