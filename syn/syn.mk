@@ -1,0 +1,56 @@
+# ============================================================================
+# syn.mk
+# Synthesis and pre-placement timing through the OpenROAD flow
+# ============================================================================
+
+# make synth SYN_TOP=<module> [SYN_F=<file list>]
+# The file list names the sources in dependency order, and rtl/common/stk_pkg.sv
+# is put first when the list does not name it. Hold slack before placement is
+# reported but not enforced, because the clock is still ideal.
+
+SYN_TOP           ?= stk_axi
+SYN_F_stk_axi     := rtl/stk_axi.f
+SYN_F_stk_nat     := rtl/stk_nat.f
+SYN_F_stk_ecc_dec := rtl/ecc/stk_ecc.f
+SYN_F_stk_ecc_enc := rtl/ecc/stk_ecc.f
+SYN_F             ?= $(SYN_F_$(SYN_TOP))
+SYN_CORES         ?= 2
+SYN_WORK           = $(abspath $(BUILD)/syn/$(SYN_TOP))
+SYN_LIST           = $(if $(SYN_F),$(shell cat $(SYN_F)))
+SYN_PKG            = $(if $(filter rtl/common/stk_pkg.sv,$(SYN_LIST)),,rtl/common/stk_pkg.sv)
+SYN_FILES          = $(abspath $(SYN_PKG) $(SYN_LIST))
+SYN_REPORTS        = $(SYN_WORK)/reports/asap7/$(SYN_TOP)/base
+SYN_TIMING         = $(SYN_WORK)/timing_wc.rpt
+SYN_FLOW           = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+                     DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(SYN_WORK) \
+                     SYN_DIR=$(abspath syn) SYN_TOP=$(SYN_TOP) SYN_FILES="$(SYN_FILES)" \
+                     NUM_CORES=$(SYN_CORES)
+
+.PHONY: synth
+
+synth:
+	@test -n "$(FLOW_HOME)" || { echo "FAIL: synth needs FLOW_HOME"; exit 1; }
+	@test -n "$(SYN_F)" -a -f "$(SYN_F)" || { echo "FAIL: synth has no file list for $(SYN_TOP) (set SYN_F)"; exit 1; }
+	@mkdir -p $(SYN_WORK)
+	@rm -f $(SYN_TIMING)
+	@echo "synth: $(SYN_TOP) from $(SYN_F), log in $(SYN_WORK)/synth.log"
+	@$(SYN_FLOW) synth > $(SYN_WORK)/synth.log 2>&1 \
+	  || { tail -20 $(SYN_WORK)/synth.log; echo "FAIL: synth $(SYN_TOP)"; exit 1; }
+	@SYN_TIMING_REPORT=$(SYN_TIMING) $(SYN_FLOW) run RUN_SCRIPT=$(abspath syn/timing.tcl) \
+	  > $(SYN_WORK)/timing.log 2>&1 \
+	  || { tail -20 $(SYN_WORK)/timing.log; echo "FAIL: timing $(SYN_TOP)"; exit 1; }
+	@cells=$$(awk '/cells$$/ && $$1 ~ /^[0-9]+$$/ {n = $$1} END {print n}' $(SYN_REPORTS)/synth_stat.txt); \
+	 area=$$(awk '/Chip area/ {a = $$NF} END {print a}' $(SYN_REPORTS)/synth_stat.txt); \
+	 slack=$$(awk '$$1 == "corner" && $$2 == "WC" && $$3 == "worst_setup_slack" {print $$4}' $(SYN_TIMING)); \
+	 hold=$$(awk '$$1 == "corner" && $$2 == "BC" && $$3 == "worst_hold_slack" {print $$4}' $(SYN_TIMING)); \
+	 inner=$$(awk '$$1 == "corner" && $$2 == "WC" && $$3 == "register_to_register_slack" {print $$4}' $(SYN_TIMING)); \
+	 test -n "$$cells" -a -n "$$area" || { echo "FAIL: synth $(SYN_TOP): no cell count in synth_stat.txt"; exit 1; }; \
+	 test -n "$$slack" -a -n "$$hold" || { echo "FAIL: synth $(SYN_TOP): no slack in $(SYN_TIMING)"; exit 1; }; \
+	 echo "synth: $(SYN_TOP) cells $$cells, area $$area um^2"; \
+	 echo "synth: $(SYN_TOP) worst setup slack $$slack ps at WC, worst hold slack $$hold ps at BC (before placement)"; \
+	 if test -n "$$inner"; then echo "synth: $(SYN_TOP) worst register-to-register setup slack $$inner ps at WC"; \
+	 else echo "synth: $(SYN_TOP) has no register-to-register path"; fi; \
+	 awk '$$1 == "endpoint" {printf "synth: $(SYN_TOP)   endpoints in %-24s slack %s ps\n", $$2, $$4}' $(SYN_TIMING); \
+	 echo "synth: worst paths in $(SYN_TIMING)"; \
+	 awk -v s="$$slack" 'BEGIN {exit !(s + 0 >= 0)}' || { echo "FAIL: synth $(SYN_TOP): negative setup slack"; exit 1; }; \
+	 echo "PASS: synth $(SYN_TOP)"
