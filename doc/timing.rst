@@ -1,0 +1,338 @@
+.. ============================================================================
+.. timing.rst
+.. Timing checker, refresh and init datasheet
+.. ============================================================================
+
+##############################################
+Stikine-HBMC Timing Checker, Refresh and Init
+##############################################
+
+1 Design
+========
+
+Each channel has one timing checker (``stk_bank``) and one refresh unit
+(``stk_ref``). One init sequencer (``stk_init``) serves all four channels.
+
+``stk_bank`` keeps the timing state of the 16 banks of its channel. It reports
+to the scheduler, for every bank and every command kind, whether the command is
+legal in this cycle and at which slot, and whether it would be legal in the next
+cycle. It also keeps the open row of every bank and the active copy of the
+timing registers, and it applies a timing commit at a safe point.
+
+Time is counted in DRAM clocks, four to a controller cycle. A command issued in
+cycle ``c`` at slot ``s`` is placed at clock ``4c + s``. Every timing rule is a
+minimum spacing between two commands: the clock of the second command minus the
+clock of the first must be at least the value of the named timing register.
+No spacing is built into the logic. Every one comes from the active timing
+registers (Stikine-HBMC Interface Specification, section 11.3).
+
+A bank is named by its index ``b = {bank_group, bank}``, bank group high.
+
+2 Timing rules
+==============
+
+2.1 Pair rules
+--------------
+
+The rules are listed below. "Same group" includes the same bank, so a pair of
+commands to one bank is also held to the same-group spacing. RD includes RDA and
+WR includes WRA. A column command is RD or WR.
+
+============== ============== ===================== =================================
+First          Second         Scope                 Spacing
+============== ============== ===================== =================================
+ACT            RD             same bank             T_RCD_RD
+ACT            WR             same bank             T_RCD_WR
+ACT            PRE            same bank             T_RAS
+ACT            ACT            same bank             T_RC
+ACT            ACT            same group            T_RRD_L
+ACT            ACT            other group           T_RRD_S
+ACT            ACT            channel               T_FAW, counted from the fourth
+                                                    ACT before
+PRE            ACT            same bank             T_RP
+PRE            REFPB          same bank             T_RP
+RD             PRE            same bank             T_RD2PRE
+WR             PRE            same bank             T_WR2PRE
+column         column         same group            T_CCD_L
+column         column         other group           T_CCD_S
+RD             WR             channel               T_RD2WR
+WR             RD             same group            T_WR2RD_L
+WR             RD             other group           T_WR2RD_S
+REFPB          ACT, REFPB     same bank             T_RFC_PB
+REFPB          ACT, REFPB     other bank            T_RREFD
+REFAB          any            channel               T_RFC_AB
+MRS            any but MRS    channel               T_MOD
+PDX            any            channel               T_XP
+SRX            any            channel               T_XS
+PDE            PDX            channel               T_CKE
+SRE            SRX            channel               T_CKE and T_CKESR
+============== ============== ===================== =================================
+
+Commands that act on every bank are held to the rules of their per-bank form.
+
+* PREA counts as a PRE to every bank, both as the first and as the second
+  command of a pair.
+* REFAB, MRS, PDE and SRE count as an REFPB to every bank where they are the
+  second command of a pair. They wait T_RP after every precharge, T_RFC_PB after
+  an REFPB, and T_RREFD after an REFPB to another bank.
+
+The interface specification does not list the precharge and REFPB rules that
+end at REFAB, MRS, PDE and SRE. They are enforced here because a device enters
+these commands only with every bank idle.
+
+2.2 Auto-precharge
+------------------
+
+RDA and WRA are a column command followed by a hidden PRE to the same bank. The
+PRE is placed at the first clock, after the column command, at which every rule
+ending at a PRE to that bank is met (T_RAS after the ACT, T_RD2PRE after every
+RD and T_WR2PRE after every WR, this column command included). The rules that
+start at a PRE then apply from that clock. The bank is closed from the cycle
+after the RDA or WRA.
+
+2.3 State rules
+---------------
+
+Besides the spacings, each command needs the bank and power state below. The
+state is the one seen at the start of the cycle.
+
+=============================== ==============================================
+Command                         Needs
+=============================== ==============================================
+ACT, REFPB                      bank closed
+PRE, RD, WR                     bank open
+PREA                            nothing more
+REFAB, MRS, PDE, SRE            every bank closed
+PDX                             power-down
+SRX                             self-refresh
+=============================== ==============================================
+
+Every command except PDX and SRX also needs the channel to be out of
+power-down and self-refresh. While a commit is pending (``hold_o`` high) no
+command is ready.
+
+2.4 Commands in one cycle
+-------------------------
+
+One row command and one column command can be issued in the same cycle. All
+rules apply to this pair as to any other, but readiness is computed from the
+commands of earlier cycles only. The scheduler must therefore not issue a column
+command together with a PRE or REFPB to its bank, or together with PREA, REFAB,
+MRS, PDE, PDX, SRE or SRX. The assertions of ``stk_bank`` check this.
+
+3 Readiness
+===========
+
+3.1 Ports
+---------
+
+The ports of ``stk_bank`` are listed below.
+
+===================== ====== ======================= =========================================
+Port                  Dir    Type                    Meaning
+===================== ====== ======================= =========================================
+``timing_shadow_i``   in     ``stk_timing_t``        Shadow timing registers
+``commit_req_i``      in     logic                   Pulse, apply the shadow at the next
+                                                     safe point
+``commit_pending_o``  out    logic                   A commit is waiting or draining
+``hold_o``            out    logic                   Scheduler must issue nothing
+``timing_o``          out    ``stk_timing_t``        Active timing registers
+``row_cmd_i``         in     ``stk_row_cmd_t``       Row command issued in this cycle
+``col_cmd_i``         in     ``stk_col_cmd_t``       Column command issued in this cycle
+``bank_state_o[b]``   out    ``stk_bank_state_t``    Open flag and open row
+``ready_now_o[b]``    out    ``stk_bank_ready_t``    ACT, PRE, RD, WR, REFPB in this cycle
+``ready_next_o[b]``   out    ``stk_bank_ready_t``    The same for the next cycle
+``chan_now_o``        out    ``stk_chan_ready_t``    PREA, REFAB, MRS, PDE, PDX, SRE, SRX
+``chan_next_o``       out    ``stk_chan_ready_t``    The same for the next cycle
+===================== ====== ======================= =========================================
+
+RDA and WRA are ready exactly when RD and WR are. The reset value of the
+active timing is the reference set.
+
+3.2 Timers and slots
+--------------------
+
+Every rule is kept as a timer holding the earliest legal clock of the second
+command, counted from slot 0 of the current cycle. A timer counts down by four
+at every cycle and stops at zero. When a command is issued at slot ``s``, every
+timer it starts is raised to ``s + t - 4`` for the next cycle (``t`` the
+spacing), unless it already holds more. The timers are kept per bank (ACT to
+ACT, precharge and refresh to ACT, ACT and column to PRE, ACT to RD, ACT to WR),
+per bank group (ACT to ACT, column to RD, column to WR), and per channel (the
+four-activate window, the REFAB, PDX and SRX spacings, T_MOD, T_CKE and the
+self-refresh exit).
+
+A command is ready in this cycle (``ready_now``, ``ok`` set) when every timer
+it waits on is below 4. Its ``slot`` is then the largest of the low two bits of
+those timers, which is its earliest legal slot. It is also legal at any later
+slot of the cycle. A command is ready in the next cycle (``ready_next``) when
+every such timer is below 8, and its ``slot`` is the slot it would have then.
+Both views assume that nothing more is issued in this cycle and that the bank
+state does not change.
+
+The commands of a cycle are not added to the stored timers at once. They are
+registered, with their spacings already chosen for their slot, and their
+timers enter the readiness of the next cycle beside the stored ones. The stored
+timers take them one cycle later. The issued command therefore reaches only
+registers, and readiness is an AND of compares against a constant. This keeps
+adders and comparators out of the loop from readiness through the pickers to
+the timers.
+
+3.3 Assertions
+--------------
+
+``stk_bank`` asserts that every issued command was ready at a slot no later
+than its own, that no ACT goes to an open bank and no column command to a
+closed bank, that the two lanes in one cycle follow section 2.4, and that
+nothing is issued while ``hold_o`` is high. The column command carries no row,
+so the check that a column command hits the open row belongs to the scheduler.
+
+4 Timing commit
+===============
+
+A pulse on ``commit_req_i`` sets ``commit_pending_o`` and ``hold_o`` from the
+next cycle. While they are high, no command is ready. The shadow is copied into
+the active timing in the first cycle in which every timer reaches zero at its
+edge, no command is issued, and no command was issued in the cycle before. The
+timers include the four-activate window of the newest ACT and the hidden PRE of
+every auto-precharge. The condition is evaluated a cycle ahead and registered,
+which is why the cycle before must be free of commands as well. From the
+following cycle every timer restarts as if every command (ACT, PRE, PREA, RD, WR, REFPB, REFAB,
+MRS, PDE, PDX, SRE and SRX) had been issued to every bank at slot 0 of that
+cycle, with the new values. ``hold_o`` drops in the same cycle. The first
+command of each kind therefore waits its full new spacing, whether the timing
+was lengthened or shortened. The restart counts four ACTs for the window and
+no hidden PRE.
+
+The restart includes T_RFC_AB and T_XS, so no command is ready for about
+``max(T_RFC_AB, T_XS, T_XP) / 4`` cycles after a commit (130 cycles at the
+reference set).
+
+A commit request that arrives while a commit is pending is merged into it, and
+the copy takes the shadow as it is in the copy cycle. A request in the copy
+cycle itself starts a new drain. ``ready_next`` is low while ``hold_o`` is high
+and does not anticipate a hold that starts in the next cycle.
+
+An MRS from ``stk_init`` is not held. A commit requested while init is busy is
+delayed by each MRS and would find ``hold_o`` high while the MRS issues, which
+``stk_bank`` flags by assertion. Timing commits must not be requested while
+init is busy.
+
+5 Refresh
+=========
+
+5.1 Credit
+----------
+
+``stk_ref`` counts refresh credit from the first cycle in which ``enable_i`` is
+high, which is when init completes. In all-bank mode (REFRESH.MODE = 0) one
+credit is earned every T_REFI DRAM clocks. A phase accumulator adds 4 at every
+cycle and earns a credit each time it reaches T_REFI, so the average interval
+is exact. In per-bank mode (REFRESH.MODE = 1) the accumulator adds 64, so one
+REFPB credit is earned every T_REFI / 16 clocks on average.
+
+At most one credit is earned per cycle, so a T_REFI below 4 (below 64 in
+per-bank mode) gives one credit per cycle. When a commit shortens T_REFI, the
+phase is clipped to one interval.
+
+5.2 Owed count and request
+--------------------------
+
+The owed count is the number of credits earned minus the refreshes issued
+(REFAB in all-bank mode, REFPB in per-bank mode). It is negative when refresh
+has been pulled in. ``owed_o`` shows it as a 5-bit two's complement number. In
+per-bank mode, owed counts REFPB commands, and the limits below apply to them.
+
+With ``P`` = REFRESH.POSTPONE_MAX and ``L`` = REFRESH.PULLIN_MAX, the request
+is defined as follows.
+
+* ``urgent`` is set while owed is at least ``P``.
+* ``valid`` is set while ``urgent`` is set, or while ``busy_i`` is low and owed
+  is greater than ``-L``.
+* ``per_bank`` follows REFRESH.MODE. In per-bank mode ``bank`` is the next bank
+  in rotation, starting at bank 0 after enable and advancing by one at every
+  REFPB issued.
+
+While the channel is busy, refresh is postponed until owed reaches ``P``. While
+it is idle, refresh is requested until ``L`` refreshes are done ahead. The
+request is computed from owed as it stands at the start of the cycle, so a
+refresh issued in this cycle is seen in the next one.
+
+Owed never exceeds ``P + 1`` when the scheduler issues the refresh within one
+interval of the request becoming urgent, and at once when owed has reached
+``P + 1``. ``stk_ref`` asserts that owed stays within ``-L`` and ``P + 1``, that
+every refresh issued was requested, and that a REFPB goes to the requested
+bank.
+
+5.3 Not built
+-------------
+
+Power-down and self-refresh entry are not built. ``stk_ref`` requests neither,
+and ``stk_bank`` only checks their timing and tracks the power state when such
+commands are issued.
+
+6 Init
+======
+
+``stk_init`` ignores ``start_i`` unless it is idle, so a start while busy, done
+or failed has no effect. A start in cycle 0 gives the following sequence.
+
+1. ``phy_init_req_o`` is high from cycle 1 until the cycle in which
+   ``phy_init_done_i`` or ``phy_init_error_i`` is seen high, or for
+   INIT_TRAIN_TIMEOUT cycles when neither is seen (0 waits forever).
+2. An error, or the time-out, sets ``fail_o`` from the next cycle. An error
+   seen in the same cycle as done also fails. ``fail_o`` stays set until reset,
+   and no MRS is sent.
+3. Done starts the table in the next cycle. Entry ``i`` sends one MRS on
+   ``cmd_o`` (slot 0, mode register in ``addr[15:8]``, value in ``addr[7:0]``)
+   and the next entry follows ``1 + WAIT`` cycles later.
+4. ``done_o`` is set ``1 + WAIT`` cycles after the last MRS, or in the cycle
+   after training when INIT_LEN is 0, and stays set until reset.
+
+``busy_o`` is high from cycle 1 until the cycle before ``done_o`` or
+``fail_o``. An INIT_LEN above the table depth plays the whole table.
+
+7 Verification
+==============
+
+``make test-bank`` builds one Verilator testbench that runs three tests.
+
+The ``stk_bank`` test drives random row and column commands, each issued only
+when ``ready_now`` reports it legal, at the reported slot or a later one. A
+model written from section 2 keeps the clock of every command and checks every
+pair rule, the four-activate window and the state rules on every command. In
+every cycle it also computes when each command becomes legal, and compares this
+with ``ready_now`` and ``ready_next`` for every bank and kind. A view that is
+ready too early is an error. A view that is later than legal is counted, and a
+command that stays legal but not ready for 256 cycles is an error. Timing
+commits are requested under traffic with the reference set and random short,
+long and window-limited sets, some re-requested during the drain, and the copy
+cycle, hold and restart are checked against the model. One reset is applied in
+mid-traffic. A second run injects a command one clock early into the model and
+passes only if the model flags it.
+
+The ``stk_ref`` test checks the owed count, urgency, request and bank rotation
+in every cycle against the count of intervals and refreshes, with a busy
+channel served at random delays, an idle channel that pulls in to the limit,
+no pull-in budget, a late enable and per-bank mode. The ``stk_init`` test checks
+every output in every cycle of eight runs: a table with random waits, the full
+table, an empty table, a training error, error and done together, a time-out,
+done in the last cycle before the time-out and one cycle after it, with extra
+start pulses throughout.
+
+``make test-bank`` does not check timing closure at 360 MHz. That is shown by
+the synthesis and layout targets.
+
+The results of ``make test-bank`` (seed 1) are listed below.
+
+============================================== ==========
+Result                                         Value
+============================================== ==========
+Cycles of random traffic                       24,000
+Timing commits applied                         13
+ACTs held back by the four-activate window     885
+Auto-precharges                                2,403
+``ready_now`` views later than legal           0
+``ready_next`` views later than legal          0
+Rule violations                                0
+============================================== ==========
