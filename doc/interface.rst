@@ -413,7 +413,7 @@ requests a commit, and STATUS.TIMING_PENDING stays set until every channel has
 applied it. A channel applies the commit at its next safe point: the pickers
 stop, every timer runs out, the shadow is copied in one cycle, and then every
 timer restarts from its new value as if every command had just been issued to
-every bank. So the first command of each kind after a commit waits the full new
+every bank, at slot 0 of the cycle after the copy. So the first command of each kind after a commit waits the full new
 spacing, which holds for a lengthened timing as well as a shortened one. Refresh
 credit keeps counting through the drain. RL, WL and the mode-register table are
 static and can be written only before init starts.
@@ -497,7 +497,7 @@ after it. Offsets with PADDR[1:0] not zero or at or above 0x1000 are unmapped.
 Reserved bits read 0 and writes to them are ignored. Legality is judged on the
 field value alone, so a value whose field bits are all zero is a write of zero.
 A COMMIT write is refused whole when any channel it names has a mask of more
-than 8 lanes. A write to CTRL.INIT_START while INIT_BUSY or INIT_DONE is set is
+than 8 lanes, or when it sets TIMING while STATUS.INIT_BUSY is set. A write to CTRL.INIT_START while INIT_BUSY or INIT_DONE is set is
 accepted and does nothing. A counter written in the cycle of an event is
 cleared and then counts the event.
 
@@ -568,7 +568,10 @@ clock (0.694 ns). It gives a row cycle of 45 ns, activate-to-read of 13.9 ns,
 a four-activate window of 15.3 ns, and all-bank refresh of 350 ns every 3.9 us.
 An auto-precharge command counts as its column command followed by a PRE at the
 first legal clock. The rules apply to every pair of commands, including pairs in
-one cycle on the two lanes.
+one cycle on the two lanes. A same-bank-group rule also applies to two commands
+to one bank. PREA counts as a PRE to every bank. REFAB, MRS, PDE and SRE need
+every bank closed and, as the later command of a pair, count as an REFPB to
+every bank. SRE to SRX needs the larger of T_CKE and T_CKESR.
 
 11.4 Channel control registers
 ------------------------------

@@ -496,6 +496,10 @@ package tb_regs_pkg;
       read_expect(16'h110, 32'd70, "T_RC while init busy");
       write_ok(16'h110, 32'd65);
       write_ok(16'h188, 32'd16);
+
+      // A timing commit is refused during init, other commits are not
+      write_err(16'h00C, 32'h1);
+      write_ok(16'h00C, 32'h2);
       vif.init_busy <= 1'b0;
     endtask
 
@@ -662,7 +666,7 @@ package tb_regs_pkg;
       write_ok(16'h148, 32'd5616);
       write_ok(COMMIT, 32'h1);
       cycles(2);
-      check(vif.timing_shadow == stk_regs_pkg::TIMING_REFERENCE, "timing output after restore");
+      check(vif.timing_shadow == stk_pkg::STK_TIMING_REF, "timing output after restore");
     endtask
 
     // ---- QoS commit ---------------------------------------------------------
@@ -717,7 +721,7 @@ package tb_regs_pkg;
         count_loads(8, loads);
       join
       check(loads[1] == 0 && vif.erasure_mask[1] == '0, "refused commit loaded a mask");
-      check(vif.timing_shadow == stk_regs_pkg::TIMING_REFERENCE, "refused commit moved timing");
+      check(vif.timing_shadow == stk_pkg::STK_TIMING_REF, "refused commit moved timing");
       write_ok(16'h810, 32'h0000_0001);
       write_ok(16'h814, 32'h0000_00F0);
       write_ok(16'h818, 32'h0000_00F0);
@@ -1204,7 +1208,7 @@ package tb_regs_pkg;
       reset_expected();
       if (first_access_write) expected[IRQ_ENABLE] = 32'h11;
 
-      check(vif.timing_shadow == stk_regs_pkg::TIMING_REFERENCE, "timing output after reset");
+      check(vif.timing_shadow == stk_pkg::STK_TIMING_REF, "timing output after reset");
       for (int t = 0; t < NUM_TENANTS; t++) begin
         check(vif.qos_cfg.quantum[t] == 8'd1, "quantum after reset");
       end

@@ -152,8 +152,11 @@ module stk_regs #(
     if (sel_qos) begin
       value_ok = wdata[QUANTUM_W-1:0] != '0;
     end
+    // A timing commit during init is refused, because the drain cannot hold
+    // the mode-register sequence.
     if (sel_global && (word == WORD_COMMIT)) begin
-      value_ok = (wdata[COMMIT_ERASURE+:NUM_CH] & erasure_over) == '0;
+      value_ok = ((wdata[COMMIT_ERASURE+:NUM_CH] & erasure_over) == '0) &&
+          !(wdata[COMMIT_TIMING] && init_busy_i);
     end
   end
 
@@ -200,7 +203,7 @@ module stk_regs #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      timing_shadow_q <= TIMING_REFERENCE;
+      timing_shadow_q <= STK_TIMING_REF;
     end else if (write_en && sel_timing) begin
       case (word)
         WORD_T_RCD_RD:  timing_shadow_q.t_rcd_rd <= wdata[7:0];
@@ -234,7 +237,7 @@ module stk_regs #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      timing_committed_q <= TIMING_REFERENCE;
+      timing_committed_q <= STK_TIMING_REF;
     end else if (commit_write && wdata[COMMIT_TIMING]) begin
       timing_committed_q <= timing_shadow_q;
     end

@@ -107,34 +107,6 @@ package stk_regs_pkg;
     WORD_IDLE_CLOSE = 6'd34
   } stk_timing_word_e;
 
-  // Reference timing set, in DRAM clocks
-  localparam stk_timing_t TIMING_REFERENCE = '{
-      t_rcd_rd  : 8'd20,
-      t_rcd_wr  : 8'd14,
-      t_rp      : 8'd20,
-      t_ras     : 8'd45,
-      t_rc      : 8'd65,
-      t_rrd_s   : 8'd6,
-      t_rrd_l   : 8'd9,
-      t_faw     : 8'd22,
-      t_ccd_s   : 8'd2,
-      t_ccd_l   : 8'd4,
-      t_rd2wr   : 8'd16,
-      t_wr2rd_s : 8'd14,
-      t_wr2rd_l : 8'd21,
-      t_rd2pre  : 8'd6,
-      t_wr2pre  : 8'd32,
-      t_rrefd   : 8'd12,
-      t_rfc_ab  : 12'd504,
-      t_rfc_pb  : 12'd230,
-      t_refi    : 16'd5616,
-      t_xp      : 8'd11,
-      t_cke     : 8'd8,
-      t_xs      : 12'd519,
-      t_ckesr   : 8'd11,
-      t_mod     : 8'd22
-  };
-
   // Field mask of each timing register, by word
   localparam logic [15:0] TIMING_MASK[NUM_TIMING] = '{
       16'h00FF,  // T_RCD_RD
