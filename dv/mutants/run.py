@@ -1,0 +1,99 @@
+#!/usr/bin/env python3
+# ============================================================================
+# run.py
+# Apply each mutant to a copy and run its test
+# ============================================================================
+"""Runs the rows of mutants.tsv whose unit is enabled. A mutant is killed when
+its test fails, including by the testbench's cycle watchdog. A mutant that
+does not lint (does not build) or whose test runs past the wall-clock limit is
+not a kill and is reported as such, and the run fails.
+"""
+
+import argparse
+import shutil
+import subprocess
+import sys
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+TABLE = Path(__file__).resolve().parent / "mutants.tsv"
+WORK = ROOT / "build" / "mutants"
+LINT_WAIVERS = ["-Wno-SYNCASYNCNET", "-Wno-fatal", "-Wno-lint", "-Wno-style"]
+
+
+def load_rows(units):
+    lines = TABLE.read_text().splitlines()
+    names = lines[0].split("\t")
+    rows = [dict(zip(names, line.split("\t"))) for line in lines[1:] if line]
+    return [row for row in rows if not units or row["unit"] in units]
+
+
+def copy_tree(target):
+    if target.exists():
+        shutil.rmtree(target)
+    shutil.copytree(ROOT, target, ignore=shutil.ignore_patterns("build", ".git"))
+
+
+def run_one(row, timeout):
+    target = WORK / row["id"]
+    copy_tree(target)
+    path = target / row["file"]
+    lines = path.read_text().splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    if index >= len(lines) or row["old"] not in lines[index]:
+        # The line may have moved since the draw. It is found again only
+        # where its text is unique in the file.
+        matches = [number for number, text in enumerate(lines) if row["old"] in text]
+        if len(matches) != 1:
+            return row["id"], "line-gone", ""
+        index = matches[0]
+    lines[index] = lines[index].replace(row["old"], row["new"], 1)
+    path.write_text("".join(lines))
+
+    lint = subprocess.run(["verilator", "--lint-only", *LINT_WAIVERS, "-f", "rtl/stk_axi.f",
+                           "--top-module", "stk_axi"], cwd=target, capture_output=True,
+                          text=True)
+    if lint.returncode != 0:
+        return row["id"], "no-build", lint.stderr[-2000:]
+    try:
+        test = subprocess.run(["make", row["test"]], cwd=target, capture_output=True,
+                              text=True, timeout=timeout)
+    except subprocess.TimeoutExpired:
+        return row["id"], "timeout", ""
+    if test.returncode != 0:
+        return row["id"], "killed", ""
+    return row["id"], "survived", test.stdout[-2000:]
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--units", nargs="*", default=[])
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--timeout", type=int, default=600)
+    args = parser.parse_args()
+
+    rows = load_rows(args.units)
+    if not rows:
+        sys.exit("FAIL: no mutant rows selected")
+    WORK.mkdir(parents=True, exist_ok=True)
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        results = list(pool.map(lambda row: run_one(row, args.timeout), rows))
+
+    failed = False
+    for (ident, outcome, detail), row in zip(results, rows):
+        print(f"{ident}\t{row['unit']}\t{row['kind']}\t{row['test']}\t{outcome}")
+        if outcome != "killed":
+            failed = True
+            if detail:
+                print(detail)
+    killed = sum(1 for _, outcome, _ in results if outcome == "killed")
+    print(f"{killed} of {len(results)} mutants killed")
+    if failed:
+        print("FAIL: mutants")
+        sys.exit(1)
+    print("PASS: mutants")
+
+
+if __name__ == "__main__":
+    main()
