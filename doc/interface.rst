@@ -400,8 +400,9 @@ RMW keeps every entry that depends on it blocked until its write has issued.
 Refresh credit is counted every T_REFI. Refresh is deferred while the channel has
 work, up to REF_POSTPONE_MAX owed refreshes, and is pulled in when the channel is
 idle, up to REF_PULLIN_MAX refreshes ahead. At the postponement limit refresh is
-urgent. New activates and column commands to the affected banks are blocked,
-open rows are closed and the refresh issues. The number of owed refreshes
+urgent. New activates to the affected banks are blocked from the cycle the
+request turns urgent and new column commands from the cycle after, open rows are
+closed and the refresh issues. The number of owed refreshes
 (T_REFI periods elapsed since init completed, minus refreshes issued) never
 exceeds REF_POSTPONE_MAX + 1.
 

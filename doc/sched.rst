@@ -180,7 +180,9 @@ is kept closed by younger row hits.
 The column picker skips the bank of the registered row command when it is a PRE
 or REFPB, and every bank when it is a PREA or REFAB. It does so whether or not
 the row command is legal in the cycle. It also skips every bank that an urgent
-refresh request covers.
+refresh request covered in the previous cycle. This mask is registered so that
+``ref_req_i`` does not reach ``col_cmd_o`` in the same cycle, so one column
+command can still go to a bank in the first cycle its refresh is urgent.
 
 6.3 Auto-precharge
 ------------------
@@ -232,20 +234,48 @@ The row picker chooses, in this order:
 
 1. An urgent refresh. An all-bank refresh issues PREA while any bank is open and
    then REFAB. A per-bank refresh issues PRE while its bank is open and then
-   REFPB. While it waits, no ACT and no column command goes to the banks it
-   covers.
+   REFPB. While it waits, no ACT goes to the banks it covers, and no column
+   command from its second urgent cycle on (section 6.2).
 2. A refresh that is not urgent, in the same way, but only while the banks it
    covers hold no pending entry.
 3. For the oldest pending, settled and dependency-free entry that does not hit
    and is not waiting for its old line, an ACT when its bank is closed, or a
-   PRE when its bank is open on a row that no pending entry hits. Entries whose
-   command is not ready in the next cycle are passed over.
+   PRE when its bank is open on a row that no issuable entry hits (section
+   7.3). Entries whose command is not ready in the next cycle are passed over.
 4. A PRE of an open bank that no pending entry has hit for ``idle_close_i``
    cycles (lowest bank first). An ``idle_close_i`` of 0 disables this.
 
 An all-bank refresh that may go ahead keeps every lower choice out, so the
 command register empties and PREA or REFAB can be chosen. MRS and power
 commands are not issued here.
+
+7.3 Row hits that keep a row open
+---------------------------------
+
+A pending, settled entry that hits the open row keeps that row open against
+older entries of the bank only while it can issue. It can issue when its
+dependency vector is clear and, for an RMW in phase READ, an old-data slot is
+free. A hit in phase WAIT or WRITE keeps the row. The rule is needed because an
+RMW that holds the last old-data slot and needs another row of the bank would
+otherwise wait forever for an RMW read on the open row, which in turn waits for
+that slot. Entries that depend on such a read hit the same row, so they must
+not keep it either. The state can be reached after an urgent refresh closes the
+row of RMWs that are waiting for their old lines.
+
+The idle-close timer (item 4 of section 7.2) still counts every settled hit,
+whether or not it can issue.
+
+7.4 Dropped row commands
+------------------------
+
+The issue checks of section 7.1 drop the registered command when its bank is
+no longer in the state it was chosen for, for example a PRE whose bank was
+closed by an RDA or WRA of the previous cycle, or an ACT to a bank that is
+open. In the scheduler's own loop it happens when a refresh turns urgent. In
+that cycle the row picker chooses the refresh PRE while the column picker may
+still issue an RDA or WRA to the bank (section 6.2), and the PRE is then
+dropped. Otherwise the row picker never chooses a PRE for a bank with an
+issuable hit, and the column picker skips the bank of a registered PRE.
 
 8 Writes and read-modify-write
 ==============================
@@ -270,14 +300,50 @@ FIFO holds at most 31 tags.
 The column loop (``ready_now_i``, candidate vector, age select, one-hot field
 select, ``col_cmd_o`` and the state updates) is one cycle. Its inputs besides
 ``ready_now_i`` are registered, and the per-entry readiness is a 16-way select
-by the registered bank. The row picker works wholly from registered state. The
-dependency compare has its own stage (section 4.1). Synthesis of the scheduler
-alone (``make synth SYN_TOP=stk_sched SYN_F=rtl/sched/stk_sched.f``) was stopped
-after 25 minutes of technology mapping without a result, so closure at 360 MHz
-on ASAP7 is not measured. Note that
-``col_cmd_o`` depends on ``ready_now_i`` in the same cycle, so the port budget
-of a unit run does not apply to that path. It is timed inside the channel,
-where ``stk_bank`` computes ``ready_now_i`` from its registered timers.
+by the registered bank. The row picker works wholly from registered state, and
+so does the urgent-refresh mask of the column picker (section 6.2). The
+dependency compare has its own stage (section 4.1).
+
+10.1 Synthesis
+--------------
+
+The scheduler is synthesized together with ``stk_bank``, which computes
+``ready_now_i`` and ``bank_state_i`` from its registered timers and takes the
+scheduler's commands back, so the column loop is timed as it runs in the
+channel. The synthesis harness ``dv/sched/syn/stk_sched_syn.sv`` connects the
+two, with the queue depth as a parameter, and ``dv/sched/syn/stk_sched_syn_small.sv``
+sets it to 16 entries. The harness is not part of the product. Both are listed
+in ``dv/sched/syn/stk_sched_syn.f``. The runs use the shared ASAP7 set-up at
+360 MHz (2,780 ps), in which every port keeps 30 percent of the period.
+
+The runs are listed below. Slack is before placement, setup at WC and hold at
+BC.
+
+===================== ======= ========== ============ ========== ========== =========
+Top                   Entries Cells      Area (um^2)  Setup (ps) Reg to reg Hold (ps)
+===================== ======= ========== ============ ========== ========== =========
+stk_sched_syn         64      stopped    \-           \-         \-         \-
+stk_sched_syn_small   16      50,941     6,114        +130.0     +1,293.3   +32.3
+===================== ======= ========== ============ ========== ========== =========
+
+The 16-entry run took 17 minutes of synthesis on a shared host, almost all of
+it in ABC technology mapping. The 64-entry run was stopped by its 50-minute
+limit after 46 minutes in ABC, which had been given 153,175 generic gates
+against 73,740 for the 16-entry run. It ran on the RTL before the urgent-refresh
+mask was registered, so it must be repeated, and timing closure at the shipped
+depth of 64 is not measured.
+
+At 16 entries the worst paths run from ``enable_i`` through the column picker
+to ``wr_issue_o`` and ``col_cmd_o`` (+130.0 ps). They are port-to-port paths
+of the harness, whose budget of 40 percent of the period is tighter than the
+channel gives them. The worst register-to-register path starts at
+``last_col_valid`` of ``stk_bank`` and ends at its ``auto_wait_q`` (+1,293.3 ps).
+An earlier 16-entry run failed at -80.8 ps from ``ref_req_i`` to ``col_cmd_o``,
+through the urgent-refresh mask of the column picker, which is why that mask is
+now registered.
+
+The command is ``make synth SYN_TOP=stk_sched_syn_small SYN_F=dv/sched/syn/stk_sched_syn.f``
+(``SYN_TOP=stk_sched_syn`` for 64 entries).
 
 11 Verification
 ===============
@@ -297,19 +363,27 @@ test-sched      Class-based Verilator testbench at 64 entries with a bank model 
                 enqueue in the first cycle after it, a 5,000-cycle age bound and a
                 2,000-cycle progress watchdog. A directed phase queues 64 row hits and
                 checks 64 column commands in 64 consecutive cycles (measured: 64 in 64).
+                The directed phase ``rmwslot`` queues 16 RMWs to row A of one bank and one
+                RMW to row C, raises an urgent refresh of the bank once the 16 reads hold
+                every old-data slot, and requires all 17 to complete (section 7.3). It
+                also reports how many registered row commands were dropped because their
+                bank changed state (measured: 2 with seed 1, section 7.4).
 formal-sched    SymbiYosys at 4 entries, 2 response credits and 2 old-data slots, with
                 bank state, readiness, refresh, hold and enable free. abc pdr proves,
                 without a depth bound, that no column command issues while an older
                 same-line entry it depends on has not issued its final command, that
                 every command belongs to a pending entry in the right phase and
                 addresses its line, that a held entry is never offered, and that every
-                pending entry stays queued with its address. Requests are limited to two
-                banks, two rows and two columns. A cover task reaches reads, writes and
-                RMW writes that waited on a dependency and a full queue.
+                pending entry stays queued with its address, and that a PRE issues only
+                to an open bank and an ACT or REFPB only to a closed one. Requests are
+                limited to two banks, two rows and two columns. A cover task reaches
+                reads, writes and RMW writes that waited on a dependency, a full queue
+                and a registered PRE dropped because its bank closed.
 =============== ===========================================================================
 
 The formal properties also run in simulation as concurrent assertions of
 ``stk_sched`` (dependency completeness, no issue with a dependency, no issue of
-an entry that is not pending, free entry offered, hit bits exact). Bounded
+an entry that is not pending, free entry offered, hit bits exact, PRE to an
+open bank and ACT or REFPB to a closed one). Bounded
 starvation is not proved or tested, because it needs the age caps, which are
 not yet built.

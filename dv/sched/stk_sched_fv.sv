@@ -295,6 +295,14 @@ module stk_sched_fv
         a_enq_free : assert (!sh_held_q[enq_index]);
       end
       a_busy : assert (busy == (sh_pend_q != '0));
+
+      // a registered row command issues only in the bank state it needs
+      if (row_cmd.valid && (row_cmd.op == ROW_PRE)) begin
+        a_row_pre_open : assert (bank_state_i[{row_cmd.bank_group, row_cmd.bank}].open);
+      end
+      if (row_cmd.valid && (row_cmd.op inside {ROW_ACT, ROW_REFPB})) begin
+        a_row_act_closed : assert (!bank_state_i[{row_cmd.bank_group, row_cmd.bank}].open);
+      end
     end
   end
 
@@ -307,6 +315,9 @@ module stk_sched_fv
       cover (col_final && !col_rd && sh_waited_q[col_index] && sh_kind_q[col_index] == SH_WRITE);
       c_rmw_write_after_wait : cover (wr_issue.valid && wr_issue.rmw && sh_waited_q[col_index]);
       c_queue_full : cover (sh_pend_q == '1);
+      c_row_pre_dropped :
+      cover (dut.u_row.cmd_q.valid && (dut.u_row.cmd_q.op == ROW_PRE) && enable_i && !hold_i &&
+             ready_now_i[dut.u_row.cmd_q.bank].pre.ok && !bank_state_i[dut.u_row.cmd_q.bank].open);
     end
   end
 

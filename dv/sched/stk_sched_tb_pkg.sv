@@ -652,6 +652,8 @@ package stk_sched_tb_pkg;
     bit                     age_reported;
     int                     pre_on_hit;
     int                     urgent_pre_on_hit;
+    int                     urgent_first_col;
+    bit                     urgent_last       [NUM_BANKS];
     bit                     release_pending;
 
     function new(virtual stk_sched_tb_if vif, int unsigned seed, int depth, int rsp_depth,
@@ -755,6 +757,7 @@ package stk_sched_tb_pkg;
     endtask
 
     function void check();
+      bit           urgent_now                                                    [NUM_BANKS];
       stk_row_cmd_t row = vif.row_cmd_o;
       stk_col_cmd_t col = vif.col_cmd_o;
       bit           issue_ok = vif.enable_i && !vif.hold_i;
@@ -762,6 +765,10 @@ package stk_sched_tb_pkg;
       int           col_bank = int'({col.bank_group, col.bank});
       bit           col_rd = col.valid && (col.op == COL_RD || col.op == COL_RDA);
       bit           col_ap = col.op == COL_RDA || col.op == COL_WRA;
+
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        urgent_now[b] = refresh.urgent && refresh.affects(b);
+      end
 
       // ---- Status against the reference ------------------------------------
       if (vif.busy_o != (order.pending_total() > 0)) begin
@@ -812,8 +819,11 @@ package stk_sched_tb_pkg;
         if (!banks.open[col_bank]) begin
           log.fail($sformatf("column command to closed bank %0d", col_bank));
         end
-        if (refresh.urgent && refresh.affects(col_bank)) begin
+        // The urgent mask of the column picker is one cycle late
+        if (urgent_last[col_bank] && refresh.urgent && refresh.affects(col_bank)) begin
           log.fail($sformatf("column command to bank %0d under urgent refresh", col_bank));
+        end else if (refresh.urgent && refresh.affects(col_bank)) begin
+          urgent_first_col++;
         end
         if (row.valid && (row.op == ROW_PREA || row.op == ROW_REFAB ||
                           ((row.op == ROW_PRE || row.op == ROW_REFPB) && row_bank == col_bank))) begin
@@ -900,6 +910,7 @@ package stk_sched_tb_pkg;
       end
 
       // ---- Progress ---------------------------------------------------------
+      urgent_last = urgent_now;
       refresh.tick(1'b1);
       if (order.pending_total() > 0 && issue_ok && (log.cycle - last_progress > 2000)) begin
         log.fail("no command issued for 2000 cycles with requests waiting");
@@ -936,7 +947,8 @@ package stk_sched_tb_pkg;
       vif.idle_close_i = 8'(cfg.idle_close);
       age_reported     = 1'b0;
       hold_left        = 0;
-      release_pending  = 1'b1;
+      foreach (urgent_last[b]) urgent_last[b] = 1'b0;
+      release_pending = 1'b1;
     endtask
 
     function void configure(phase_cfg c);
@@ -1046,6 +1058,71 @@ package stk_sched_tb_pkg;
                last_col - first_col + 1);
     endtask
 
+    // Old-data slot deadlock. Every slot is taken by RMW reads of row A, an
+    // urgent refresh closes A, and a younger RMW to row C of the same bank
+    // opens C. Its read has no slot and the RMWs need A back.
+    task automatic slot_deadlock_phase();
+      phase_cfg c = new();
+      int       start_completed = order.completed;
+      int       waited = 0;
+      bit       refreshed = 1'b0;
+      c.name = "rmwslot";
+      c.cycles = 0;
+      c.banks = 1;
+      c.rows = 2;
+      c.columns = 16;
+      c.ready_pct = 100;
+      c.drain_pct = 100;
+      c.hold_pct = 0;
+      c.ref_per_bank = 1'b1;
+      c.ref_banks = 1;
+      c.ref_interval = 0;
+      c.ref_urgent_after = 1;
+      c.rl = 31;
+      c.idle_close = 0;
+      configure(c);
+      apply_reset(2);
+      disable_left = 0;
+
+      // RMWs to row A, then one to row C
+      for (int i = 0; i <= rmw_depth; i++) begin
+        sched_req r = new();
+        r.kind   = K_RMW;
+        r.bank   = 0;
+        r.row    = (i < rmw_depth) ? 3 : 10;
+        r.column = i % 16;
+        r.port   = 0;
+        r.slot   = i;
+        cycle(r);
+        if (!enq_now) begin
+          log.fail("rmwslot: queue refused an enqueue with entries free");
+        end
+      end
+
+      // Urgent refresh of the bank once every slot is taken
+      while (!refreshed && waited < 200) begin
+        if (order.rmw_in_flight == rmw_depth) begin
+          refresh.active   = 1'b1;
+          refresh.urgent   = 1'b1;
+          refresh.per_bank = 1'b1;
+          refresh.bank     = 0;
+          refresh.age      = 0;
+          refreshed        = 1'b1;
+        end
+        cycle();
+        waited++;
+      end
+      if (!refreshed) begin
+        log.fail($sformatf(
+                 "rmwslot: %0d RMW reads took slots, expected %0d", order.rmw_in_flight, rmw_depth
+                 ));
+      end
+
+      drain(6000);
+      $display("phase %-8s %0d requests completed, %0d refreshes", c.name,
+               order.completed - start_completed, refresh.issued);
+    endtask
+
     // Open rows close after the idle timeout once the queue is empty.
     task automatic idle_close_check();
       int waited = 0;
@@ -1115,11 +1192,14 @@ package stk_sched_tb_pkg;
 
       stream_phase();
 
+      slot_deadlock_phase();
+
       // An urgent-refresh PRE must have met a settled row hit of its bank.
       // Idle-close and conflict PREs seldom can, because a column command
       // closes its row when no other queued entry hits it.
       $display("PRE meeting a settled row hit: %0d idle or conflict, %0d urgent refresh",
                pre_on_hit, urgent_pre_on_hit);
+      $display("column commands in the first cycle of an urgent refresh: %0d", urgent_first_col);
       if (urgent_pre_on_hit == 0) begin
         log.fail("no urgent-refresh PRE met a row hit of its bank");
       end

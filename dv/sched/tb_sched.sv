@@ -50,6 +50,22 @@ module tb_sched;
       .busy_o             (vif.busy_o)
   );
 
+  // ---- Row commands dropped for bank state ------------------------------------
+
+  int unsigned row_state_drops;
+
+  initial row_state_drops = 0;
+
+  always @(posedge clk) begin
+    if (vif.rst_ni && u_dut.issue_enable && u_dut.u_row.cmd_q.valid &&
+        (((u_dut.u_row.cmd_q.op == ROW_PRE) && !u_dut.u_row.cmd_open) ||
+         ((u_dut.u_row.cmd_q.op inside {ROW_ACT, ROW_REFPB}) && u_dut.u_row.cmd_open))) begin
+      row_state_drops++;
+    end
+  end
+
+  final $display("row commands dropped because their bank changed state: %0d", row_state_drops);
+
   initial begin
     sched_env env;
     int unsigned seed;

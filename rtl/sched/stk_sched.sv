@@ -267,27 +267,58 @@ module stk_sched
     end
   end
 
+  // ---- Old-data slots -------------------------------------------------------
+
+  logic                 rmw_slot_avail;
+  logic [RMW_IDX_W-1:0] rmw_free_index;
+
+  always_comb begin
+    rmw_slot_avail = 1'b0;
+    rmw_free_index = '0;
+    for (int i = RMW_DEPTH - 1; i >= 0; i--) begin
+      if (!rmw_busy_q[i]) begin
+        rmw_slot_avail = 1'b1;
+        rmw_free_index = RMW_IDX_W'(i);
+      end
+    end
+  end
+
   // ---- Bank summaries --------------------------------------------------------
   // bank_two_hits counts the entry in the enqueue stage as a hit when the
   // bank is open on its row, so a stream to one row keeps the row open.
 
-  logic [NUM_BANKS-1:0] bank_pending;
-  logic [NUM_BANKS-1:0] bank_hit;
-  logic [NUM_BANKS-1:0] bank_two_hits;
-  logic                 stage_state_hit;
+  logic       [NUM_BANKS-1:0] bank_pending;
+  logic       [NUM_BANKS-1:0] bank_hit;
+  logic       [NUM_BANKS-1:0] bank_keep;
+  logic       [NUM_BANKS-1:0] bank_two_hits;
+  logic                       stage_state_hit;
+  entry_vec_t                 hit_can_issue;
 
   assign stage_state_hit = stage_valid_q && bank_state_i[stage_q.bank].open &&
       (bank_state_i[stage_q.bank].row == stage_q.row);
+
+  // A row hit holds its row against older entries only while it can issue.
+  // A hit with a dependency, or an RMW read with no free old-data slot, may be
+  // waiting for an entry that needs another row of the same bank.
+  always_comb begin
+    for (int unsigned i = 0; i < DEPTH; i++) begin
+      hit_can_issue[i] = dep_clear[i] && !(entry_is_rmw[i] && phase_read[i] && !rmw_slot_avail);
+    end
+  end
 
   always_comb begin
     logic [NUM_BANKS-1:0] seen_one;
     bank_pending  = '0;
     bank_hit      = '0;
+    bank_keep     = '0;
     seen_one      = '0;
     bank_two_hits = '0;
     for (int unsigned i = 0; i < DEPTH; i++) begin
       if (pend_q[i]) begin
         bank_pending[bank_q[i]] = 1'b1;
+      end
+      if (pend_q[i] && settled_q[i] && hit_q[i] && hit_can_issue[i]) begin
+        bank_keep[bank_q[i]] = 1'b1;
       end
       if (pend_q[i] && settled_q[i] && hit_q[i]) begin
         bank_hit[bank_q[i]] = 1'b1;
@@ -319,12 +350,12 @@ module stk_sched
   entry_vec_t                            age_first       [DEPTH];
 
   // An entry asks for an ACT when its bank is closed, or for a PRE when its
-  // bank is open on a row that no queued entry hits.
+  // bank is open on a row that no queued entry able to issue hits.
   always_comb begin
     for (int unsigned i = 0; i < DEPTH; i++) begin
       row_request[i] = pend_q[i] && settled_q[i] && dep_clear[i] && !hit_q[i] &&
           !phase_wait[i] && !pick_block[bank_q[i]] &&
-          (entry_bank_open[i] ? (!bank_hit[bank_q[i]] && entry_pre_next[i]) : entry_act_next[i]);
+          (entry_bank_open[i] ? (!bank_keep[bank_q[i]] && entry_pre_next[i]) : entry_act_next[i]);
     end
   end
 
@@ -370,27 +401,14 @@ module stk_sched
   // Column picker
   // ==========================================================================
 
-  logic                       credit_avail;
-  logic                       rmw_slot_avail;
-  logic       [RMW_IDX_W-1:0] rmw_free_index;
-  entry_vec_t                 col_base;
-  entry_vec_t                 col_want_rd;
-  entry_vec_t                 col_request;
-  entry_vec_t                 col_grant;
-  entry_vec_t                 ap_allowed;
+  logic       credit_avail;
+  entry_vec_t col_base;
+  entry_vec_t col_want_rd;
+  entry_vec_t col_request;
+  entry_vec_t col_grant;
+  entry_vec_t ap_allowed;
 
   assign credit_avail = (credit_q != '0);
-
-  always_comb begin
-    rmw_slot_avail = 1'b0;
-    rmw_free_index = '0;
-    for (int i = RMW_DEPTH - 1; i >= 0; i--) begin
-      if (!rmw_busy_q[i]) begin
-        rmw_slot_avail = 1'b1;
-        rmw_free_index = RMW_IDX_W'(i);
-      end
-    end
-  end
 
   // Candidates are ranked by age alone. Age caps, batch direction and the
   // latency class will add priority levels in front of this vector.

@@ -83,10 +83,22 @@ module stk_sched_row
   end
 
   // The column picker skips every bank that this cycle's row command closes
-  // or refreshes, whether or not the command turns out to be legal.
+  // or refreshes, whether or not the command turns out to be legal. Its
+  // urgent-refresh mask is registered to keep the refresh request off the
+  // column path, so a column command can still issue in the first urgent cycle.
+  logic [NUM_BANKS-1:0] urgent_col_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      urgent_col_q <= '0;
+    end else begin
+      urgent_col_q <= urgent_banks;
+    end
+  end
+
   always_comb begin
     for (int unsigned b = 0; b < NUM_BANKS; b++) begin
-      col_block_o[b] = urgent_banks[b] || cmd_all_bank ||
+      col_block_o[b] = urgent_col_q[b] || cmd_all_bank ||
           (cmd_q.valid && (cmd_q.op == ROW_PRE || cmd_q.op == ROW_REFPB) &&
            (32'(cmd_q.bank) == b));
     end
@@ -278,6 +290,12 @@ module stk_sched_row
   assert property (@(posedge clk_i) disable iff (!rst_ni) act_fire_o |-> !urgent_banks[act_bank_o]);
   a_act_closed_bank :
   assert property (@(posedge clk_i) disable iff (!rst_ni) act_fire_o |-> !bank_open[act_bank_o]);
+  a_pre_open_bank :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (fire && (cmd_q.op == ROW_PRE)) |-> bank_open[cmd_q.bank]);
+  a_refpb_closed_bank :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (fire && (cmd_q.op == ROW_REFPB)) |-> !bank_open[cmd_q.bank]);
   a_entry_not_blocked :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       entry_valid_i |-> !pick_block_o[entry_bank_i]);
