@@ -139,6 +139,7 @@ module stk_chan_rsp #(
       .WIDTH(RSP_W)
   ) u_ram (
       .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
       .wr_en_i  (push_valid_i),
       .wr_addr_i(alloc_idx),
       .wr_data_i(push_rsp_i),

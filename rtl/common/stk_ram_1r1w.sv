@@ -4,11 +4,12 @@
 // ============================================================================
 
 module stk_ram_1r1w #(
-    parameter int unsigned DEPTH  = 64,
-    parameter int unsigned WIDTH  = 32,
+    parameter  int unsigned DEPTH  = 64,
+    parameter  int unsigned WIDTH  = 32,
     localparam int unsigned ADDR_W = (DEPTH <= 1) ? 1 : $clog2(DEPTH)
 ) (
     input  logic              clk_i,
+    input  logic              rst_ni,
     input  logic              wr_en_i,
     input  logic [ADDR_W-1:0] wr_addr_i,
     input  logic [ WIDTH-1:0] wr_data_i,
@@ -34,11 +35,13 @@ module stk_ram_1r1w #(
   end
 
   // ---- Assertions ------------------------------------------------------------
+  // The RAM itself has no reset. rst_ni only keeps the checks quiet while the
+  // logic that drives the RAM is in reset.
 `ifndef SYNTHESIS
   a_wr_addr_range :
-  assert property (@(posedge clk_i) wr_en_i |-> (32'(wr_addr_i) < DEPTH));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_en_i |-> (32'(wr_addr_i) < DEPTH));
   a_rd_addr_range :
-  assert property (@(posedge clk_i) rd_en_i |-> (32'(rd_addr_i) < DEPTH));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_en_i |-> (32'(rd_addr_i) < DEPTH));
 `endif
 
 endmodule

@@ -88,6 +88,7 @@ module stk_port_ram_fifo #(
       .WIDTH(WIDTH)
   ) u_ram (
       .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
       .wr_en_i  (ram_write),
       .wr_addr_i(wr_ptr_q),
       .wr_data_i(WIDTH'(push_data_i)),

@@ -93,6 +93,7 @@ module stk_port_rbuf #(
       .WIDTH(WIDTH)
   ) u_ram (
       .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
       .wr_en_i  (rsp_valid_i),
       .wr_addr_i(rsp_slot),
       .wr_data_i({rsp_i.resp, rsp_i.data}),

@@ -66,6 +66,7 @@ module stk_port_wbuf #(
       .WIDTH(WIDTH)
   ) u_ram (
       .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
       .wr_en_i  (wr_en_i),
       .wr_addr_i(wr_index_i),
       .wr_data_i(WIDTH'(wr_data_i)),

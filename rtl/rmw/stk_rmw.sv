@@ -138,6 +138,7 @@ module stk_rmw #(
       .WIDTH(WBUF_W)
   ) u_wbuf (
       .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
       .wr_en_i  (alloc_q.valid),
       .wr_addr_i(WBUF_ADDR_W'(alloc_q.entry)),
       .wr_data_i(wdata_i),
@@ -151,6 +152,7 @@ module stk_rmw #(
       .WIDTH(OLD_W)
   ) u_old (
       .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
       .wr_en_i  (fill_i.valid),
       .wr_addr_i(OLD_ADDR_W'(fill_i.slot)),
       .wr_data_i(fill_line),
