@@ -1,0 +1,59 @@
+#!/usr/bin/env bash
+# ============================================================================
+# run_top.sh
+# Runs top-level test:seed pairs and sums up
+# ============================================================================
+
+set -u
+build=$1
+shift
+failed=()
+known=()
+passed=0
+
+# Runs named in TOP_KNOWN_FAIL are known issues (doc/known_issues.rst). They
+# still run and report, but their failure does not fail the target.
+known_fail=" ${TOP_KNOWN_FAIL:-} "
+
+for run in "$@"; do
+  test=${run%%:*}
+  seed=${run##*:}
+  log=$build/$test.$seed.log
+  args=(+test=$test +seed=$seed +verilator+seed+$seed)
+  binary=$build/Vstk_tb_top
+  case $test in
+    selftest) binary=$build/Vstk_tb_selftest; args=(+seed=$seed) ;;
+    random_init) args=(+test=random +seed=$seed +verilator+seed+$seed +verilator+rand+reset+2 +txns=150) ;;
+    r6_refresh_limit_per_bank) args=(+test=r6_refresh_limit +per_bank +periods=8 +seed=$seed +verilator+seed+$seed) ;;
+    r3_conflict_all_bank) args=(+test=r3_conflict +all_bank +seed=$seed +verilator+seed+$seed) ;;
+    r6_refresh_limit_long) args=(+test=r6_refresh_limit +periods=8 +seed=$seed +verilator+seed+$seed) ;;
+  esac
+  start=$SECONDS
+  timeout 600 "$binary" "${args[@]}" > "$log" 2>&1
+  status=$?
+  if [ $status -eq 0 ] && grep -q "^PASS:" "$log"; then
+    passed=$((passed + 1))
+    echo "PASS: top $test seed $seed ($((SECONDS - start)) s)"
+    case $known_fail in *" $run "*) echo "NOTE: $run is listed as a known failure but passed" ;; esac
+  else
+    case $known_fail in
+      *" $run "*)
+        known+=("$run")
+        echo "XFAIL: top $test seed $seed, known issue (exit $status, see $log)" ;;
+      *)
+        failed+=("$run")
+        echo "FAIL: top $test seed $seed (exit $status, see $log)" ;;
+    esac
+    grep -m 5 -E "^(ERROR|FAIL)|%Error|%Fatal|Assertion" "$log" | sed 's/^/      /'
+  fi
+done
+
+if [ ${#known[@]} -ne 0 ]; then
+  echo "XFAIL: ${#known[@]} known failures: ${known[*]}"
+fi
+
+if [ ${#failed[@]} -ne 0 ]; then
+  echo "FAIL: test-top, ${#failed[@]} of $# runs failed: ${failed[*]}"
+  exit 1
+fi
+echo "PASS: test-top, $passed runs"

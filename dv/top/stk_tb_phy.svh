@@ -1,0 +1,1037 @@
+// ============================================================================
+// stk_tb_phy.svh
+// PHY and stack model with its own timing checker
+// ============================================================================
+
+typedef enum int {
+  K_NONE,
+  K_ACT,
+  K_PRE,
+  K_PREA,
+  K_REFAB,
+  K_REFPB,
+  K_MRS,
+  K_PDE,
+  K_PDX,
+  K_SRE,
+  K_SRX,
+  K_RD,
+  K_RDA,
+  K_WR,
+  K_WRA
+} stk_tb_kind_e;
+
+typedef struct {
+  bit           valid;
+  stk_tb_kind_e kind;
+  longint       t;
+  longint       cycle;
+  int unsigned  slot;
+  int unsigned  bank;
+  int unsigned  addr;
+  bit           automatic_pre;
+} stk_tb_cmd_t;
+
+function automatic stk_tb_cmd_t stk_tb_no_cmd();
+  stk_tb_cmd_t cmd;
+  cmd.valid = 0;
+  cmd.kind = K_NONE;
+  cmd.t = 0;
+  cmd.cycle = 0;
+  cmd.slot = 0;
+  cmd.bank = 0;
+  cmd.addr = 0;
+  cmd.automatic_pre = 0;
+  return cmd;
+endfunction
+
+function automatic bit stk_tb_is_column(stk_tb_kind_e kind);
+  return kind inside {K_RD, K_RDA, K_WR, K_WRA};
+endfunction
+
+function automatic string stk_tb_cmd_text(stk_tb_cmd_t cmd);
+  string name;
+  if (!cmd.valid) return "(none)";
+  name = cmd.kind.name();
+  name = name.substr(2, name.len() - 1);
+  if (cmd.automatic_pre) name = {"auto-PRE of ", name};
+  case (cmd.kind)
+    K_ACT:
+    return $sformatf(
+        "%s bg%0d ba%0d row 0x%0h at cycle %0d slot %0d",
+        name,
+        cmd.bank / 4,
+        cmd.bank % 4,
+        cmd.addr,
+        cmd.cycle,
+        cmd.slot
+    );
+    K_RD, K_RDA, K_WR, K_WRA:
+    return $sformatf(
+        "%s bg%0d ba%0d col %0d at cycle %0d slot %0d",
+        name,
+        cmd.bank / 4,
+        cmd.bank % 4,
+        cmd.addr,
+        cmd.cycle,
+        cmd.slot
+    );
+    K_PRE, K_REFPB:
+    return $sformatf(
+        "%s bg%0d ba%0d at cycle %0d slot %0d",
+        name,
+        cmd.bank / 4,
+        cmd.bank % 4,
+        cmd.cycle,
+        cmd.slot
+    );
+    K_MRS: return $sformatf("%s 0x%04h at cycle %0d slot %0d", name, cmd.addr, cmd.cycle, cmd.slot);
+    default: return $sformatf("%s at cycle %0d slot %0d", name, cmd.cycle, cmd.slot);
+  endcase
+endfunction
+
+// ---- Pending write data ----------------------------------------------------
+
+class stk_tb_phy_write;
+  longint      cycle;
+  int unsigned key;
+  stk_word_t   word;
+  bit          arrived;
+endclass
+
+class stk_tb_phy_read;
+  longint          cycle;
+  int unsigned     key;
+  stk_word_t       word;
+  stk_tb_phy_write source;
+endclass
+
+typedef struct {
+  int unsigned channel;
+  int unsigned key;
+  longint      cycle;
+} stk_tb_phy_event_t;
+
+// ---- One pseudo-channel ----------------------------------------------------
+
+class stk_tb_phy_chan;
+  typedef enum int {
+    PH_OFF,
+    PH_MRS,
+    PH_RUN
+  } phase_e;
+  typedef enum int {
+    PW_ACTIVE,
+    PW_DOWN,
+    PW_SELF
+  } power_e;
+
+  int unsigned       channel;
+  stk_tb_rng         rng;
+  stk_tb_setup       setup;
+
+  // ---- Timing sets -----------------------------------------------------------
+  // Set 0 is in force. During a commit window set 1 holds the new values.
+  int unsigned       timing                      [        2] [NUM_TIMING];
+  bit                commit_open;
+  string             last_new_fail_text;
+  longint            first_old_fail_t;
+  string             first_old_fail_text;
+
+  int unsigned       read_latency;
+  int unsigned       write_latency;
+
+  // ---- Init phase ------------------------------------------------------------
+  phase_e            phase;
+  int unsigned       mrs_index;
+  stk_tb_cmd_t       last_mrs_cmd;
+  longint            run_from_cycle;
+
+  // ---- Storage ---------------------------------------------------------------
+  stk_word_t         memory[int unsigned];
+  bit                stored_poison[int unsigned];
+
+  // ---- Bank and channel history ----------------------------------------------
+  bit                open                        [NUM_BANKS];
+  int unsigned       open_row                    [NUM_BANKS];
+  bit                auto_pending                [NUM_BANKS];
+  stk_tb_cmd_t       auto_cmd                    [NUM_BANKS];
+  stk_tb_cmd_t       last_act                    [NUM_BANKS];
+  stk_tb_cmd_t       last_pre                    [NUM_BANKS];
+  stk_tb_cmd_t       last_rd                     [NUM_BANKS];
+  stk_tb_cmd_t       last_wr                     [NUM_BANKS];
+  stk_tb_cmd_t       last_refpb                  [NUM_BANKS];
+  stk_tb_cmd_t       last_col_group              [        4];
+  stk_tb_cmd_t       last_wr_group               [        4];
+  stk_tb_cmd_t       last_rd_any;
+  stk_tb_cmd_t       last_refab;
+  stk_tb_cmd_t       last_prea;
+  stk_tb_cmd_t       last_pdx;
+  stk_tb_cmd_t       last_pde;
+  stk_tb_cmd_t       last_sre;
+  stk_tb_cmd_t       last_srx;
+  stk_tb_cmd_t       act_window                  [        $];
+  power_e            power;
+
+  // ---- Refresh accounting ----------------------------------------------------
+  bit                refresh_on;
+  longint            refresh_start_early;
+  longint            refresh_start_late;
+  longint            refresh_count               [NUM_BANKS];
+  int unsigned       owed_peak;
+
+  // ---- Data pipelines --------------------------------------------------------
+  stk_tb_phy_read    read_queue                  [        $];
+  stk_tb_phy_write   write_queue                 [        $];
+
+  // ---- Fault injection -------------------------------------------------------
+  stk_lane_mask_t    garbage_lanes;
+  int unsigned       error_percent;
+  int unsigned       error_max;
+  int unsigned       drop_next;
+  int unsigned       spurious_next;
+  stk_tb_phy_event_t dropped                     [        $];
+
+  // ---- Counters --------------------------------------------------------------
+  longint            count_act;
+  longint            count_rd;
+  longint            count_wr;
+  longint            count_refab;
+  longint            count_refpb;
+  longint            count_corrupted;
+  longint            count_spurious;
+  longint            busy_cycles;
+  longint            window_start;
+
+  function new(int unsigned channel, longint unsigned seed, stk_tb_setup setup);
+    this.channel = channel;
+    this.setup = setup;
+    rng = new(seed);
+    configure();
+    phase = PH_OFF;
+    clear_history();
+  endfunction
+
+  function void configure();
+    foreach (timing[0][i]) begin
+      timing[0][i] = setup.timing[i];
+      timing[1][i] = setup.timing[i];
+    end
+    read_latency  = setup.read_latency;
+    write_latency = setup.write_latency;
+  endfunction
+
+  function void clear_history();
+    stk_tb_cmd_t none;
+    none = stk_tb_no_cmd();
+    foreach (open[b]) begin
+      open[b] = 0;
+      auto_pending[b] = 0;
+      last_act[b] = none;
+      last_pre[b] = none;
+      last_rd[b] = none;
+      last_wr[b] = none;
+      last_refpb[b] = none;
+      refresh_count[b] = 0;
+    end
+    foreach (last_col_group[g]) begin
+      last_col_group[g] = none;
+      last_wr_group[g]  = none;
+    end
+    last_rd_any = none;
+    last_refab  = none;
+    last_prea   = none;
+    last_pdx    = none;
+    last_pde    = none;
+    last_sre    = none;
+    last_srx    = none;
+    last_mrs_cmd = none;
+    act_window.delete();
+    power = PW_ACTIVE;
+    refresh_on = 0;
+    commit_open = 0;
+  endfunction
+
+  // ---- Reset and training ----------------------------------------------------
+
+  // Host reset: pipelines are cut. A write whose data never came leaves
+  // garbage in its cell, as a real device would.
+  function void host_reset();
+    foreach (write_queue[i]) begin
+      memory[write_queue[i].key] = rng.word();
+      stored_poison.delete(write_queue[i].key);
+    end
+    write_queue.delete();
+    read_queue.delete();
+    phase = PH_OFF;
+    refresh_on = 0;
+    commit_open = 0;
+  endfunction
+
+  // Training resets the device state but keeps its contents.
+  function void trained();
+    clear_history();
+    configure();
+    mrs_index = 0;
+    run_from_cycle = stk_tb_log::cycle;
+    phase = (setup.init_len == 0) ? PH_RUN : PH_MRS;
+  endfunction
+
+  function void start_refresh(longint early_cycle, longint late_cycle);
+    refresh_on = 1;
+    refresh_start_early = early_cycle;
+    refresh_start_late = late_cycle;
+    foreach (refresh_count[b]) refresh_count[b] = 0;
+    owed_peak = 0;
+  endfunction
+
+  // ---- Timing commit window --------------------------------------------------
+
+  function void open_commit(stk_tb_timing_t new_timing);
+    for (int i = 0; i < NUM_TIMING; i++) timing[1][i] = new_timing[i];
+    commit_open = 1;
+    first_old_fail_t = -1;
+  endfunction
+
+  function void close_commit();
+    if (!commit_open) return;
+    for (int i = 0; i < NUM_TIMING; i++) timing[0][i] = timing[1][i];
+    commit_open = 0;
+  endfunction
+
+  // ---- Helpers ---------------------------------------------------------------
+
+  function void fail(string text);
+    stk_tb_log::error($sformatf("PHY ch%0d: %s", channel, text));
+  endfunction
+
+  function longint auto_time(int unsigned bank, int unsigned set);
+    longint value;
+    value = last_act[bank].t + timing[set][T_RAS];
+    if (last_rd[bank].valid && last_rd[bank].t + timing[set][T_RD2PRE] > value) begin
+      value = last_rd[bank].t + timing[set][T_RD2PRE];
+    end
+    if (last_wr[bank].valid && last_wr[bank].t + timing[set][T_WR2PRE] > value) begin
+      value = last_wr[bank].t + timing[set][T_WR2PRE];
+    end
+    return value;
+  endfunction
+
+  // Latest precharge of a bank, explicit or automatic
+  function stk_tb_cmd_t precharge_of(int unsigned bank, int unsigned set);
+    stk_tb_cmd_t result;
+    result = last_pre[bank];
+    if (auto_pending[bank]) begin
+      longint when;
+      when = auto_time(bank, set);
+      if (!result.valid || when > result.t) begin
+        result = auto_cmd[bank];
+        result.t = when;
+        result.automatic_pre = 1;
+      end
+    end
+    return result;
+  endfunction
+
+  function bit bank_idle(int unsigned bank, longint t, int unsigned set);
+    if (open[bank]) return 0;
+    if (auto_pending[bank] && auto_time(bank, set) > t) return 0;
+    return 1;
+  endfunction
+
+  function void need(ref string problems[$], input string rule, input stk_tb_cmd_t earlier,
+                     input stk_tb_cmd_t now, input int unsigned spacing);
+    if (earlier.valid && now.t - earlier.t < longint'(spacing)) begin
+      problems.push_back($sformatf(
+                         "%s (%0d clocks) violated: %s then %s, %0d apart",
+                         rule,
+                         spacing,
+                         stk_tb_cmd_text(
+                             earlier
+                         ),
+                         stk_tb_cmd_text(
+                             now
+                         ),
+                         now.t - earlier.t
+                         ));
+    end
+  endfunction
+
+  // ---- Rule check --------------------------------------------------------------
+  // Collects every rule that the command breaks under timing set 'set'.
+
+  function void check(stk_tb_cmd_t cmd, int unsigned set, ref string problems[$]);
+    int unsigned group;
+    group = cmd.bank / 4;
+
+    // any command
+    need(problems, "T_RFC_AB REFAB to any command", last_refab, cmd, timing[set][T_RFC_AB]);
+    if (cmd.kind != K_MRS) begin
+      need(problems, "T_MOD MRS to non-MRS", last_mrs_cmd, cmd, timing[set][T_MOD]);
+    end
+    need(problems, "T_XP PDX to any command", last_pdx, cmd, timing[set][T_XP]);
+    need(problems, "T_XS SRX to any command", last_srx, cmd, timing[set][T_XS]);
+    if (power == PW_DOWN && cmd.kind != K_PDX) begin
+      problems.push_back($sformatf("%s while in power-down", stk_tb_cmd_text(cmd)));
+    end
+    if (power == PW_SELF && cmd.kind != K_SRX) begin
+      problems.push_back($sformatf("%s while in self-refresh", stk_tb_cmd_text(cmd)));
+    end
+
+    case (cmd.kind)
+      K_ACT: begin
+        if (open[cmd.bank]) begin
+          problems.push_back($sformatf(
+                             "ACT to an open bank: %s after %s",
+                             stk_tb_cmd_text(
+                                 cmd
+                             ),
+                             stk_tb_cmd_text(
+                                 last_act[cmd.bank]
+                             )
+                             ));
+        end
+        need(problems, "T_RC ACT to ACT same bank", last_act[cmd.bank], cmd, timing[set][T_RC]);
+        need(problems, "T_RP PRE to ACT same bank", precharge_of(cmd.bank, set), cmd,
+             timing[set][T_RP]);
+        need(problems, "T_RP PREA to ACT", last_prea, cmd, timing[set][T_RP]);
+        for (int b = 0; b < NUM_BANKS; b++) begin
+          if (b == cmd.bank) begin
+            need(problems, "T_RFC_PB REFPB to ACT same bank", last_refpb[b], cmd,
+                 timing[set][T_RFC_PB]);
+          end else begin
+            need(problems, "T_RREFD REFPB to ACT different bank", last_refpb[b], cmd,
+                 timing[set][T_RREFD]);
+            if (b / 4 == group) begin
+              need(problems, "T_RRD_L ACT to ACT same bank group", last_act[b], cmd,
+                   timing[set][T_RRD_L]);
+            end else begin
+              need(problems, "T_RRD_S ACT to ACT different bank group", last_act[b], cmd,
+                   timing[set][T_RRD_S]);
+            end
+          end
+        end
+        if (act_window.size() >= 4) begin
+          need(problems, "T_FAW fifth ACT in the window", act_window[act_window.size()-4], cmd,
+               timing[set][T_FAW]);
+        end
+      end
+
+      K_PRE: begin
+        need(problems, "T_RAS ACT to PRE", last_act[cmd.bank], cmd, timing[set][T_RAS]);
+        need(problems, "T_RD2PRE RD to PRE", last_rd[cmd.bank], cmd, timing[set][T_RD2PRE]);
+        need(problems, "T_WR2PRE WR to PRE", last_wr[cmd.bank], cmd, timing[set][T_WR2PRE]);
+      end
+
+      K_PREA: begin
+        for (int b = 0; b < NUM_BANKS; b++) begin
+          if (open[b]) begin
+            need(problems, "T_RAS ACT to PREA", last_act[b], cmd, timing[set][T_RAS]);
+            need(problems, "T_RD2PRE RD to PREA", last_rd[b], cmd, timing[set][T_RD2PRE]);
+            need(problems, "T_WR2PRE WR to PREA", last_wr[b], cmd, timing[set][T_WR2PRE]);
+          end
+        end
+      end
+
+      K_REFAB, K_MRS, K_SRE: begin
+        for (int b = 0; b < NUM_BANKS; b++) begin
+          if (!bank_idle(b, cmd.t, set)) begin
+            problems.push_back(
+                $sformatf("%s with bg%0d ba%0d not precharged", stk_tb_cmd_text(cmd), b / 4, b % 4
+                ));
+          end
+        end
+      end
+
+      K_REFPB: begin
+        if (!bank_idle(cmd.bank, cmd.t, set)) begin
+          problems.push_back($sformatf("%s to a bank that is not precharged", stk_tb_cmd_text(cmd)
+                             ));
+        end
+        need(problems, "T_RP PRE to REFPB same bank", precharge_of(cmd.bank, set), cmd,
+             timing[set][T_RP]);
+        for (int b = 0; b < NUM_BANKS; b++) begin
+          if (b == cmd.bank) begin
+            need(problems, "T_RFC_PB REFPB to REFPB same bank", last_refpb[b], cmd,
+                 timing[set][T_RFC_PB]);
+          end else begin
+            need(problems, "T_RREFD REFPB to REFPB different bank", last_refpb[b], cmd,
+                 timing[set][T_RREFD]);
+          end
+        end
+      end
+
+      K_PDX: begin
+        if (power != PW_DOWN) problems.push_back({stk_tb_cmd_text(cmd), " outside power-down"});
+        need(problems, "T_CKE PDE to PDX", last_pde, cmd, timing[set][T_CKE]);
+      end
+
+      K_SRX: begin
+        if (power != PW_SELF) problems.push_back({stk_tb_cmd_text(cmd), " outside self-refresh"});
+        need(problems, "T_CKE SRE to SRX", last_sre, cmd, timing[set][T_CKE]);
+        need(problems, "T_CKESR SRE to SRX", last_sre, cmd, timing[set][T_CKESR]);
+      end
+
+      K_RD, K_RDA, K_WR, K_WRA: begin
+        bit is_read;
+        is_read = cmd.kind inside {K_RD, K_RDA};
+        if (!open[cmd.bank]) begin
+          problems.push_back($sformatf("%s to a bank with no open row", stk_tb_cmd_text(cmd)));
+        end
+        if (is_read) begin
+          need(problems, "T_RCD_RD ACT to RD", last_act[cmd.bank], cmd, timing[set][T_RCD_RD]);
+        end else begin
+          need(problems, "T_RCD_WR ACT to WR", last_act[cmd.bank], cmd, timing[set][T_RCD_WR]);
+          need(problems, "T_RD2WR RD to WR", last_rd_any, cmd, timing[set][T_RD2WR]);
+        end
+        for (int g = 0; g < 4; g++) begin
+          need(problems,
+               (g == group) ? "T_CCD_L column to column same bank group" :
+                                        "T_CCD_S column to column different bank group",
+               last_col_group[g], cmd, timing[set][(g==group)?T_CCD_L : T_CCD_S]);
+          if (is_read) begin
+            need(problems,
+                 (g == group) ? "T_WR2RD_L WR to RD same bank group" :
+                                          "T_WR2RD_S WR to RD different bank group",
+                 last_wr_group[g], cmd, timing[set][(g==group)?T_WR2RD_L : T_WR2RD_S]);
+          end
+        end
+      end
+
+      default: ;
+    endcase
+  endfunction
+
+  // ---- State update ------------------------------------------------------------
+
+  function void apply(stk_tb_cmd_t cmd);
+    int unsigned group;
+    group = cmd.bank / 4;
+    case (cmd.kind)
+      K_ACT: begin
+        open[cmd.bank] = 1;
+        open_row[cmd.bank] = cmd.addr;
+        auto_pending[cmd.bank] = 0;
+        last_act[cmd.bank] = cmd;
+        act_window.push_back(cmd);
+        if (act_window.size() > 4) void'(act_window.pop_front());
+        count_act++;
+      end
+      K_PRE: begin
+        open[cmd.bank] = 0;
+        last_pre[cmd.bank] = cmd;
+      end
+      K_PREA: begin
+        foreach (open[b]) begin
+          open[b] = 0;
+          last_pre[b] = cmd;
+        end
+        last_prea = cmd;
+      end
+      K_REFAB: begin
+        last_refab = cmd;
+        foreach (refresh_count[b]) refresh_count[b]++;
+        count_refab++;
+      end
+      K_REFPB: begin
+        last_refpb[cmd.bank] = cmd;
+        refresh_count[cmd.bank]++;
+        count_refpb++;
+      end
+      K_MRS:   last_mrs_cmd = cmd;
+      K_PDE: begin
+        power = PW_DOWN;
+        last_pde = cmd;
+      end
+      K_PDX: begin
+        power = PW_ACTIVE;
+        last_pdx = cmd;
+      end
+      K_SRE: begin
+        power = PW_SELF;
+        last_sre = cmd;
+      end
+      K_SRX: begin
+        power = PW_ACTIVE;
+        last_srx = cmd;
+      end
+      K_RD, K_RDA, K_WR, K_WRA: begin
+        if (cmd.kind inside {K_RD, K_RDA}) begin
+          last_rd[cmd.bank] = cmd;
+          last_rd_any = cmd;
+          count_rd++;
+        end else begin
+          last_wr[cmd.bank] = cmd;
+          last_wr_group[group] = cmd;
+          count_wr++;
+        end
+        last_col_group[group] = cmd;
+        if (cmd.kind inside {K_RDA, K_WRA}) begin
+          open[cmd.bank] = 0;
+          auto_pending[cmd.bank] = 1;
+          auto_cmd[cmd.bank] = cmd;
+        end
+      end
+      default: ;
+    endcase
+  endfunction
+
+  // ---- One command through the init phases and the checker --------------------
+
+  function void command(stk_tb_cmd_t cmd);
+    string problems_old[$];
+    string problems_new[$];
+
+    if (phase == PH_OFF) begin
+      fail($sformatf("%s before training completed", stk_tb_cmd_text(cmd)));
+      return;
+    end
+
+    if (phase == PH_MRS) begin
+      if (cmd.kind != K_MRS) begin
+        fail($sformatf("%s during the mode-register sequence", stk_tb_cmd_text(cmd)));
+      end else begin
+        bit [31:0] entry;
+        entry = setup.init_entry[mrs_index];
+        if (cmd.addr != {entry[31:24], entry[23:16]}) begin
+          fail($sformatf(
+               "init entry %0d: expected MRS 0x%02h%02h, saw %s",
+               mrs_index,
+               entry[31:24],
+               entry[23:16],
+               stk_tb_cmd_text(
+                   cmd
+               )
+               ));
+        end
+        if (mrs_index > 0) begin
+          bit [31:0] previous;
+          previous = setup.init_entry[mrs_index-1];
+          if (cmd.cycle - last_mrs_cmd.cycle < longint'(previous[15:0])) begin
+            fail($sformatf(
+                 "init entry %0d issued %0d cycles after entry %0d, WAIT is %0d",
+                 mrs_index,
+                 cmd.cycle - last_mrs_cmd.cycle,
+                 mrs_index - 1,
+                 previous[15:0]
+                 ));
+          end
+        end
+        mrs_index++;
+        if (mrs_index == setup.init_len) begin
+          phase = PH_RUN;
+          run_from_cycle = cmd.cycle + longint'(entry[15:0]);
+        end
+      end
+    end else if (cmd.kind == K_MRS) begin
+      fail($sformatf("%s after the mode-register sequence", stk_tb_cmd_text(cmd)));
+    end else if (cmd.cycle < run_from_cycle) begin
+      fail($sformatf(
+           "%s before the WAIT of the last init entry ran out (cycle %0d)",
+           stk_tb_cmd_text(
+               cmd
+           ),
+           run_from_cycle
+           ));
+    end
+
+    check(cmd, 0, problems_old);
+    if (!commit_open) begin
+      foreach (problems_old[i]) fail(problems_old[i]);
+    end else begin
+      // The channel applies the commit at some point in the window. Every
+      // command before it must meet the old set and every command after it
+      // the new set.
+      check(cmd, 1, problems_new);
+      if (problems_old.size() != 0 && problems_new.size() != 0) begin
+        fail({"meets neither the old nor the new timing: ", problems_new[0]});
+      end
+      if (problems_new.size() != 0) begin
+        last_new_fail_text = problems_new[0];
+        if (first_old_fail_t >= 0) begin
+          fail({
+               "old timing used after new timing: ",
+               first_old_fail_text,
+               " ; later ",
+               last_new_fail_text
+               });
+        end
+      end
+      if (problems_old.size() != 0 && first_old_fail_t < 0) begin
+        first_old_fail_t = cmd.t;
+        first_old_fail_text = problems_old[0];
+      end
+    end
+    apply(cmd);
+  endfunction
+
+  // ---- Cycle interface -----------------------------------------------------------
+
+  function void drive(longint cycle, output stk_phy_rdata_t rdata);
+    rdata.valid = 0;
+    rdata.data  = '0;
+    if (read_queue.size() != 0 && read_queue[0].cycle < cycle) begin
+      fail($sformatf("read return for cycle %0d was never driven", read_queue[0].cycle));
+      void'(read_queue.pop_front());
+    end
+    if (read_queue.size() != 0 && read_queue[0].cycle == cycle) begin
+      stk_tb_phy_read entry;
+      stk_word_t      word;
+      entry = read_queue.pop_front();
+      if (entry.source != null) begin
+        if (!entry.source.arrived) begin
+          fail($sformatf(
+               "RD returning at cycle %0d needs the data of a WR that arrives at %0d",
+               cycle,
+               entry.source.cycle
+               ));
+        end
+        word = entry.source.word;
+      end else begin
+        word = entry.word;
+      end
+      word = inject(word);
+      busy_cycles++;
+      if (drop_next > 0) begin
+        drop_next--;
+        dropped.push_back('{channel, entry.key, cycle});
+        stk_tb_log::info(
+            $sformatf(
+            "PHY ch%0d: read-valid dropped at cycle %0d (key 0x%0h)", channel, cycle, entry.key));
+        rdata.data = word;
+      end else begin
+        rdata.valid = 1;
+        rdata.data  = word;
+      end
+    end else if (spurious_next > 0) begin
+      spurious_next--;
+      count_spurious++;
+      rdata.valid = 1;
+      rdata.data  = rng.word();
+      stk_tb_log::info($sformatf("PHY ch%0d: spurious read-valid at cycle %0d", channel, cycle));
+    end
+  endfunction
+
+  function stk_word_t inject(stk_word_t word);
+    stk_word_t    original;
+    stk_lane_mask_t hit;
+    original = word;
+    hit = '0;
+    for (int lane = 0; lane < SYMBOLS; lane++) begin
+      if (garbage_lanes[lane]) begin
+        word[lane*8+:8] = word[lane*8+:8] ^ 8'(rng.range(1, 255));
+        hit[lane] = 1;
+      end
+    end
+    if (error_max > 0 && rng.chance(error_percent)) begin
+      int unsigned count;
+      count = rng.range(1, error_max);
+      while (count > 0) begin
+        int unsigned lane;
+        lane = rng.below(SYMBOLS);
+        if (!hit[lane] && !garbage_lanes[lane]) begin
+          word[lane*8+:8] = word[lane*8+:8] ^ 8'(rng.range(1, 255));
+          hit[lane] = 1;
+          count--;
+        end
+      end
+    end
+    if (word != original) count_corrupted++;
+    return word;
+  endfunction
+
+  function stk_word_t stored(int unsigned key);
+    if (memory.exists(key)) return memory[key];
+    return stk_tb_rs::encode(stk_tb_background(channel, key));
+  endfunction
+
+  function void sample (longint cycle, stk_phy_cmd_t cmd, stk_phy_wdata_t wdata);
+    stk_tb_cmd_t row;
+    stk_tb_cmd_t col;
+
+    // write data of an earlier WR
+    if (write_queue.size() != 0 && write_queue[0].cycle == cycle) begin
+      stk_tb_phy_write entry;
+      entry = write_queue.pop_front();
+      busy_cycles++;
+      if (!wdata.valid) begin
+        fail($sformatf("no write data at cycle %0d, WL after a WR", cycle));
+        entry.word = rng.word();
+      end else begin
+        entry.word = wdata.data;
+        if (stk_tb_rs::is_poisoned(wdata.data)) begin
+          stored_poison[entry.key] = 1;
+        end else begin
+          stored_poison.delete(entry.key);
+          if (!stk_tb_rs::is_codeword(wdata.data)) begin
+            fail($sformatf(
+                 "write data at cycle %0d (key 0x%0h) is neither a codeword nor poisoned: %0h",
+                 cycle,
+                 entry.key,
+                 wdata.data
+                 ));
+          end
+        end
+      end
+      entry.arrived = 1;
+      memory[entry.key] = entry.word;
+    end else if (wdata.valid) begin
+      fail($sformatf("write data at cycle %0d with no WR WL cycles before", cycle));
+    end
+
+    row = stk_tb_no_cmd();
+    col = stk_tb_no_cmd();
+    if (cmd.row.valid && cmd.row.op != ROW_NOP) begin
+      row.valid = 1;
+      row.cycle = cycle;
+      row.slot  = cmd.row.slot;
+      row.t     = cycle * SLOTS + cmd.row.slot;
+      row.bank  = {cmd.row.bank_group, cmd.row.bank};
+      row.addr  = cmd.row.addr;
+      case (cmd.row.op)
+        ROW_ACT: begin
+          row.kind = K_ACT;
+          row.addr = cmd.row.addr[ROW_W-1:0];
+        end
+        ROW_PRE:   row.kind = K_PRE;
+        ROW_PREA:  row.kind = K_PREA;
+        ROW_REFAB: row.kind = K_REFAB;
+        ROW_REFPB: row.kind = K_REFPB;
+        ROW_MRS:   row.kind = K_MRS;
+        ROW_PDE:   row.kind = K_PDE;
+        ROW_PDX:   row.kind = K_PDX;
+        ROW_SRE:   row.kind = K_SRE;
+        ROW_SRX:   row.kind = K_SRX;
+        default: begin
+          fail($sformatf("unknown row opcode %0d at cycle %0d", cmd.row.op, cycle));
+          row.valid = 0;
+        end
+      endcase
+    end
+    if (cmd.col.valid) begin
+      col.valid = 1;
+      col.cycle = cycle;
+      col.slot  = cmd.col.slot;
+      col.t     = cycle * SLOTS + cmd.col.slot;
+      col.bank  = {cmd.col.bank_group, cmd.col.bank};
+      col.addr  = cmd.col.column;
+      case (cmd.col.op)
+        COL_RD:  col.kind = K_RD;
+        COL_RDA: col.kind = K_RDA;
+        COL_WR:  col.kind = K_WR;
+        default: col.kind = K_WRA;
+      endcase
+    end
+
+    // same clock: row lane first
+    if (row.valid && (!col.valid || row.slot <= col.slot)) command(row);
+    if (col.valid) column(col);
+    if (row.valid && col.valid && row.slot > col.slot) command(row);
+
+    check_refresh(cycle);
+  endfunction
+
+  function void column(stk_tb_cmd_t col);
+    int unsigned key;
+    key = stk_tb_key(col.bank / 4, col.bank % 4, open[col.bank] ? open_row[col.bank] : 0, col.addr);
+    command(col);
+    if (col.kind inside {K_RD, K_RDA}) begin
+      stk_tb_phy_read entry;
+      entry = new();
+      entry.cycle = col.cycle + read_latency;
+      entry.key = key;
+      for (int i = write_queue.size() - 1; i >= 0; i--) begin
+        if (write_queue[i].key == key) begin
+          entry.source = write_queue[i];
+          break;
+        end
+      end
+      if (entry.source == null) entry.word = stored(key);
+      read_queue.push_back(entry);
+    end else begin
+      stk_tb_phy_write entry;
+      entry = new();
+      entry.cycle = col.cycle + write_latency;
+      entry.key = key;
+      write_queue.push_back(entry);
+    end
+  endfunction
+
+  // ---- Refresh interval --------------------------------------------------------
+  // Owed refreshes are T_REFI periods since init completed minus refreshes
+  // issued, per bank. The start is known to within the status poll, so the
+  // upper bound uses its late end and the lower bound its early end.
+
+  function void check_refresh(longint cycle);
+    longint fewest;
+    longint periods_late;
+    longint periods_early;
+    longint owed;
+    if (!refresh_on || phase != PH_RUN || power == PW_SELF) return;
+    fewest = refresh_count[0];
+    foreach (refresh_count[b]) if (refresh_count[b] < fewest) fewest = refresh_count[b];
+    periods_late = (cycle - refresh_start_late) * SLOTS / timing[0][T_REFI];
+    periods_early = (cycle + 1 - refresh_start_early) * SLOTS / timing[0][T_REFI];
+    owed = periods_late - fewest;
+    if (owed > longint'(owed_peak)) owed_peak = int'(owed);
+    if (owed > longint'(setup.postpone_max) + 1) begin
+      fail($sformatf(
+           "refresh owed %0d exceeds POSTPONE_MAX + 1 = %0d at cycle %0d",
+           owed,
+           setup.postpone_max + 1,
+           cycle
+           ));
+      refresh_on = 0;
+    end
+    foreach (refresh_count[b]) begin
+      if (refresh_count[b] > periods_early + longint'(setup.pullin_max)) begin
+        fail($sformatf(
+             "bg%0d ba%0d refreshed %0d times after %0d periods, PULLIN_MAX is %0d",
+             b / 4,
+             b % 4,
+             refresh_count[b],
+             periods_early,
+             setup.pullin_max
+             ));
+        refresh_on = 0;
+      end
+    end
+  endfunction
+
+  // ---- Backdoor ------------------------------------------------------------------
+
+  function void corrupt(int unsigned key, int unsigned symbols);
+    stk_word_t word;
+    bit [71:0] hit;
+    word = stored(key);
+    hit  = '0;
+    while (symbols > 0) begin
+      int unsigned lane;
+      lane = rng.below(SYMBOLS);
+      if (!hit[lane]) begin
+        word[lane*8+:8] = word[lane*8+:8] ^ 8'(rng.range(1, 255));
+        hit[lane] = 1;
+        symbols--;
+      end
+    end
+    memory[key] = word;
+    stored_poison.delete(key);
+  endfunction
+
+  function void start_window(longint cycle);
+    busy_cycles  = 0;
+    count_act    = 0;
+    count_rd     = 0;
+    count_wr     = 0;
+    count_refab  = 0;
+    count_refpb  = 0;
+    window_start = cycle;
+  endfunction
+
+  function bit idle();
+    return read_queue.size() == 0 && write_queue.size() == 0;
+  endfunction
+endclass
+
+// ---- The stack: four channels and the training handshake -------------------
+
+class stk_tb_phy_stack;
+  stk_tb_phy_chan chan[4];
+  stk_tb_setup    setup;
+
+  typedef enum int {
+    TR_IDLE,
+    TR_BUSY,
+    TR_ANSWERED
+  } train_e;
+  train_e      train_state;
+  int unsigned train_count;
+  longint      answered_cycle;
+  bit          fail_training;
+  bit          hang_training;
+  bit          done_pulse;
+  bit          error_pulse;
+
+  function new(stk_tb_setup setup, stk_tb_rng rng);
+    this.setup = setup;
+    foreach (chan[c]) chan[c] = new(c, rng.seed_for(100 + c), setup);
+    train_state = TR_IDLE;
+  endfunction
+
+  function void host_reset();
+    foreach (chan[c]) chan[c].host_reset();
+    train_state = TR_IDLE;
+    done_pulse  = 0;
+    error_pulse = 0;
+  endfunction
+
+  function void drive(longint cycle, output stk_phy_rdata_t rdata[4], output logic init_done,
+                      output logic init_error);
+    foreach (chan[c]) chan[c].drive(cycle, rdata[c]);
+    init_done  = done_pulse;
+    init_error = error_pulse;
+  endfunction
+
+  function void sample (longint cycle, bit reset_active, stk_phy_cmd_t cmd[4],
+                        stk_phy_wdata_t wdata[4], logic init_req);
+    done_pulse  = 0;
+    error_pulse = 0;
+    if (reset_active) begin
+      foreach (chan[c]) begin
+        if (cmd[c].row.valid || cmd[c].col.valid || wdata[c].valid) begin
+          chan[c].fail($sformatf("command or write data during reset at cycle %0d", cycle));
+        end
+      end
+      if (init_req) stk_tb_log::error("phy_init_req_o high during reset");
+      return;
+    end
+    case (train_state)
+      TR_IDLE: begin
+        if (init_req) begin
+          train_state = TR_BUSY;
+          train_count = 0;
+          stk_tb_log::info("PHY: training requested");
+          foreach (chan[c]) chan[c].phase = stk_tb_phy_chan::PH_OFF;
+        end
+      end
+      TR_BUSY: begin
+        // The request may fall unanswered only when the training time-out
+        // has run out.
+        if (!init_req) begin
+          if (setup.train_timeout == 0 || train_count + 2 < setup.train_timeout) begin
+            stk_tb_log::error($sformatf(
+                              "phy_init_req_o fell %0d cycles into training, time-out %0d",
+                              train_count,
+                              setup.train_timeout
+                              ));
+          end else begin
+            stk_tb_log::info($sformatf(
+                             "PHY: training request withdrawn after %0d cycles", train_count));
+          end
+          train_state = TR_IDLE;
+        end else begin
+          train_count++;
+          if (!hang_training && train_count >= setup.train_delay) begin
+            if (fail_training) begin
+              error_pulse = 1;
+            end else begin
+              done_pulse = 1;
+              foreach (chan[c]) chan[c].trained();
+            end
+            train_state = TR_ANSWERED;
+            answered_cycle = cycle;
+          end
+        end
+      end
+      TR_ANSWERED: begin
+        if (init_req && cycle > answered_cycle + 2) begin
+          stk_tb_log::error("phy_init_req_o still high two cycles after training answered");
+          train_state = TR_IDLE;
+        end
+        if (!init_req) train_state = TR_IDLE;
+      end
+      default: ;
+    endcase
+    foreach (chan[c]) chan[c].sample(cycle, cmd[c], wdata[c]);
+  endfunction
+endclass

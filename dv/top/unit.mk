@@ -1,0 +1,60 @@
+# ============================================================================
+# unit.mk
+# stk_axi top-level tests
+# ============================================================================
+
+UNIT_TESTS += test-top
+LONG_TESTS += test-top-long
+
+TOP_BUILD := $(BUILD)/top
+TOP_RTL   := $(shell cat rtl/stk_axi.f 2>/dev/null)
+TOP_TB    := dv/top/stk_tb_pkg.sv dv/top/stk_tb_top.sv
+TOP_INC   := $(wildcard dv/top/*.svh)
+TOP_SIM   := $(TOP_BUILD)/Vstk_tb_top
+TOP_SELF  := $(TOP_BUILD)/Vstk_tb_selftest
+
+# The decoders make a large model. Splitting its functions and building the
+# fast path at -O1 keeps the C++ build near four minutes with fast runs.
+TOP_CFLAGS := --output-split-cfuncs 2000 --output-split 20000 \
+  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+
+# Each entry is test:seed. The binary is built with random initial values,
+# and +verilator+rand+reset+2 turns them on for a run.
+TOP_CI_RUNS := \
+  selftest:1 smoke:1 random:1 random:2 random_hot:1 r1_busy_channel:1 \
+  r2_aw_before_w:1 r3_conflict:1 r6_refresh_limit:1 r7_read_valid:1 \
+  r8_partial_poison:1 r9_erasure_commit:1 r10_stream:1 erasure_errors:1 \
+  timing_commit:1 reset_mid:1 init_fail:1 map_rules:1 random_init:3
+
+# Runs that fail at this revision, each listed in doc/known_issues.rst
+TOP_KNOWN_FAIL :=
+
+TOP_LONG_RUNS := $(TOP_CI_RUNS) \
+  random:4 random:5 random:6 random:7 random_hot:2 random_hot:3 \
+  r3_conflict:2 r3_conflict:3 r3_conflict_all_bank:4 \
+  r6_refresh_limit_per_bank:2 r6_refresh_limit_long:2 \
+  erasure_errors:2 timing_commit:2 reset_mid:2 reset_mid:3 random_init:8 random_init:9
+
+.PHONY: test-top test-top-long
+
+$(TOP_SIM): $(TOP_RTL) $(TOP_TB) $(TOP_INC) rtl/stk_axi.f dv/top/unit.mk
+	@mkdir -p $(TOP_BUILD)
+	@$(VERILATOR) --binary --timing --assert -O2 --x-assign unique --x-initial unique \
+	  -Wno-fatal -Wno-lint -Wno-style $(LINT_WAIVERS) --build-jobs 2 $(TOP_CFLAGS) \
+	  -Idv/top --top-module stk_tb_top -Mdir $(TOP_BUILD)/obj -o ../Vstk_tb_top \
+	  $(TOP_RTL) $(TOP_TB) > $(TOP_BUILD)/build.log 2>&1 \
+	  || { tail -30 $(TOP_BUILD)/build.log; echo "FAIL: test-top (build, see $(TOP_BUILD)/build.log)"; exit 1; }
+
+$(TOP_SELF): rtl/common/stk_pkg.sv dv/top/stk_tb_pkg.sv dv/top/stk_tb_selftest.sv $(TOP_INC)
+	@mkdir -p $(TOP_BUILD)
+	@$(VERILATOR) --binary --timing -O1 -Wno-fatal -Wno-lint -Wno-style --build-jobs 2 \
+	  -Idv/top --top-module stk_tb_selftest -Mdir $(TOP_BUILD)/self -o ../Vstk_tb_selftest \
+	  rtl/common/stk_pkg.sv dv/top/stk_tb_pkg.sv dv/top/stk_tb_selftest.sv \
+	  > $(TOP_BUILD)/self.log 2>&1 \
+	  || { tail -30 $(TOP_BUILD)/self.log; echo "FAIL: test-top (selftest build)"; exit 1; }
+
+test-top: $(TOP_SIM) $(TOP_SELF)
+	@TOP_KNOWN_FAIL="$(TOP_KNOWN_FAIL)" dv/top/run_top.sh $(TOP_BUILD) $(TOP_CI_RUNS)
+
+test-top-long: $(TOP_SIM) $(TOP_SELF)
+	@TOP_KNOWN_FAIL="$(TOP_KNOWN_FAIL)" dv/top/run_top.sh $(TOP_BUILD) $(TOP_LONG_RUNS)
