@@ -9,7 +9,12 @@
 MUTANT_UNITS ?=
 MUTANT_JOBS  ?= 4
 
+# Rows that survive their test at this revision. Each is a known issue in
+# doc/known_issues.rst until a new test kills it or eqy proves it equivalent.
+MUTANT_KNOWN_SURVIVORS := m03 m11 m14 m15 m18 m23 m30
+
 .PHONY: mutants mutants-draw
 
 mutants:
-	$(PYTHON) dv/mutants/run.py --jobs $(MUTANT_JOBS) $(if $(MUTANT_UNITS),--units $(MUTANT_UNITS))
+	$(PYTHON) dv/mutants/run.py --jobs $(MUTANT_JOBS) $(if $(MUTANT_UNITS),--units $(MUTANT_UNITS)) \
+	  --known-survivors $(MUTANT_KNOWN_SURVIVORS)

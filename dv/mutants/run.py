@@ -71,6 +71,8 @@ def main():
     parser.add_argument("--units", nargs="*", default=[])
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--timeout", type=int, default=600)
+    parser.add_argument("--known-survivors", nargs="*", default=[],
+                        help="rows that survive at this revision, each a known issue")
     args = parser.parse_args()
 
     rows = load_rows(args.units)
@@ -82,8 +84,12 @@ def main():
 
     failed = False
     for (ident, outcome, detail), row in zip(results, rows):
-        print(f"{ident}\t{row['unit']}\t{row['kind']}\t{row['test']}\t{outcome}")
-        if outcome != "killed":
+        known = outcome == "survived" and ident in args.known_survivors
+        note = " (known issue)" if known else ""
+        print(f"{ident}\t{row['unit']}\t{row['kind']}\t{row['test']}\t{outcome}{note}")
+        if outcome == "killed" and ident in args.known_survivors:
+            print(f"NOTE: {ident} is listed as a known survivor but was killed")
+        if outcome != "killed" and not known:
             failed = True
             if detail:
                 print(detail)

@@ -19,4 +19,5 @@ or its line is gone, and later draws only add rows.
 `make mutants` (`run.py`) lints each mutant copy and runs its test. A failing
 test, the testbench's cycle watchdog included, kills the mutant. A build error
 or a wall-clock time-out is not a kill. The run fails unless every mutant is
-killed.
+killed, except the rows named in MUTANT_KNOWN_SURVIVORS (mutants.mk), each of
+which is a known issue until a new test kills it or eqy proves it equivalent.
