@@ -25,13 +25,6 @@ the failing tests stay in the suite.
        the merged line as good. STATUS.ERASURE_FULL and the interrupt report
        the state but do not prevent it. A per-line poison record outside the
        codeword is needed.
-   * - Random initial state (``random_init`` of ``make test-top``, seeds 3, 8
-       and 9, reported as XFAIL)
-     - From a random initial state every read after init returns SLVERR. The
-       words the stack model returns for lines not yet written have non-zero
-       syndromes, while every word the design writes is a codeword. The same
-       tests pass from a zero initial state. Whether the design or the
-       testbench depends on an initial value is not found yet.
    * - Surviving mutants m03, m11, m14, m15, m18, m23, m30
      - ``make mutants`` runs them and they survive their unit tests. m14 and
        m30 (idle-close count and the column mask of a registered PRE in

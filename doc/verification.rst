@@ -242,15 +242,11 @@ Peak owed refreshes under a one-bank flood      2            1
 with POSTPONE_MAX 1 (``r6_refresh_limit``)
 =============================================== ============ ==========
 
-The runs below fail at this revision. Each stays in the set and is listed in
-the known issues (known_issues.rst). ``make test-top`` reports them as XFAIL
-(``TOP_KNOWN_FAIL`` in dv/top/unit.mk) and fails on any other failure.
+Every run of the CI set passes at this revision. A run that fails later
+stays in the set, is listed in the known issues (known_issues.rst) and is named
+in ``TOP_KNOWN_FAIL`` (dv/top/unit.mk), which makes ``make test-top`` report it
+as XFAIL and fail on any other failure.
 
-======================== ===================================================================
-Run                      Failure
-======================== ===================================================================
-``random_init``          With random initial values every read after init returns SLVERR
-                         (seeds 3 and 8 to 12). The words read from the stack model for
-                         lines not yet written have non-zero syndromes. The cause, in the
-                         design or in the testbench, is not found yet.
-======================== ===================================================================
+Under ``+verilator+rand+reset+2`` Verilator gives class members and static
+members random starting values, so every testbench class sets each of its
+members in its constructor, and the top sets the static members before use.

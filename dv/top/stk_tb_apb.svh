@@ -29,6 +29,11 @@ class stk_tb_apb;
   function new(stk_tb_clock clock);
     this.clock = clock;
     req = '0;
+    phase = 0;
+    count_access = 0;
+    wait_states = 0;
+    release_cycle = 0;
+    wait_reported = 0;
   endfunction
 
   function void host_reset();

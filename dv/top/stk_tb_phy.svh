@@ -210,6 +210,22 @@ class stk_tb_phy_chan;
     configure();
     phase = PH_OFF;
     clear_history();
+
+    // Members start random under +verilator+rand+reset
+    garbage_lanes   = '0;
+    error_percent   = 0;
+    error_max       = 0;
+    drop_next       = 0;
+    spurious_next   = 0;
+    count_act       = 0;
+    count_rd        = 0;
+    count_wr        = 0;
+    count_refab     = 0;
+    count_refpb     = 0;
+    count_corrupted = 0;
+    count_spurious  = 0;
+    busy_cycles     = 0;
+    window_start    = 0;
   endfunction
 
   function void configure();

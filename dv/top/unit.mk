@@ -27,7 +27,7 @@ TOP_CI_RUNS := \
   timing_commit:1 reset_mid:1 init_fail:1 map_rules:1 random_init:3
 
 # Runs that fail at this revision, each listed in doc/known_issues.rst
-TOP_KNOWN_FAIL := random_init:3 random_init:8 random_init:9
+TOP_KNOWN_FAIL :=
 
 TOP_LONG_RUNS := $(TOP_CI_RUNS) \
   random:4 random:5 random:6 random:7 random_hot:2 random_hot:3 \
