@@ -248,5 +248,6 @@ in ``TOP_KNOWN_FAIL`` (dv/top/unit.mk), which makes ``make test-top`` report it
 as XFAIL and fail on any other failure.
 
 Under ``+verilator+rand+reset+2`` Verilator gives class members and static
-members random starting values, so every testbench class sets each of its
-members in its constructor, and the top sets the static members before use.
+members random starting values. The stack model and the APB driver set their
+members in their constructors, and the top sets the static members before use.
+The other classes have not been checked for the same fault.
