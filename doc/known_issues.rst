@@ -32,6 +32,11 @@ the failing tests stay in the suite.
        those paths rare. m03, m15, m18 and m23 move a loop bound one past the
        end of an array and are likely equivalent, but no eqy proof has been
        run. m11 (stk_chan_rsp free-entry search) needs a test or a proof.
+   * - Ordering model counterexamples
+     - The directed top-level tests for the model variants M1 to M5 and P1 to
+       P4 are not written yet. Section 6 of the ordering model document gives
+       the stimulus and expected outcome of each. P5 is covered by the
+       ``rmwslot`` phase of ``make test-sched``.
    * - Scheduler column mask coverage
      - The mask that keeps the column picker off the bank of a registered PRE
        or REFPB is exercised almost only together with urgent refresh, which
