@@ -143,6 +143,9 @@ module stk_chan_rd #(
     ecc_evt_o.valid   = dec_valid;
     ecc_evt_o.status  = dec_status;
     ecc_evt_o.missing = dec_tag.missing;
+    ecc_evt_o.scrub   = dec_tag.tag.scrub;
+    ecc_evt_o.record  = 1'b0;
+    ecc_evt_o.loc     = dec_tag.tag.loc;
   end
 
   // ---- Idle ------------------------------------------------------------------

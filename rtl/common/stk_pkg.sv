@@ -214,13 +214,26 @@ package stk_pkg;
     RESP_DECERR = 2'b11
   } stk_resp_e;
 
+  // ---- Line location in a channel ---------------------------------------------
+
+  typedef struct packed {
+    logic [BG_W-1:0]  bank_group;
+    logic [BA_W-1:0]  bank;
+    logic [ROW_W-1:0] row;
+    logic [COL_W-1:0] column;
+  } stk_line_loc_t;
+
   // ---- Admission request (port to channel) -----------------------------------
   // slot is the port response-buffer slot for a read and the port write-buffer
-  // index for a write.
+  // index for a write. A scrub is a partial write with no write data, and its
+  // port, slot and tenant are unused. lc is filled in by stk_qos at admission
+  // from the committed class flags, so ports leave it clear.
 
   typedef struct packed {
     logic                  write;
     logic                  partial;
+    logic                  scrub;
+    logic                  lc;
     stk_tenant_t           tenant;
     logic [PORT_W-1:0]     port;
     logic [RSP_SLOT_W-1:0] slot;
@@ -239,10 +252,12 @@ package stk_pkg;
 
   typedef struct packed {
     logic                  rmw;
+    logic                  scrub;
     logic [PORT_W-1:0]     port;
     logic [RSP_SLOT_W-1:0] slot;
     logic [ENTRY_W-1:0]    entry;
     logic [RMW_SLOT_W-1:0] rmw_slot;
+    stk_line_loc_t         loc;
   } stk_rd_tag_t;
 
   // ---- Line response (channel to port) ---------------------------------------
@@ -306,6 +321,21 @@ package stk_pkg;
     logic [ENTRY_W-1:0] entry;
   } stk_entry_evt_t;
 
+  // Write-buffer line taken by an enqueued write, RMW or scrub
+  typedef struct packed {
+    logic               valid;
+    logic [ENTRY_W-1:0] entry;
+    logic               scrub;
+  } stk_wbuf_alloc_t;
+
+  // RMW old line merged. skip retires the entry without a write, which only
+  // a scrub whose read needs no write-back does.
+  typedef struct packed {
+    logic               valid;
+    logic [ENTRY_W-1:0] entry;
+    logic               skip;
+  } stk_rmw_done_t;
+
   typedef struct packed {
     logic                  valid;
     logic [RMW_SLOT_W-1:0] slot;
@@ -319,10 +349,15 @@ package stk_pkg;
     stk_data_t             data;
   } stk_rmw_fill_t;
 
+  // One decoded line. record is set when the poison record held the line, and
+  // status then reads ECC_POISON whatever the decoder found.
   typedef struct packed {
     logic            valid;
     stk_ecc_status_t status;
     logic            missing;
+    logic            scrub;
+    logic            record;
+    stk_line_loc_t   loc;
   } stk_ecc_evt_t;
 
   // ---- Timing registers (DRAM clocks) ----------------------------------------
@@ -439,11 +474,115 @@ package stk_pkg;
 
   // ---- QoS registers ---------------------------------------------------------
 
-  localparam int unsigned QUANTUM_W = 8;
+  localparam int unsigned QUANTUM_W     = 8;
+  localparam int unsigned TOKEN_RATE_W  = 12;
+  localparam int unsigned TOKEN_FRAC_W  = 8;
+  localparam int unsigned TOKEN_DEPTH_W = 12;
+  localparam int unsigned STARVE_W      = 16;
+  localparam int unsigned AGE_CAP_W     = 12;
+  localparam int unsigned ENTRY_COUNT_W       = ENTRY_W + 1;
+  localparam int unsigned LC_PASS_W     = 4;
+
+  // Scheduler policy, committed with the QoS registers
+  typedef struct packed {
+    logic [AGE_CAP_W-1:0] age_cap_lc;
+    logic [AGE_CAP_W-1:0] age_cap_rd;
+    logic [AGE_CAP_W-1:0] age_cap_wr;
+    logic [ENTRY_COUNT_W-1:0]   wr_high;
+    logic [ENTRY_COUNT_W-1:0]   wr_low;
+    logic [ENTRY_COUNT_W-1:0]   wr_min_batch;
+    logic [AGE_CAP_W-1:0] lc_wait;
+    logic [LC_PASS_W-1:0] lc_pass_max;
+  } stk_sched_cfg_t;
+
+  // token_rate is in 1/256 line per cycle, token_depth in lines
+  typedef struct packed {
+    logic [NUM_TENANTS-1:0][QUANTUM_W-1:0]     quantum;
+    logic [NUM_TENANTS-1:0][TOKEN_RATE_W-1:0]  token_rate;
+    logic [NUM_TENANTS-1:0][TOKEN_DEPTH_W-1:0] token_depth;
+    logic [NUM_TENANTS-1:0]                    work_conserving;
+    logic [NUM_TENANTS-1:0]                    latency_class;
+    logic [NUM_TENANTS-1:0][ENTRY_COUNT_W-1:0]       entry_cap;
+    logic [STARVE_W-1:0]                       starve_cap;
+    logic [ENTRY_COUNT_W-1:0]                        lc_reserve;
+    stk_sched_cfg_t                            sched;
+  } stk_qos_cfg_t;
+
+  localparam stk_sched_cfg_t STK_SCHED_CFG_RESET = '{
+      age_cap_lc   : 12'd64,
+      age_cap_rd   : 12'd512,
+      age_cap_wr   : 12'd1024,
+      wr_high      : 7'd32,
+      wr_low       : 7'd8,
+      wr_min_batch : 7'd8,
+      lc_wait      : 12'd32,
+      lc_pass_max  : 4'd4
+  };
+
+  localparam stk_qos_cfg_t STK_QOS_CFG_RESET = '{
+      quantum         : {NUM_TENANTS{8'd1}},
+      token_rate      : {NUM_TENANTS{12'd1024}},
+      token_depth     : {NUM_TENANTS{12'd256}},
+      work_conserving : {NUM_TENANTS{1'b1}},
+      latency_class   : '0,
+      entry_cap       : {NUM_TENANTS{7'd64}},
+      starve_cap      : 16'd1024,
+      lc_reserve      : '0,
+      sched           : STK_SCHED_CFG_RESET
+  };
+
+  // ---- Power states ------------------------------------------------------------
 
   typedef struct packed {
-    logic [NUM_TENANTS-1:0][QUANTUM_W-1:0] quantum;
-  } stk_qos_cfg_t;
+    logic        pd_enable;
+    logic [15:0] pd_idle;
+    logic        sr_enable;
+    logic [23:0] sr_idle;
+    logic        sr_request;
+  } stk_power_cfg_t;
+
+  typedef enum logic [1:0] {
+    POWER_ACTIVE = 2'd0,
+    POWER_DOWN   = 2'd1,
+    POWER_SELF   = 2'd2
+  } stk_power_state_e;
+
+  // ---- Patrol scrub and error log -------------------------------------------
+
+  typedef struct packed {
+    logic             enable;
+    logic [23:0]      interval;
+    logic [ROW_W-1:0] row_first;
+    logic [ROW_W-1:0] row_last;
+  } stk_scrub_cfg_t;
+
+  typedef struct packed {
+    logic [CH_W-1:0]     channel;
+    stk_line_loc_t       loc;
+    stk_ecc_class_e      ecc_class;
+    logic                missing;
+    logic                scrub;
+    logic [COUNT4_W-1:0] errors;
+    logic [COUNT4_W-1:0] erasures;
+  } stk_elog_entry_t;
+
+  // ---- Tenant counters ---------------------------------------------------------
+
+  localparam int unsigned LATENCY_W = 16;
+
+  // Read latency of one transaction, from acceptance to its last data beat
+  typedef struct packed {
+    logic                 valid;
+    stk_tenant_t          tenant;
+    logic [LATENCY_W-1:0] cycles;
+  } stk_lat_sample_t;
+
+  // One line admitted into a channel queue
+  typedef struct packed {
+    logic        valid;
+    logic        write;
+    stk_tenant_t tenant;
+  } stk_bw_evt_t;
 
   // ---- Init table ------------------------------------------------------------
 

@@ -138,6 +138,12 @@ module stk_qos #(
   assign enq_valid_o = |grant_vec;
   assign enq_req_o   = req_t'(enq_bits);
 
+  // Only the quanta are used by this arbiter
+  logic unused_cfg;
+  assign unused_cfg = ^{qos_cfg_i.token_rate, qos_cfg_i.token_depth, qos_cfg_i.work_conserving,
+                        qos_cfg_i.latency_class, qos_cfg_i.entry_cap, qos_cfg_i.starve_cap,
+                        qos_cfg_i.lc_reserve, qos_cfg_i.sched};
+
   // ---- Deficit update --------------------------------------------------------
 
   always_comb begin

@@ -413,7 +413,10 @@ module stk_regs #(
     end
   end
 
-  assign qos_cfg_o.quantum = quantum_active_q;
+  always_comb begin
+    qos_cfg_o         = STK_QOS_CFG_RESET;
+    qos_cfg_o.quantum = quantum_active_q;
+  end
 
   // ---- ECC -------------------------------------------------------------------
 

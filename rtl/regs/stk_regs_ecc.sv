@@ -137,7 +137,8 @@ module stk_regs_ecc (
 
   // Error and erasure counts are for the error log
   logic unused_status;
-  assign unused_status = ^{evt_i.status.errors, evt_i.status.erasures, evt_i.status.outside};
+  assign unused_status = ^{evt_i.status.errors, evt_i.status.erasures, evt_i.status.outside,
+                           evt_i.scrub, evt_i.record, evt_i.loc};
 
   // ---- Read data -------------------------------------------------------------
 

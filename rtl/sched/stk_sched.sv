@@ -134,7 +134,7 @@ module stk_sched
 
   assign enq_fire = enq_valid_i && enq_ready_q;
   assign enq_kind = !enq_req_i.write ? KIND_READ : (enq_req_i.partial ? KIND_RMW : KIND_WRITE);
-  assign unused_enq_tenant = ^enq_req_i.tenant;
+  assign unused_enq_tenant = ^{enq_req_i.tenant, enq_req_i.scrub, enq_req_i.lc};
 
   always_comb begin
     enq_onehot = '0;
