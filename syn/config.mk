@@ -17,6 +17,7 @@ export SDC_FILE           = $(SYN_DIR)/constraint.sdc
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
+export VERILOG_DEFINES    = -DSTK_RAM_MACROS
 export ADDER_MAP_FILE    :=
 
 # ---- Corners -----------------------------------------------------------------

@@ -4,6 +4,8 @@
 # ============================================================================
 
 # make synth SYN_TOP=<module> [SYN_F=<file list>]
+# RAM wrappers above 4,096 bits map to the register-file macros
+# (STK_RAM_MACROS), whose views are added to every run.
 # The file list names the sources in dependency order, and rtl/common/stk_pkg.sv
 # is put first when the list does not name it. Hold slack before placement is
 # reported but not enforced, because the clock is still ideal.
@@ -18,13 +20,17 @@ SYN_CORES         ?= 2
 SYN_WORK           = $(abspath $(BUILD)/syn/$(SYN_TOP))
 SYN_LIST           = $(if $(SYN_F),$(shell cat $(SYN_F)))
 SYN_PKG            = $(if $(filter rtl/common/stk_pkg.sv,$(SYN_LIST)),,rtl/common/stk_pkg.sv)
-SYN_FILES          = $(abspath $(SYN_PKG) $(SYN_LIST))
+SYN_FILES          = $(abspath $(SYN_PKG) $(SYN_LIST) rtl/common/stk_ram_tiles.sv)
+SYN_MACROS         = fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+SYN_MACRO_LEFS     = $(foreach m,$(SYN_MACROS),$(FLOW_HOME)/platforms/asap7/lef/$(m).lef)
+SYN_MACRO_LIBS     = $(foreach m,$(SYN_MACROS),$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(m).lib)
 SYN_REPORTS        = $(SYN_WORK)/reports/asap7/$(SYN_TOP)/base
 SYN_TIMING         = $(SYN_WORK)/timing_wc.rpt
 SYN_FLOW           = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
                      DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(SYN_WORK) \
                      SYN_DIR=$(abspath syn) SYN_TOP=$(SYN_TOP) SYN_FILES="$(SYN_FILES)" \
-                     NUM_CORES=$(SYN_CORES)
+                     NUM_CORES=$(SYN_CORES) SYN_MACRO_LEFS="$(SYN_MACRO_LEFS)" \
+                     SYN_MACRO_LIBS="$(SYN_MACRO_LIBS)"
 
 .PHONY: synth
 

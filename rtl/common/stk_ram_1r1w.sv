@@ -1,6 +1,6 @@
 // ============================================================================
 // stk_ram_1r1w.sv
-// One-read one-write RAM wrapper, behavioural model
+// One-read one-write RAM wrapper
 // ============================================================================
 
 module stk_ram_1r1w #(
@@ -20,17 +20,45 @@ module stk_ram_1r1w #(
 
   // Read data follows the read address by one cycle. A read and a write to
   // the same address in one cycle return the old contents.
-  logic [WIDTH-1:0] mem[DEPTH];
 
-  always_ff @(posedge clk_i) begin
-    if (wr_en_i) begin
-      mem[wr_addr_i] <= wr_data_i;
+  // ---- Implementation choice -------------------------------------------------
+  // Arrays above FLOP_MAX_BITS go to register-file macros when STK_RAM_MACROS
+  // is defined (synthesis), and stay behavioural otherwise.
+
+  localparam int unsigned FLOP_MAX_BITS = 4096;
+
+`ifdef STK_RAM_MACROS
+  localparam bit USE_MACRO = (DEPTH * WIDTH) > FLOP_MAX_BITS;
+`else
+  localparam bit USE_MACRO = 1'b0;
+`endif
+
+  if (USE_MACRO) begin : g_macro
+    stk_ram_tiles #(
+        .DEPTH(DEPTH),
+        .WIDTH(WIDTH)
+    ) u_tiles (
+        .clk_i    (clk_i),
+        .wr_en_i  (wr_en_i),
+        .wr_addr_i(wr_addr_i),
+        .wr_data_i(wr_data_i),
+        .rd_en_i  (rd_en_i),
+        .rd_addr_i(rd_addr_i),
+        .rd_data_o(rd_data_o)
+    );
+  end else begin : g_flop
+    logic [WIDTH-1:0] mem[DEPTH];
+
+    always_ff @(posedge clk_i) begin
+      if (wr_en_i) begin
+        mem[wr_addr_i] <= wr_data_i;
+      end
     end
-  end
 
-  always_ff @(posedge clk_i) begin
-    if (rd_en_i) begin
-      rd_data_o <= mem[rd_addr_i];
+    always_ff @(posedge clk_i) begin
+      if (rd_en_i) begin
+        rd_data_o <= mem[rd_addr_i];
+      end
     end
   end
 
