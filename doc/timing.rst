@@ -10,8 +10,9 @@ Stikine-HBMC Timing Checker, Refresh and Init
 1 Design
 ========
 
-Each channel has one timing checker (``stk_bank``) and one refresh unit
-(``stk_ref``). One init sequencer (``stk_init``) serves all four channels.
+Each channel has one timing checker (``stk_bank``), one refresh unit
+(``stk_ref``) and one power-state unit (``stk_power``). One init sequencer
+(``stk_init``) serves all four channels.
 
 ``stk_bank`` keeps the timing state of the 16 banks of its channel. It reports
 to the scheduler, for every bank and every command kind, whether the command is
@@ -24,9 +25,22 @@ cycle ``c`` at slot ``s`` is placed at clock ``4c + s``. Every timing rule is a
 minimum spacing between two commands: the clock of the second command minus the
 clock of the first must be at least the value of the named timing register.
 No spacing is built into the logic. Every one comes from the active timing
-registers (Stikine-HBMC Interface Specification, section 11.3).
+registers (Stikine-HBMC Interface Specification, section 12.3).
 
 A bank is named by its index ``b = {bank_group, bank}``, bank group high.
+
+``stk_bank`` is split into four modules, listed below.
+
+========================= =====================================================
+Module                    Contents
+========================= =====================================================
+``stk_bank``              Command decode, spacings by slot, bypass registers,
+                          commit drain, bank and power state
+``stk_bank_timers``       The five timers of one bank, one instance per bank
+``stk_bank_chan_timers``  Bank-group timers, four-activate window and channel
+                          timers
+``stk_bank_ready``        Registered views and the readiness merge
+========================= =====================================================
 
 2 Timing rules
 ==============
@@ -171,12 +185,25 @@ Both views assume that nothing more is issued in this cycle and that the bank
 state does not change.
 
 The commands of a cycle are not added to the stored timers at once. They are
-registered, with their spacings already chosen for their slot, and their
-timers enter the readiness of the next cycle beside the stored ones. The stored
+registered, with their spacings already chosen for their slot, and the stored
 timers take them one cycle later. The issued command therefore reaches only
-registers, and readiness is an AND of compares against a constant. This keeps
-adders and comparators out of the loop from readiness through the pickers to
-the timers.
+registers, which keeps adders and comparators out of the loop from readiness
+through the pickers to the timers.
+
+Readiness itself leaves registers through a short merge. Every timer module
+computes, from the value it is about to store, the view (``ok`` and ``slot``)
+that the stored value will give in the next cycle, and ``stk_bank_ready``
+registers it. A timer value ``v`` counted from slot 0 of this cycle is ready in
+the next cycle when ``v`` is below 8, at slot ``v - 4`` when ``v`` is at least
+4, and ready in the cycle after when ``v`` is below 12, at slot ``v - 8`` when
+``v`` is at least 8. In a commit cycle the views come from the restart values
+instead. The commands of this cycle are registered as views of their own
+spacings, each with the banks and groups it applies to (interface
+specification, section 13.3), and in the next cycle each readiness is the flat
+merge of its registered views with the selected command views: ``ok`` is the
+AND of all, and ``slot`` the largest. The all-bank merges of the PRE and
+refresh views are registered as well. The merge is exact, so ``ready_now`` and
+``ready_next`` equal the values computed from the timers directly.
 
 3.3 Assertions
 --------------
@@ -249,9 +276,10 @@ is defined as follows.
 * ``urgent`` is set while owed is at least ``P``.
 * ``valid`` is set while ``urgent`` is set, or while ``busy_i`` is low and owed
   is greater than ``-L``.
-* ``per_bank`` follows REFRESH.MODE. In per-bank mode ``bank`` is the next bank
-  in rotation, starting at bank 0 after enable and advancing by one at every
-  REFPB issued.
+* ``per_bank`` follows REFRESH.MODE. In per-bank mode ``bank`` is the bank
+  chosen for the next REFPB (section 5.3).
+* With ``flush_i`` high (power-state entry), ``valid`` is also set while owed is
+  above zero.
 
 While the channel is busy, refresh is postponed until owed reaches ``P``. While
 it is idle, refresh is requested until ``L`` refreshes are done ahead. The
@@ -264,12 +292,57 @@ interval of the request becoming urgent, and at once when owed has reached
 every refresh issued was requested, and that a REFPB goes to the requested
 bank.
 
-5.3 Not built
--------------
+``overrun_o`` pulses for one cycle when owed first passes ``P + 1``. It feeds
+REFRESH_OVERRUN and can occur only when the scheduler breaks the rule above.
 
-Power-down and self-refresh entry are not built. ``stk_ref`` requests neither,
-and ``stk_bank`` only checks their timing and tracks the power state when such
-commands are issued.
+5.3 Per-bank choice
+-------------------
+
+``stk_ref`` keeps the set of banks refreshed in the current round and the bank
+chosen for the next REFPB (``bank_q``). The candidates are the banks not yet
+refreshed. Each has a class: 0 with no queued work (``bank_pending_i``,
+registered) and no open row, 1 with no queued work, 2 otherwise. The best
+candidate is the lowest-numbered bank of the lowest class.
+
+* At a REFPB the bank is marked, and ``bank_q`` takes the best candidate of the
+  remaining banks. After the sixteenth REFPB the set is cleared and every bank
+  is a candidate again. This choice is made for both outcomes in parallel, so
+  the issued command only selects.
+* Otherwise ``bank_q`` moves to the best candidate when its class is lower than
+  that of ``bank_q`` and the request is not urgent.
+* Disable, all-bank mode and self-refresh clear the set and choose bank 0.
+
+``stk_ref`` asserts that ``bank_q`` is never a bank already refreshed in the
+round.
+
+5.4 Power states
+----------------
+
+``stk_power`` runs the entry and exit of power-down and self-refresh
+(interface specification, section 8.5). Its states are listed below.
+
+=========== ========== ==========================================================
+State       ``hold_o`` Behaviour
+=========== ========== ==========================================================
+ACTIVE      0          Counts idle cycles and starts entry
+ENTER       1          Issues PREA, the owed refreshes (``flush_o`` high), then
+                       PDE or SRE. A wake ends it without a command
+DOWN        1          Issues PDX when an exit condition holds
+SELF        1          Issues SRX when an exit condition holds, with
+                       ``self_refresh_o`` high
+=========== ========== ==========================================================
+
+Each command is issued at the slot and in the cycle given by ``ready_now`` and
+``chan_now``, so every timing rule is met by construction. The commands go on
+the row lane, which ``stk_chan`` gives to init first, then to ``stk_power``, then
+to the scheduler. ``stk_chan`` holds the scheduler with the OR of the commit hold
+and ``hold_o``. The column lane is idle whenever ``stk_power`` issues, which
+``stk_chan`` asserts.
+
+``idle_i`` is the channel idle flag: no entry in the queue, no read tag in
+flight, the write buffer, read path and response buffer empty. ``stk_power``
+also counts cycles since the last column command and enters only after
+``quiet_cycles_i`` (max(RL, WL) + 1) of them.
 
 6 Init
 ======
@@ -295,7 +368,7 @@ or failed has no effect. A start in cycle 0 gives the following sequence.
 7 Verification
 ==============
 
-``make test-bank`` builds one Verilator testbench that runs three tests.
+``make test-bank`` builds one Verilator testbench that runs four tests.
 
 The ``stk_bank`` test drives random row and column commands, each issued only
 when ``ready_now`` reports it legal, at the reported slot or a later one. A
@@ -303,36 +376,86 @@ model written from section 2 keeps the clock of every command and checks every
 pair rule, the four-activate window and the state rules on every command. In
 every cycle it also computes when each command becomes legal, and compares this
 with ``ready_now`` and ``ready_next`` for every bank and kind. A view that is
-ready too early is an error. A view that is later than legal is counted, and a
-command that stays legal but not ready for 256 cycles is an error. Timing
-commits are requested under traffic with the reference set and random short,
-long and window-limited sets, some re-requested during the drain, and the copy
-cycle, hold and restart are checked against the model. One reset is applied in
-mid-traffic. A second run injects a command one clock early into the model and
-passes only if the model flags it.
+ready too early is an error, and so is a view later than legal, because the
+checker is exact. A command that stays legal but not ready for 256 cycles is an
+error as well. Every other traffic period is a column stream, in which
+banks stay open and a column command issues in every cycle that has one ready,
+so the bypass of the previous cycle's column command is exercised at every
+bank relation and slot. Timing commits are requested under traffic with the
+reference set and random short, long and window-limited sets, some re-requested
+during the drain, and the copy cycle, hold and restart are checked against the
+model. One reset is applied in mid-traffic. A second run injects a command one
+clock early into the model and passes only if the model flags it.
 
-The ``stk_ref`` test checks the owed count, urgency, request and bank rotation
-in every cycle against the count of intervals and refreshes, with a busy
-channel served at random delays, an idle channel that pulls in to the limit,
-no pull-in budget, a late enable and per-bank mode. The ``stk_init`` test checks
-every output in every cycle of eight runs: a table with random waits, the full
-table, an empty table, a training error, error and done together, a time-out,
-done in the last cycle before the time-out and one cycle after it, with extra
-start pulses throughout.
+The ``stk_ref`` test checks the owed count, urgency, request and chosen bank in
+every cycle against the count of intervals and refreshes and against its own
+model of the choice rule, with a busy channel served at random delays, an idle
+channel that pulls in to the limit, no pull-in budget, a late enable and
+per-bank mode. Per-bank runs with random queued work and open rows check that
+every round refreshes each bank exactly once, and a run with one bank always
+busy and open checks the postponement limit and round completion while that
+bank is flooded. Flush and self-refresh runs check the request at entry and the
+owed count held at zero. ``overrun_o`` must stay low throughout, and the
+overrun pulse itself is not driven by any test, because its condition also
+fires the ``stk_ref`` assertion on the owed limit.
 
-``make test-bank`` does not check timing closure at 360 MHz. That is shown by
-the synthesis and layout targets.
+The ``stk_power`` test connects ``stk_bank``, ``stk_ref`` and ``stk_power`` to a
+scheduler stand-in that serves one-bank jobs and refresh and is held by
+``hold_o``. Every command of both lanes goes through the timing model of the
+``stk_bank`` test, which checks T_XP, T_XS, T_CKE and T_CKESR and the power
+state rules. The test keeps its own idle count and checks in every cycle that
+``hold_o`` rises exactly in the cycle after the idle limit, that PDE and SRE
+issue only with every bank closed, nothing owed and the data bus quiet, that
+owed stays zero in self-refresh, that SR_REQ holds self-refresh against
+requests, and that the reported state matches the model. Requests arrive at
+random, also during entry and in the T_XP window after PDX. The runs cover
+all-bank and per-bank refresh.
+
+The ``stk_init`` test checks every output in every cycle of eight runs: a table
+with random waits, the full table, an empty table, a training error, error and
+done together, a time-out, done in the last cycle before the time-out and one
+cycle after it, with extra start pulses throughout.
 
 The results of ``make test-bank`` (seed 1) are listed below.
 
-============================================== ==========
-Result                                         Value
-============================================== ==========
-Cycles of random traffic                       24,000
-Timing commits applied                         13
-ACTs held back by the four-activate window     885
-Auto-precharges                                2,403
-``ready_now`` views later than legal           0
-``ready_next`` views later than legal          0
-Rule violations                                0
-============================================== ==========
+================================================== ==========
+Result                                             Value
+================================================== ==========
+Cycles of random traffic                           24,000
+Timing commits applied                             15
+ACTs held back by the four-activate window         672
+Auto-precharges                                    1,572
+Column commands in consecutive cycles, same group  1,438
+Column commands in consecutive cycles, other group 5,968
+``ready_now`` views later than legal               0
+``ready_next`` views later than legal              0
+Rule violations                                    0
+Per-bank refresh rounds checked                    12
+Power-down entries and exits                       82, 81
+Self-refresh entries and exits                     7, 7
+Entries ended by a request                         7
+Requests in the T_XP window after PDX              4
+Refreshes issued by the power unit at entry        31
+================================================== ==========
+
+Seeds 2, 3 and 4 (``BANK_SEED``) were also run and pass.
+
+``make test-bank`` does not check timing closure at 360 MHz. The synthesis of
+``stk_bank`` alone (``make synth SYN_TOP=stk_bank SYN_F=rtl/bank/stk_bank.f``,
+slow ASAP7 corner, before placement, 2.78 ns with 30 % of the period at each
+port) gives the figures below.
+
+=============================================== ==========
+Figure                                          Value
+=============================================== ==========
+Cells                                           29,976
+Worst setup slack                               +1,056 ps
+Worst register-to-register setup slack          +1,488 ps
+Register to ``ready_now`` and ``ready_next``     311 ps
+Register to ``chan_now`` and ``chan_next``      418 ps
+=============================================== ==========
+
+The worst path runs from ``timing_shadow_i`` through the restart spacings into
+the PRE timer of a bank. The readiness paths were read from the same netlist
+with an OpenSTA query of the worst path from any register to each output group,
+which is not part of ``make synth``.

@@ -160,6 +160,9 @@ module stk_bank_tb
     bit          injected;
     bit          flagged;
     stk_timing_t committed;
+    cmd_t        last_col;
+    int          col_pairs    [3];
+    int          col_slot0;
 
     model        = new();
     gen          = new();
@@ -179,13 +182,16 @@ module stk_bank_tb
     if (!$value$plusargs("bank_cycles=%d", cycles)) cycles = 24000;
     reset_cycle = cycles / 2 + 17;
     next_commit = 900;
-    committed   = timing_set::reference();
+    committed = timing_set::reference();
+    last_col.valid = 0;
+    foreach (col_pairs[r]) col_pairs[r] = 0;
+    col_slot0  = 0;
 
-    rst_n       = 0;
-    shadow      = timing_set::reference();
-    commit_req  = 0;
-    row_cmd     = '0;
-    col_cmd     = '0;
+    rst_n      = 0;
+    shadow     = timing_set::reference();
+    commit_req = 0;
+    row_cmd    = '0;
+    col_cmd    = '0;
     repeat (3) @(negedge clk_i);
     rst_n = 1;
 
@@ -206,6 +212,7 @@ module stk_bank_tb
         rst_n = 1;
         model.reset();
         committed = timing_set::reference();
+        last_col.valid = 0;
         resets++;
         cycle += 2;
         last_issue = cycle;
@@ -244,8 +251,15 @@ module stk_bank_tb
         end
       end
 
-      row_cmd = to_row(row_pick);
-      col_cmd = to_col(col_pick);
+      // Column commands in consecutive cycles, by relation of their banks
+      if (col_pick.valid && last_col.valid) begin
+        col_pairs[model.relation(last_col.bank, col_pick.bank)]++;
+        if (col_pick.slot == 0) col_slot0++;
+      end
+      last_col = col_pick;
+
+      row_cmd  = to_row(row_pick);
+      col_cmd  = to_col(col_pick);
       model.issue(row_pick, col_pick, cycle);
       if (row_pick.valid || col_pick.valid) last_issue = cycle;
       if (cycle - last_issue > 2000) begin
@@ -307,6 +321,15 @@ module stk_bank_tb
       $display(
           "stk_bank: pessimism: %0d ready_now and %0d ready_next views later than legal, %0d waits of 8 cycles or more",
           model.pessimistic_now, model.pessimistic_next, model.long_waits);
+      $display(
+          "stk_bank: %0d column streams, back-to-back column commands: %0d same bank, %0d same group, %0d other group (%0d at slot 0)",
+          gen.stream_periods, col_pairs[REL_BANK], col_pairs[REL_GROUP], col_pairs[REL_OTHER],
+          col_slot0);
+      // The checker is exact, so any view later than the model is a fault
+      if (model.pessimistic_now != 0 || model.pessimistic_next != 0)
+        model.fail("readiness later than legal");
+      if (gen.stream_periods == 0 || col_pairs[REL_GROUP] < 1000 || col_pairs[REL_OTHER] < 1000)
+        model.fail("too few back-to-back column commands");
       if (model.auto_pre == 0) model.fail("no auto-precharge issued");
       if (model.faw_bound == 0) model.fail("no ACT held back by the four-activate window");
       if (model.copies < 6 || lengthened == 0 || shortened == 0) model.fail("too few commits");

@@ -93,7 +93,7 @@ package stk_bank_tb_pkg;
 
   class timing_set;
 
-    // Reference set of the interface specification, section 11.3
+    // Reference set of the interface specification, section 12.3
     static function stk_timing_t reference();
       stk_timing_t t;
       t.t_rcd_rd  = 20;
@@ -638,12 +638,18 @@ package stk_bank_tb_pkg;
     int    mode_cycles;
     kind_e special;
     int    dwell;
+    // Column streams, every other traffic period: banks stay open and a
+    // column command goes out in every cycle that has one ready
+    bit    stream;
+    int    stream_periods;
 
     function new();
-      mode        = GEN_TRAFFIC;
-      mode_cycles = $urandom_range(400, 100);
-      special     = K_REFAB;
-      dwell       = 0;
+      mode           = GEN_TRAFFIC;
+      mode_cycles    = $urandom_range(400, 100);
+      special        = K_REFAB;
+      dwell          = 0;
+      stream         = 0;
+      stream_periods = 0;
     endfunction
 
     function int late_slot(int slot);
@@ -683,6 +689,8 @@ package stk_bank_tb_pkg;
       end else if (mode == GEN_CLOSE && mode_cycles <= 0) begin
         mode = GEN_TRAFFIC;
         mode_cycles = $urandom_range(400, 100);
+        stream = !stream;
+        if (stream) stream_periods++;
       end
 
       // Power-down and self-refresh exit after a short stay
@@ -706,7 +714,9 @@ package stk_bank_tb_pkg;
           banks.push_back(b);
           weights.push_back(8);
         end
-        if (dut.ok[K_PRE][b]) begin
+        if (dut.ok[K_PRE][b] && !(stream && mode == GEN_TRAFFIC && $urandom_range(
+                15, 0
+            ) != 0)) begin
           kinds.push_back(K_PRE);
           banks.push_back(b);
           weights.push_back(mode == GEN_CLOSE ? 20 : 2);
@@ -751,6 +761,8 @@ package stk_bank_tb_pkg;
         if (row_cmd.valid && row_cmd.kind == special && mode == GEN_CLOSE) begin
           mode = GEN_TRAFFIC;
           mode_cycles = $urandom_range(400, 100);
+          stream = !stream;
+          if (stream) stream_periods++;
           dwell = $urandom_range(6, 0);
         end
       end
@@ -764,14 +776,14 @@ package stk_bank_tb_pkg;
           if (dut.ok[K_RD][b]) choices.push_back(2 * b);
           if (dut.ok[K_WR][b]) choices.push_back(2 * b + 1);
         end
-        if (choices.size() > 0 && $urandom_range(99, 0) < 80) begin
+        if (choices.size() > 0 && (stream || $urandom_range(99, 0) < 80)) begin
           int choice;
           choice           = choices[$urandom_range(choices.size()-1, 0)];
           col_cmd.valid    = 1;
           col_cmd.bank     = choice / 2;
           col_cmd.kind     = (choice % 2) ? K_WR : K_RD;
           col_cmd.slot     = late_slot(dut.slot[col_cmd.kind][col_cmd.bank]);
-          col_cmd.auto_pre = ($urandom_range(99, 0) < 30);
+          col_cmd.auto_pre = stream ? ($urandom_range(99, 0) < 2) : ($urandom_range(99, 0) < 30);
         end
       end
     endfunction

@@ -9,6 +9,8 @@ module stk_bank_tb_top;
   logic bank_done;
   logic ref_done;
   logic init_done;
+  logic power_done;
+  int   power_errors;
   int   bank_errors;
   int   ref_errors;
   int   init_errors;
@@ -26,6 +28,12 @@ module stk_bank_tb_top;
       .clk_i   (clk),
       .done_o  (ref_done),
       .errors_o(ref_errors)
+  );
+
+  stk_power_tb power_test (
+      .clk_i   (clk),
+      .done_o  (power_done),
+      .errors_o(power_errors)
   );
 
   stk_init_tb init_test (
@@ -46,13 +54,13 @@ module stk_bank_tb_top;
       end
       $display("PASS: stk_bank checker self-test");
     end else begin
-      wait (bank_done === 1'b1 && ref_done === 1'b1 && init_done === 1'b1);
-      if (bank_errors != 0 || ref_errors != 0 || init_errors != 0) begin
-        $display("FAIL: test-bank (stk_bank %0d, stk_ref %0d, stk_init %0d errors)", bank_errors,
-                 ref_errors, init_errors);
+      wait (bank_done === 1'b1 && ref_done === 1'b1 && init_done === 1'b1 && power_done === 1'b1);
+      if (bank_errors != 0 || ref_errors != 0 || init_errors != 0 || power_errors != 0) begin
+        $display("FAIL: test-bank (stk_bank %0d, stk_ref %0d, stk_init %0d, stk_power %0d errors)",
+                 bank_errors, ref_errors, init_errors, power_errors);
         $fatal(1);
       end
-      $display("PASS: test-bank (stk_bank, stk_ref, stk_init)");
+      $display("PASS: test-bank (stk_bank, stk_ref, stk_init, stk_power)");
     end
     $finish;
   end

@@ -11,27 +11,37 @@ module stk_ref_tb
     output int   errors_o
 );
 
-  logic                 rst_n;
-  logic                 enable;
-  logic                 busy;
-  stk_timing_t          timing;
-  stk_chan_ctrl_t       ctrl;
-  stk_row_cmd_t         row_cmd;
-  stk_ref_req_t         ref_req;
-  logic           [4:0] owed;
+  logic                  rst_n;
+  logic                  enable;
+  logic                  busy;
+  stk_timing_t           timing;
+  stk_chan_ctrl_t        ctrl;
+  stk_row_cmd_t          row_cmd;
+  stk_ref_req_t          ref_req;
+  logic           [ 4:0] owed;
+  logic                  flush;
+  logic                  self_refresh;
+  logic           [15:0] bank_pending;
+  logic           [15:0] bank_open;
+  logic                  overrun;
 
   stk_ref #(
       .CFG(STK_CFG_AXI)
   ) dut (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_n),
-      .enable_i (enable),
-      .timing_i (timing),
-      .ctrl_i   (ctrl),
-      .busy_i   (busy),
-      .row_cmd_i(row_cmd),
-      .ref_req_o(ref_req),
-      .owed_o   (owed)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .enable_i      (enable),
+      .timing_i      (timing),
+      .ctrl_i        (ctrl),
+      .busy_i        (busy),
+      .flush_i       (flush),
+      .self_refresh_i(self_refresh),
+      .bank_pending_i(bank_pending),
+      .bank_open_i   (bank_open),
+      .row_cmd_i     (row_cmd),
+      .ref_req_o     (ref_req),
+      .owed_o        (owed),
+      .overrun_o     (overrun)
   );
 
   // ---- Reference count ---------------------------------------------------------
@@ -48,6 +58,66 @@ module stk_ref_tb
   int     pullin;
   int     refi;
 
+  // Per-bank choice model: banks refreshed in the round, the bank chosen,
+  // and the queued-work vector as the unit registers it
+  bit     round_done     [16];
+  int     model_bank;
+  bit     pending_seen   [16];
+  int     round_count    [16];
+  int     rounds;
+  int     preferred;
+  int     self_cycles;
+
+  function automatic int bank_level(int b);
+    if (!pending_seen[b] && !bank_open[b]) return 0;
+    return pending_seen[b] ? 2 : 1;
+  endfunction
+
+  // Lowest bank of the best level among those left, or -1
+  function automatic int best_bank(bit left[16], output int level);
+    level = 3;
+    best_bank = -1;
+    for (int b = 0; b < 16; b++) begin
+      if (left[b] && bank_level(b) < level) begin
+        level     = bank_level(b);
+        best_bank = b;
+      end
+    end
+  endfunction
+
+  function automatic void model_choice(bit refreshed, bit urgent);
+    bit left[16];
+    int level;
+    int chosen;
+    int current_level;
+    if (refreshed) begin
+      bit all;
+      round_done[model_bank] = 1;
+      round_count[model_bank]++;
+      all = 1;
+      foreach (round_done[b]) all &= round_done[b];
+      if (all) begin
+        foreach (round_done[b]) begin
+          if (round_count[b] != 1) begin
+            errors++;
+            $display("ERROR: stk_ref round %0d: bank %0d refreshed %0d times", rounds, b,
+                     round_count[b]);
+          end
+          round_done[b]  = 0;
+          round_count[b] = 0;
+        end
+        rounds++;
+      end
+      foreach (left[b]) left[b] = !round_done[b];
+      model_bank = best_bank(left, level);
+    end else if (!urgent) begin
+      foreach (left[b]) left[b] = !round_done[b];
+      chosen = best_bank(left, level);
+      current_level = bank_level(model_bank);
+      if (level < current_level) model_bank = chosen;
+    end
+  endfunction
+
   function automatic int expected_owed();
     longint clocks;
     clocks = enabled_cycles * (per_bank ? 64 : 4);
@@ -59,12 +129,14 @@ module stk_ref_tb
     bit want_urgent;
     bit want_valid;
     int got;
-    want        = expected_owed();
-    got         = int'($signed(owed));
+    want = expected_owed();
+    got = int'($signed(owed));
     want_urgent = enable && (want >= postpone);
-    want_valid  = want_urgent || (enable && !busy && want > -pullin);
+    want_valid  = want_urgent || (enable && !busy && want > -pullin) ||
+        (enable && flush && want > 0);
     if (got != want || ref_req.urgent !== want_urgent || ref_req.valid !== want_valid ||
-        ref_req.per_bank !== per_bank || (per_bank && int'(ref_req.bank) != issued % 16)) begin
+        ref_req.per_bank !== per_bank || (per_bank && int'(ref_req.bank) != model_bank) ||
+        overrun !== 1'b0) begin
       errors++;
       if (errors <= 10)
         $display(
@@ -104,18 +176,48 @@ module stk_ref_tb
     ctrl.ref_pullin_max   = 4'(pullin_max);
     enabled_cycles        = 0;
     issued                = 0;
-    owed_max_seen         = 0;
-    owed_min_seen         = 0;
+    flush                 = 0;
+    self_cycles           = 0;
+    self_refresh          = 0;
+    bank_pending          = '0;
+    bank_open             = '0;
+    model_bank            = 0;
+    foreach (round_done[b]) begin
+      round_done[b]   = 0;
+      round_count[b]  = 0;
+      pending_seen[b] = 0;
+    end
+    owed_max_seen = 0;
+    owed_min_seen = 0;
     repeat (2) @(negedge clk_i);
     rst_n = 1;
   endtask
 
   // One cycle: check, optionally issue the requested refresh, clock
   task automatic step(string scenario, bit issue_now);
+    bit refreshed;
+    bit urgent;
     // The request follows busy_i within the cycle
     #1;
     check(scenario);
-    if (issue_now && ref_req.valid) begin
+    urgent = enable && (expected_owed() >= postpone);
+    // Owed is cleared at the edge that ends the first self-refresh cycle
+    if (self_refresh && self_cycles > 0 && int'($signed(owed)) != 0) begin
+      errors++;
+      $display("ERROR: stk_ref %s: owed %0d in self-refresh", scenario, int'($signed(owed)));
+    end
+    refreshed = 0;
+    if (issue_now && ref_req.valid && !self_refresh) begin
+      // Preferred: no better class was left when a refresh that was not
+      // urgent went to its bank
+      if (per_bank && !ref_req.urgent) begin
+        bit left  [16];
+        int level;
+        foreach (left[b]) left[b] = !round_done[b];
+        void'(best_bank(left, level));
+        if (bank_level(model_bank) == level) preferred++;
+      end
+      refreshed          = 1;
       row_cmd            = '0;
       row_cmd.valid      = 1'b1;
       row_cmd.op         = per_bank ? ROW_REFPB : ROW_REFAB;
@@ -126,6 +228,18 @@ module stk_ref_tb
     end
     @(posedge clk_i);
     if (enable) enabled_cycles++;
+    if (per_bank && enable) model_choice(refreshed, urgent);
+    if (!enable || self_refresh) begin
+      enabled_cycles = 0;
+      issued         = 0;
+      model_bank     = 0;
+      foreach (round_done[b]) begin
+        round_done[b]  = 0;
+        round_count[b] = 0;
+      end
+    end
+    foreach (pending_seen[b]) pending_seen[b] = bank_pending[b];
+    self_cycles = self_refresh ? self_cycles + 1 : 0;
     @(negedge clk_i);
     row_cmd = '0;
   endtask
@@ -219,6 +333,70 @@ module stk_ref_tb
     busy   = 1;
     serve_urgent("per-bank urgent", 400, 8);
     expect_range("per-bank urgent", 3, 0);
+
+    // Per-bank choice with random queued work and open rows: every bank once
+    // per round, and the preferred class first
+    start(1, 4, 4, 640);
+    enable    = 1;
+    rounds    = 0;
+    preferred = 0;
+    for (int phase = 0; phase < 40; phase++) begin
+      busy         = phase[0];
+      bank_pending = 16'($urandom());
+      bank_open    = 16'($urandom()) & 16'($urandom());
+      if (busy) serve_urgent("per-bank choice busy", 50, 4);
+      else repeat (50) step("per-bank choice idle", $urandom_range(1, 0) == 0);
+    end
+    if (rounds < 2 || preferred == 0) begin
+      errors++;
+      $display("ERROR: stk_ref per-bank choice: %0d rounds, %0d preferred refreshes", rounds,
+               preferred);
+    end
+    $display("stk_ref: per-bank choice: %0d rounds, %0d refreshes to a preferred bank", rounds,
+             preferred);
+
+    // One bank flooded while the channel is busy: refresh reaches the
+    // postponement limit, the flooded bank comes last in every round, and
+    // owed never passes the limit plus one
+    start(1, 2, 2, 320);
+    enable       = 1;
+    busy         = 1;
+    bank_pending = 16'h0020;
+    bank_open    = 16'h0020;
+    rounds       = 0;
+    serve_urgent("per-bank flood", 3000, 6);
+    expect_range("per-bank flood", 3, 0);
+    if (rounds < 2) begin
+      errors++;
+      $display("ERROR: stk_ref per-bank flood: %0d rounds", rounds);
+    end
+
+    // Flush before a power state: owed refreshes are requested while busy
+    start(0, 4, 0, 40);
+    enable = 1;
+    busy   = 1;
+    repeat (30) step("flush wait", 0);
+    flush = 1;
+    while (expected_owed() > 0) step("flush", 1);
+    repeat (5) step("flush done", 0);
+    flush = 0;
+
+    // Self-refresh holds owed at zero and restarts the interval at exit
+    start(0, 3, 2, 40);
+    enable = 1;
+    busy   = 1;
+    serve_urgent("before self-refresh", 100, 2);
+    self_refresh = 1;
+    repeat (200) step("self-refresh", 0);
+    self_refresh = 0;
+    serve_urgent("after self-refresh", 200, 2);
+    start(1, 3, 2, 640);
+    enable = 1;
+    repeat (80) step("per-bank before self-refresh", 1);
+    self_refresh = 1;
+    repeat (50) step("per-bank self-refresh", 0);
+    self_refresh = 0;
+    repeat (80) step("per-bank after self-refresh", 1);
 
     // Held in reset while the other tests finish, so nothing keeps counting
     rst_n = 0;

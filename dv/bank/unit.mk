@@ -1,6 +1,6 @@
 # ============================================================================
 # unit.mk
-# Unit test of the timing checker, refresh and init
+# Unit test of the timing checker, refresh, power states and init
 # ============================================================================
 
 UNIT_TESTS += test-bank
@@ -10,13 +10,18 @@ BANK_SEED    ?= 1
 BANK_TB      := $(BANK_BUILD)/obj/stk_bank_tb
 BANK_SOURCES := rtl/common/stk_pkg.sv \
                 rtl/bank/stk_bank_pkg.sv \
+                rtl/bank/stk_bank_timers.sv \
+                rtl/bank/stk_bank_chan_timers.sv \
+                rtl/bank/stk_bank_ready.sv \
                 rtl/bank/stk_bank.sv \
                 rtl/ref/stk_ref.sv \
+                rtl/ref/stk_power.sv \
                 rtl/init/stk_init.sv \
                 dv/bank/stk_bank_tb_pkg.sv \
                 dv/bank/stk_bank_tb.sv \
                 dv/bank/stk_ref_tb.sv \
                 dv/bank/stk_init_tb.sv \
+                dv/bank/stk_power_tb.sv \
                 dv/bank/stk_bank_tb_top.sv
 
 # Optimizing the generated code costs more build time than it saves in run time
@@ -35,7 +40,7 @@ $(BANK_TB): $(BANK_SOURCES) dv/bank/unit.mk
 test-bank: $(BANK_TB)
 	@$(BANK_TB) +verilator+seed+$(BANK_SEED) +verilator+rand+reset+2 > $(BANK_BUILD)/test.log 2>&1 || \
 	  { tail -30 $(BANK_BUILD)/test.log; echo "FAIL: test-bank"; exit 1; }
-	@grep -E "^stk_bank: (pessimism|[0-9]+ (cycles|auto))" $(BANK_BUILD)/test.log
+	@grep -E "^stk_bank: (pessimism|back-to-back|[0-9]+ (cycles|auto|column))|^stk_ref: per-bank|^stk_power: [0-9]+ PDE" $(BANK_BUILD)/test.log
 	@grep -q "^PASS: test-bank" $(BANK_BUILD)/test.log || { echo "FAIL: test-bank (no verdict)"; exit 1; }
 	@$(BANK_TB) +verilator+seed+$(BANK_SEED) +inject > $(BANK_BUILD)/inject.log 2>&1 || \
 	  { tail -30 $(BANK_BUILD)/inject.log; echo "FAIL: test-bank (checker self-test)"; exit 1; }

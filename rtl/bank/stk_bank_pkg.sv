@@ -202,6 +202,146 @@ package stk_bank_pkg;
     return view;
   endfunction
 
+  // ---- Registered readiness --------------------------------------------------
+  // A view gives readiness in a cycle (now) and in the cycle after (next).
+  // Readiness is published from registered views, so each timer is viewed
+  // one cycle ahead of its use.
+
+  typedef struct packed {
+    stk_pkg::stk_slot_t now;
+    stk_pkg::stk_slot_t next;
+  } stk_view_t;
+
+  localparam stk_pkg::stk_slot_t STK_SLOT_FREE = '{ok: 1'b1, slot: '0};
+  localparam stk_view_t STK_VIEW_FREE = '{now: STK_SLOT_FREE, next: STK_SLOT_FREE};
+
+  // Views of one bank, one field per command kind
+  typedef struct packed {
+    stk_view_t act;
+    stk_view_t pre;
+    stk_view_t rd;
+    stk_view_t wr;
+    stk_view_t refpb;
+  } stk_bank_view_t;
+
+  typedef struct packed {
+    stk_view_t act;
+    stk_view_t rd;
+    stk_view_t wr;
+  } stk_group_view_t;
+
+  typedef struct packed {
+    stk_view_t base;
+    stk_view_t mod;
+    stk_view_t pdx;
+    stk_view_t srx;
+    stk_view_t faw;
+  } stk_chan_view_t;
+
+  // Timer counted from slot 0 of the viewed cycle
+  function automatic stk_view_t stk_view(input stk_timer_t value);
+    stk_view_t view;
+    view.now.ok    = (value[TIMER_W-1:stk_pkg::SLOT_W] == '0);
+    view.now.slot  = value[stk_pkg::SLOT_W-1:0];
+    view.next.ok   = (value[TIMER_W-1:stk_pkg::SLOT_W+1] == '0);
+    view.next.slot = value[stk_pkg::SLOT_W] ? value[stk_pkg::SLOT_W-1:0] : '0;
+    return view;
+  endfunction
+
+  // Timer counted from slot 0 of the cycle before the viewed one
+  function automatic stk_view_t stk_view_ahead(input stk_timer_t value);
+    stk_view_t view;
+    view.now.ok = (value[TIMER_W-1:stk_pkg::SLOT_W+1] == '0);
+    view.now.slot = value[stk_pkg::SLOT_W] ? value[stk_pkg::SLOT_W-1:0] : '0;
+    view.next.ok   = (value[TIMER_W-1:stk_pkg::SLOT_W+2] == '0) &&
+        !(value[stk_pkg::SLOT_W+1] && value[stk_pkg::SLOT_W]);
+    view.next.slot = value[stk_pkg::SLOT_W+1] ? value[stk_pkg::SLOT_W-1:0] : '0;
+    return view;
+  endfunction
+
+  // View of a timer register in the cycle after its update
+  function automatic stk_view_t stk_view_update(input stk_timer_t folded, input stk_timer_t restart,
+                                                input logic copy);
+    return copy ? stk_view(restart) : stk_view_ahead(folded);
+  endfunction
+
+  function automatic stk_view_t stk_view_gate(input logic select, input stk_view_t view);
+    stk_view_t out;
+    out.now.ok    = !select || view.now.ok;
+    out.now.slot  = select ? view.now.slot : '0;
+    out.next.ok   = !select || view.next.ok;
+    out.next.slot = select ? view.next.slot : '0;
+    return out;
+  endfunction
+
+  // Flat merge of up to MERGE_W views. Unused places hold STK_SLOT_FREE.
+  localparam int unsigned MERGE_W = 16;
+
+  typedef stk_pkg::stk_slot_t [MERGE_W-1:0] stk_slot_list_t;
+
+  localparam stk_slot_list_t STK_SLOT_LIST_FREE = {MERGE_W{STK_SLOT_FREE}};
+
+  function automatic stk_pkg::stk_slot_t stk_merge_list(input stk_slot_list_t list,
+                                                        input logic allow);
+    stk_pkg::stk_slot_t out;
+    logic [MERGE_W-1:0] ok;
+    logic [MERGE_W-1:0] high;
+    logic [MERGE_W-1:0] low;
+    for (int unsigned i = 0; i < MERGE_W; i++) begin
+      ok[i]   = list[i].ok;
+      high[i] = list[i].slot[1];
+      low[i]  = list[i].slot[0];
+    end
+    out.ok      = (&ok) && allow;
+    out.slot[1] = |high;
+    out.slot[0] = out.slot[1] ? |(low & high) : |low;
+    return out;
+  endfunction
+
+  function automatic stk_view_t stk_view_merge2(input stk_view_t a, input stk_view_t b);
+    stk_slot_list_t now_list;
+    stk_slot_list_t next_list;
+    stk_view_t      out;
+    now_list     = STK_SLOT_LIST_FREE;
+    next_list    = STK_SLOT_LIST_FREE;
+    now_list[0]  = a.now;
+    now_list[1]  = b.now;
+    next_list[0] = a.next;
+    next_list[1] = b.next;
+    out.now      = stk_merge_list(now_list, 1'b1);
+    out.next     = stk_merge_list(next_list, 1'b1);
+    return out;
+  endfunction
+
+  // ---- Spacings of the issued commands -----------------------------------------
+  // Picked for the command's slot, so each value counts from slot 0 of the
+  // next cycle.
+
+  typedef struct packed {
+    stk_timer_t rc;
+    stk_timer_t rp;
+    stk_timer_t ras;
+    stk_timer_t rcd_rd;
+    stk_timer_t rcd_wr;
+    stk_timer_t rfc_pb;
+    stk_timer_t rrefd;
+    stk_timer_t rrd_s;
+    stk_timer_t rrd_l;
+    stk_timer_t chan;
+    stk_timer_t mod;
+    stk_timer_t cke;
+    stk_timer_t srx;
+  } stk_row_spacing_t;
+
+  typedef struct packed {
+    stk_timer_t to_pre;
+    stk_timer_t auto_pre;
+    stk_timer_t rd_same;
+    stk_timer_t rd_other;
+    stk_timer_t wr_same;
+    stk_timer_t wr_other;
+  } stk_col_spacing_t;
+
   /* verilator lint_on UNUSEDPARAM */
 
 endpackage

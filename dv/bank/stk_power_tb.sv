@@ -1,0 +1,431 @@
+// ============================================================================
+// stk_power_tb.sv
+// Power-down and self-refresh entry and exit test
+// ============================================================================
+
+module stk_power_tb
+  import stk_pkg::*;
+  import stk_bank_tb_pkg::*;
+(
+    input  logic clk_i,
+    output logic done_o,
+    output int   errors_o
+);
+
+  logic                             rst_n;
+  logic                             enable;
+  stk_power_cfg_t                   cfg;
+  stk_chan_ctrl_t                   ctrl;
+  logic                             enq_valid;
+  logic                             idle;
+  logic                             hold;
+  logic                             flush;
+  logic                             self_refresh;
+  stk_row_cmd_t                     power_cmd;
+  stk_row_cmd_t                     tb_row;
+  stk_row_cmd_t                     row_cmd;
+  stk_col_cmd_t                     col_cmd;
+  stk_power_state_e                 state;
+  stk_timing_t                      timing;
+  stk_bank_state_t                  bank_state     [NUM_BANKS];
+  stk_bank_ready_t                  ready_now      [NUM_BANKS];
+  stk_bank_ready_t                  ready_next     [NUM_BANKS];
+  stk_chan_ready_t                  chan_now;
+  stk_chan_ready_t                  chan_next;
+  stk_ref_req_t                     ref_req;
+  logic             [          4:0] owed;
+  logic                             overrun;
+  logic                             bank_hold;
+  logic                             commit_pending;
+  logic             [NUM_BANKS-1:0] bank_open;
+
+  localparam int QUIET = 9;
+
+  assign row_cmd = power_cmd.valid ? power_cmd : tb_row;
+
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) bank_open[b] = bank_state[b].open;
+  end
+
+  stk_bank #(
+      .CFG(STK_CFG_AXI)
+  ) u_bank (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_n),
+      .timing_shadow_i (STK_TIMING_REF),
+      .commit_req_i    (1'b0),
+      .commit_pending_o(commit_pending),
+      .hold_o          (bank_hold),
+      .timing_o        (timing),
+      .row_cmd_i       (row_cmd),
+      .col_cmd_i       (col_cmd),
+      .bank_state_o    (bank_state),
+      .ready_now_o     (ready_now),
+      .ready_next_o    (ready_next),
+      .chan_now_o      (chan_now),
+      .chan_next_o     (chan_next)
+  );
+
+  stk_ref #(
+      .CFG(STK_CFG_AXI)
+  ) u_ref (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .enable_i      (enable),
+      .timing_i      (timing),
+      .ctrl_i        (ctrl),
+      .busy_i        (!idle),
+      .flush_i       (flush),
+      .self_refresh_i(self_refresh),
+      .bank_pending_i('0),
+      .bank_open_i   (bank_open),
+      .row_cmd_i     (row_cmd),
+      .ref_req_o     (ref_req),
+      .owed_o        (owed),
+      .overrun_o     (overrun)
+  );
+
+  stk_power u_power (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .enable_i      (enable),
+      .cfg_i         (cfg),
+      .quiet_cycles_i(6'(QUIET)),
+      .enq_valid_i   (enq_valid),
+      .idle_i        (idle),
+      .col_valid_i   (col_cmd.valid),
+      .ref_req_i     (ref_req),
+      .owed_i        (owed),
+      .bank_state_i  (bank_state),
+      .ready_now_i   (ready_now),
+      .chan_now_i    (chan_now),
+      .hold_o        (hold),
+      .flush_o       (flush),
+      .self_refresh_o(self_refresh),
+      .cmd_o         (power_cmd),
+      .state_o       (state)
+  );
+
+  // ---- Conversion --------------------------------------------------------------
+
+  function automatic cmd_t from_row(stk_row_cmd_t row);
+    cmd_t cmd;
+    cmd.valid    = row.valid;
+    cmd.bank     = int'({row.bank_group, row.bank});
+    cmd.slot     = int'(row.slot);
+    cmd.row      = int'(row.addr[ROW_W-1:0]);
+    cmd.auto_pre = 0;
+    case (row.op)
+      ROW_ACT:   cmd.kind = K_ACT;
+      ROW_PRE:   cmd.kind = K_PRE;
+      ROW_PREA:  cmd.kind = K_PREA;
+      ROW_REFAB: cmd.kind = K_REFAB;
+      ROW_REFPB: cmd.kind = K_REFPB;
+      ROW_MRS:   cmd.kind = K_MRS;
+      ROW_PDE:   cmd.kind = K_PDE;
+      ROW_PDX:   cmd.kind = K_PDX;
+      ROW_SRE:   cmd.kind = K_SRE;
+      default:   cmd.kind = K_SRX;
+    endcase
+    return cmd;
+  endfunction
+
+  function automatic cmd_t from_col(stk_col_cmd_t col);
+    cmd_t cmd;
+    cmd.valid    = col.valid;
+    cmd.bank     = int'({col.bank_group, col.bank});
+    cmd.slot     = int'(col.slot);
+    cmd.row      = 0;
+    cmd.auto_pre = (col.op == COL_RDA) || (col.op == COL_WRA);
+    cmd.kind     = (col.op == COL_RD || col.op == COL_RDA) ? K_RD : K_WR;
+    return cmd;
+  endfunction
+
+  // ---- Checks ------------------------------------------------------------------
+
+  bank_model model;
+  int        errors;
+  longint    cycle;
+  int        work;
+  int        work_bank;
+  int        pd_count;
+  int        sr_count;
+  int        since_col;
+  bit        expect_hold;
+  longint    wake_cycle;
+  int        entries_pd;
+  int        entries_sr;
+  int        exits_pd;
+  int        exits_sr;
+  int        aborts;
+  int        entry_refreshes;
+  int        wakes_in_exit;
+  int        worst_wake;
+  int        self_cycles;
+  bit        target_self;
+
+  function automatic void fail(string message);
+    errors++;
+    if (errors <= 20) $display("ERROR: stk_power cycle %0d: %s", cycle, message);
+  endfunction
+
+  // Scheduler stand-in: one job is an ACT and an RDA to one bank. Refresh is
+  // served at once when urgent, or when idle. Nothing issues while held.
+  task automatic schedule();
+    bit any_open;
+    tb_row   = '0;
+    col_cmd  = '0;
+    any_open = (bank_open != '0);
+    if (hold) return;
+    if (ref_req.valid && (ref_req.urgent || work == 0)) begin
+      if (!ref_req.per_bank && any_open && chan_now.prea.ok) begin
+        tb_row.valid = 1;
+        tb_row.op    = ROW_PREA;
+        tb_row.slot  = chan_now.prea.slot;
+      end else if (!ref_req.per_bank && !any_open && chan_now.refab.ok) begin
+        tb_row.valid = 1;
+        tb_row.op    = ROW_REFAB;
+        tb_row.slot  = chan_now.refab.slot;
+      end else if (ref_req.per_bank && bank_open[ref_req.bank] &&
+                   ready_now[ref_req.bank].pre.ok) begin
+        tb_row.valid      = 1;
+        tb_row.op         = ROW_PRE;
+        tb_row.bank_group = ref_req.bank[BANK_ID_W-1:BA_W];
+        tb_row.bank       = ref_req.bank[BA_W-1:0];
+        tb_row.slot       = ready_now[ref_req.bank].pre.slot;
+      end else if (ref_req.per_bank && !bank_open[ref_req.bank] &&
+                   ready_now[ref_req.bank].refpb.ok) begin
+        tb_row.valid      = 1;
+        tb_row.op         = ROW_REFPB;
+        tb_row.bank_group = ref_req.bank[BANK_ID_W-1:BA_W];
+        tb_row.bank       = ref_req.bank[BA_W-1:0];
+        tb_row.slot       = ready_now[ref_req.bank].refpb.slot;
+      end
+      if (ref_req.urgent) return;
+    end
+    if (work > 0 && !tb_row.valid) begin
+      if (!bank_open[work_bank] && ready_now[work_bank].act.ok) begin
+        tb_row.valid      = 1;
+        tb_row.op         = ROW_ACT;
+        tb_row.bank_group = BG_W'(work_bank / 4);
+        tb_row.bank       = BA_W'(work_bank % 4);
+        tb_row.addr       = CMD_ADDR_W'($urandom_range(32767, 0));
+        tb_row.slot       = ready_now[work_bank].act.slot;
+      end
+    end
+    if (work > 0 && bank_open[work_bank] && ready_now[work_bank].rd.ok) begin
+      col_cmd.valid      = 1;
+      col_cmd.op         = COL_RDA;
+      col_cmd.bank_group = BG_W'(work_bank / 4);
+      col_cmd.bank       = BA_W'(work_bank % 4);
+      col_cmd.slot       = ready_now[work_bank].rd.slot;
+    end
+  endtask
+
+  // One cycle. A request may arrive; the model checks the commands and the
+  // entry timing from its own idle count.
+  task automatic step(bit request);
+    bit   idle_cycle;
+    bit   trigger;
+    bit   was_enter;
+    bit   self_at_start;
+    cmd_t row;
+    cmd_t col;
+
+    enq_valid = request;
+    idle      = (work == 0);
+    #1;
+    schedule();
+    #1;
+
+    // Hold follows the model's idle count exactly
+    if (hold !== expect_hold) fail($sformatf("hold %0b, expected %0b", hold, expect_hold));
+    // The device refreshes itself, so owed is held at zero from the cycle
+    // after SRE
+    self_at_start = (model.power == POWER_SELF);
+    self_cycles   = self_at_start ? self_cycles + 1 : 0;
+    if (self_cycles >= 2 && int'($signed(owed)) != 0)
+      fail($sformatf("owed %0d in self-refresh", int'($signed(owed))));
+    if ((state == POWER_SELF) != self_at_start || (state == POWER_DOWN) != (model.power == POWER_DOWN))
+      fail("power state differs from the model");
+    if (overrun) fail("refresh overrun");
+    was_enter = hold && state == POWER_ACTIVE;
+
+    // Commands on both lanes
+    row = from_row(row_cmd);
+    col = from_col(col_cmd);
+    if (power_cmd.valid && (tb_row.valid || col_cmd.valid)) fail("power command beside another");
+    if (power_cmd.valid) begin
+      case (row.kind)
+        K_PDE, K_SRE: begin
+          if (int'($signed(owed)) > 0) fail("entry with refresh owed");
+          if (since_col < QUIET)
+            fail($sformatf("entry %0d cycles after a column command", since_col));
+          if (request && !(cfg.sr_request && row.kind == K_SRE))
+            fail("entry in the cycle of a request");
+          if (row.kind == K_PDE) entries_pd++;
+          else entries_sr++;
+        end
+        K_PDX: exits_pd++;
+        K_SRX: begin
+          exits_sr++;
+          if (cfg.sr_request) fail("self-refresh left while requested");
+        end
+        K_REFAB, K_REFPB: entry_refreshes++;
+        default: ;
+      endcase
+      if ((row.kind == K_PDX || row.kind == K_SRX) && wake_cycle >= 0) begin
+        if (int'(cycle - wake_cycle) > worst_wake) worst_wake = int'(cycle - wake_cycle);
+      end
+    end
+    model.issue(row, col, cycle);
+    if (tb_row.valid && tb_row.op == ROW_ACT) work_bank = int'({tb_row.bank_group, tb_row.bank});
+    if (col_cmd.valid) begin
+      work--;
+      work_bank = $urandom_range(15, 0);
+      since_col = 0;
+    end else if (since_col < 1000) begin
+      since_col++;
+    end
+    if (request) begin
+      work++;
+      if (state == POWER_DOWN || (state == POWER_SELF && !cfg.sr_request)) begin
+        if (wake_cycle < 0) wake_cycle = cycle;
+      end
+      if (was_enter && !power_cmd.valid && !cfg.sr_request) aborts++;
+      if (!hold && model.chan_last[K_PDX] >= 4 * (cycle - 4)) wakes_in_exit++;
+    end
+
+    // Expected hold in the next cycle
+    idle_cycle = enable && idle && !request && !self_at_start;
+    pd_count   = idle_cycle ? pd_count + 1 : 0;
+    sr_count   = idle_cycle ? sr_count + 1 : 0;
+    if (!hold) begin
+      trigger = enable && (cfg.sr_request ||
+                           (cfg.sr_enable && idle_cycle && sr_count >= int'(cfg.sr_idle)) ||
+                           (cfg.pd_enable && idle_cycle && pd_count >= int'(cfg.pd_idle)));
+      expect_hold = trigger;
+      target_self = cfg.sr_request || (cfg.sr_enable && idle_cycle && sr_count >= int'(cfg.sr_idle));
+    end else if (was_enter && request && !cfg.sr_request) begin
+      expect_hold = 0;
+    end else if (power_cmd.valid && (row.kind == K_PDX || row.kind == K_SRX)) begin
+      expect_hold = 0;
+      wake_cycle  = -1;
+    end else if (was_enter && !target_self && !cfg.pd_enable) begin
+      expect_hold = 0;
+    end
+
+    @(posedge clk_i);
+    model.end_cycle(cycle, 0, row.valid || col.valid, STK_TIMING_REF);
+    @(negedge clk_i);
+    cycle++;
+    enq_valid = 0;
+  endtask
+
+  task automatic run(int cycles, int request_percent_x10);
+    repeat (cycles) step($urandom_range(999, 0) < request_percent_x10);
+  endtask
+
+  // ---- Scenarios ---------------------------------------------------------------
+
+  initial begin
+    model                 = new();
+    errors                = 0;
+    done_o                = 0;
+    cycle                 = 0;
+    work                  = 0;
+    work_bank             = 0;
+    pd_count              = 0;
+    sr_count              = 0;
+    since_col             = 1000;
+    expect_hold           = 0;
+    wake_cycle            = -1;
+    entries_pd            = 0;
+    entries_sr            = 0;
+    exits_pd              = 0;
+    exits_sr              = 0;
+    aborts                = 0;
+    entry_refreshes       = 0;
+    wakes_in_exit         = 0;
+    worst_wake            = 0;
+    self_cycles           = 0;
+    target_self           = 0;
+    rst_n                 = 0;
+    enable                = 0;
+    enq_valid             = 0;
+    idle                  = 1;
+    tb_row                = '0;
+    col_cmd               = '0;
+    cfg                   = '0;
+    cfg.pd_idle           = 16'd64;
+    cfg.sr_idle           = 24'd65536;
+    ctrl                  = '0;
+    ctrl.ref_mode         = REF_ALL_BANK;
+    ctrl.ref_postpone_max = 4'd4;
+    ctrl.ref_pullin_max   = 4'd0;
+    repeat (3) @(negedge clk_i);
+    rst_n = 1;
+    enable = 1;
+
+    // Power-down after an idle time, left on requests that arrive at random,
+    // some of them during entry or exit
+    cfg.pd_enable = 1;
+    cfg.pd_idle = 16'd24;
+    run(6000, 6);
+    run(3000, 40);
+
+    // Power-down then self-refresh after the longer idle time, left on a
+    // request
+    cfg.sr_enable = 1;
+    cfg.sr_idle   = 24'd400;
+    for (int i = 0; i < 6; i++) begin
+      run(1400, 0);
+      step(1);
+      run(300, 10);
+    end
+
+    // Software request: entered with work queued, requests do not wake it,
+    // left when the request clears
+    cfg.sr_enable = 0;
+    cfg.pd_enable = 0;
+    run(50, 300);
+    cfg.sr_request = 1;
+    run(900, 4);
+    cfg.sr_request = 0;
+    run(600, 20);
+
+    // Per-bank refresh owed at entry is issued by the power unit first
+    rst_n = 0;
+    repeat (2) @(negedge clk_i);
+    model.reset();
+    work                  = 0;
+    pd_count              = 0;
+    sr_count              = 0;
+    expect_hold           = 0;
+    since_col             = 1000;
+    ctrl.ref_mode         = REF_PER_BANK;
+    ctrl.ref_postpone_max = 4'd6;
+    rst_n                 = 1;
+    cfg.pd_enable         = 1;
+    cfg.pd_idle           = 16'd200;
+    run(8000, 8);
+    // A long idle spell: refresh turns urgent in power-down, and the entry
+    // that follows issues the owed refreshes itself
+    run(3000, 0);
+
+    $display(
+        "stk_power: %0d PDE, %0d PDX, %0d SRE, %0d SRX, %0d entries left on a request, %0d requests in the exit window, %0d refreshes before entry, longest wake %0d cycles",
+        entries_pd, exits_pd, entries_sr, exits_sr, aborts, wakes_in_exit, entry_refreshes,
+        worst_wake);
+    if (entries_pd < 10 || exits_pd < 10 || entries_sr < 4 || exits_sr < 4)
+      fail("too few power-state entries and exits");
+    if (aborts == 0) fail("no request during entry");
+    if (wakes_in_exit == 0) fail("no request during exit");
+    if (entry_refreshes == 0) fail("no refresh issued at entry");
+    errors_o = errors + model.violations;
+    $display("stk_power: %0d errors, %0d timing violations", errors, model.violations);
+    rst_n  = 0;
+    done_o = 1;
+  end
+
+endmodule
