@@ -1,6 +1,6 @@
 .. ============================================================================
 .. qos.rst
-.. Admission arbiter datasheet
+.. Admission arbiter and token bucket datasheet
 .. ============================================================================
 
 ##############################
@@ -10,45 +10,94 @@ Stikine-HBMC Admission Arbiter
 1 Design
 ========
 
-Each pseudo-channel has one admission arbiter (``stk_qos``). Every cycle it
-chooses at most one request among the heads that the ports present to the
-channel, and only while the channel queue has a free entry. The choice is
-deficit-weighted round robin over tenants, followed by round robin among the
-requesters of the winning tenant. Every admitted request is one line, so a
-grant costs its tenant exactly one line of deficit.
+Each pseudo-channel has one admission arbiter (``stk_qos``). Every port presents
+one head per channel per tenant, and the scrubber presents at most one scrub
+request per channel. In every cycle the arbiter chooses at most one of these
+requesters, and only while the channel queue has a free entry (``enq_ready_i``).
+A channel of stk_axi has 33 requesters (four ports times eight tenants, and the
+scrubber), and a channel of stk_nat has 65.
+
+The choice is made in four tiers. A head that has waited too long (starving) is
+served first. Tenants of the latency class that hold tokens come next, then
+every tenant that holds tokens, and last the work-conserving tenants that have
+run out of tokens. The first tier that has a candidate is served by
+deficit-weighted round robin over tenants, with round robin among the ports of
+the winning tenant. The scrubber is served when no head is admissible, or when
+it is starving. Every admitted request is one line, so every grant costs its
+tenant one line of deficit and one line of tokens.
 
 The grant is combinational. ``grant_o``, ``enq_valid_o`` and ``enq_req_o`` are
 valid in the same cycle, the port pops its head at the clock edge and the
 channel enqueues the request at that edge. The arbiter holds no request and
-adds no cycle of latency.
+adds no cycle of latency. It fills ``enq_req_o.lc`` from LATENCY_CLASS of the
+granted tenant, so the class bit a port presents is ignored.
 
-Token buckets, the latency-critical class, starvation caps and queue-entry
-reservations are not implemented in this release. The arbiter computes one
-tenant eligibility vector from the request and deficit state, and those
-features are intended to narrow that vector.
+The token buckets are shared by the four channels and live in one
+``stk_qos_tokens`` instance in ``stk_core``. It takes the granted tenant of every
+channel in every cycle and returns a registered has-tokens vector.
+
+The units of the admission path are listed below.
+
+=================== ===================================================================
+Module              Contents
+=================== ===================================================================
+``stk_qos``         Admission flags, tiers, deficits, tenant and port round robin
+``stk_qos_wait``    Wait count and starving flag of one requester
+``stk_qos_tokens``  Eight token buckets with four charges a cycle
+``stk_rr_arb``      Round-robin arbiter with log-depth search (shared unit)
+=================== ===================================================================
 
 2 Ports
 =======
 
-The ports of ``stk_qos`` are listed below. ``N`` is ``CFG.num_ports``, the
-number of requesters of the channel.
+2.1 stk_qos
+-----------
 
-================ ===== ========================== =============================================
-Port             Dir   Type                       Meaning
-================ ===== ========================== =============================================
-``clk_i``        in    logic                      Controller clock
-``rst_ni``       in    logic                      Asynchronous reset, active low
-``qos_cfg_i``    in    ``stk_qos_cfg_t``          Active quanta, one per tenant
-``req_valid_i``  in    logic [N]                  Requester presents a head
-``req_i``        in    ``req_t`` [N]              Head of each requester, tenant in ``tenant``
-``grant_o``      out   logic [N]                  Head taken at the end of the cycle
-``enq_ready_i``  in    logic                      Channel queue has a free entry
-``enq_valid_o``  out   logic                      A request is enqueued at the end of the cycle
-``enq_req_o``    out   ``req_t``                  The granted head
-================ ===== ========================== =============================================
+The ports of ``stk_qos`` are listed below. ``P`` is ``CFG.num_ports`` and ``T``
+is the number of tenants (8).
 
-``req_t`` is a type parameter (``stk_chan_req_t`` by default) and must contain a
-``tenant`` field. ``enq_req_o`` is zero when no request is granted.
+================== ===== ============================== ==============================================
+Port               Dir   Type                           Meaning
+================== ===== ============================== ==============================================
+``clk_i``          in    logic                          Controller clock
+``rst_ni``         in    logic                          Asynchronous reset, active low
+``qos_cfg_i``      in    ``stk_qos_cfg_t``              Active QoS registers
+``req_valid_i``    in    logic [T] [P]                  Port p presents a head of tenant t
+``req_i``          in    ``req_t`` [P][T]               Head of port p for tenant t
+``grant_o``        out   logic [T] [P]                  Head taken at the end of the cycle, one-hot
+``scrub_valid_i``  in    logic                          Scrubber presents a request
+``scrub_req_i``    in    ``req_t``                      Scrub request (``scrub``, ``write`` and
+                                                        ``partial`` set)
+``scrub_grant_o``  out   logic                          Scrub request taken
+``tenant_count_i`` in    logic [7] [T]                  Entries of each tenant in the channel queue
+``free_count_i``   in    logic [7]                      Free entries of the channel queue
+``has_tokens_i``   in    logic [T]                      Tenant holds tokens (from ``stk_qos_tokens``)
+``charge_o``       out   logic [T]                      Granted tenant, one-hot, zero for a scrub
+``enq_ready_i``    in    logic                          Channel queue can take a request
+``enq_valid_o``    out   logic                          A request is enqueued at the end of the cycle
+``enq_req_o``      out   ``req_t``                      The granted request, zero without a grant
+================== ===== ============================== ==============================================
+
+``req_t`` is a type parameter (``stk_chan_req_t`` by default) and must contain
+the fields ``tenant``, ``lc``, ``scrub``, ``write`` and ``partial``. A head
+presented in slot t must carry ``tenant`` equal to t. Both counts are registered
+in the scheduler and include every enqueue up to the last clock edge.
+
+2.2 stk_qos_tokens
+------------------
+
+The ports of ``stk_qos_tokens`` are listed below. ``C`` is ``CFG.num_channels``.
+
+================== ===== ============================== ==============================================
+Port               Dir   Type                           Meaning
+================== ===== ============================== ==============================================
+``clk_i``          in    logic                          Controller clock
+``rst_ni``         in    logic                          Asynchronous reset, active low
+``token_rate_i``   in    logic [T][12]                  TOKEN_RATE of every tenant
+``token_depth_i``  in    logic [T][12]                  TOKEN_DEPTH of every tenant
+``charge_i``       in    logic [T] [C]                  ``charge_o`` of every channel's arbiter
+``has_tokens_o``   out   logic [T] [C]                  Registered has-tokens vector per channel
+================== ===== ============================== ==============================================
 
 3 Admission rule
 ================
@@ -56,116 +105,257 @@ Port             Dir   Type                       Meaning
 3.1 State
 ---------
 
-The arbiter keeps, for every tenant ``t``, a deficit ``D[t]`` of 8 bits and a
-requester pointer ``P[t]``, and one tenant pointer ``T``. Reset clears every
-deficit and every pointer.
+The arbiter of a channel keeps, for every tenant t, a deficit ``D[t]`` of 8 bits
+and a port pointer ``P[t]``. It keeps one tenant pointer, one starvation pointer
+over all requesters, and a 16-bit wait count ``W[r]`` with a starving flag for
+every requester r. The requesters are numbered r = t * P + p for port p and
+tenant t, and the scrubber is requester 8P. The buckets keep one level ``L[t]``
+per tenant in 1/256 line. Reset clears every deficit, pointer, count and flag,
+and sets every level to 256 lines (the reset TOKEN_DEPTH).
 
-3.2 Decision in a cycle
------------------------
+3.2 Terms of a cycle
+--------------------
 
-The terms of one cycle are listed below. Tenant ``t`` requests when at least
-one requester with ``req_valid_i`` high presents ``tenant`` equal to ``t``.
+The terms that decide a cycle are listed below. Every term uses the registers in
+force in that cycle.
 
-================== ==================================================================
-Term               Definition
-================== ==================================================================
-Replenish          Some tenant requests, and no requesting tenant has ``D[t] > 0``
-Eligible ``t``     Tenant ``t`` requests, and ``D[t] > 0`` or the cycle replenishes
-Winning tenant     The first eligible tenant in the order ``T``, ``T + 1``, and so on,
-                   wrapping after tenant 7
-Winning requester  The first requester of the winning tenant in the order ``P[t]``,
-                   ``P[t] + 1``, and so on, wrapping after requester ``N - 1``
-Grant              ``enq_ready_i`` is high and some tenant is eligible
-================== ==================================================================
+===================== ====================================================================
+Term                  Definition
+===================== ====================================================================
+Tokens ``t``          ``L[t] > 0``
+Reserve open          ``free_count_i`` > LC_RESERVE
+Admissible ``t``      ``tenant_count_i[t]`` < ENTRY_CAP[t], and LATENCY_CLASS[t] or the
+                      reserve is open, and tokens or WORK_CONSERVING[t]
+Ready ``t``           Tenant t presents a head on some port and is admissible
+Tier 2                Ready tenants with tokens and LATENCY_CLASS set
+Tier 3                Ready tenants with tokens
+Tier 4                Ready tenants without tokens
+Candidates            The first of tiers 2, 3 and 4 that is not empty
+Replenish             Some candidate exists and no candidate has ``D[t] > 0``
+Eligible ``t``        t is a candidate, and ``D[t] > 0`` or the cycle replenishes
+Starving ``r``        The flag of r is set, r presents a request, and r is admissible (its
+                      tenant for a head, an open reserve for the scrubber)
+===================== ====================================================================
 
-Whenever a tenant requests, some tenant is eligible, so the arbiter grants in
-every cycle where the channel is ready and any head is presented.
+3.3 Choice
+----------
 
-3.3 Update at the clock edge
+The arbiter chooses one requester as follows. "In order from X" means the first
+requester or tenant at or after pointer X, wrapping after the last.
+
+1. When some requester is starving, the first starving requester in order from
+   the starvation pointer.
+2. Otherwise, when some tenant is eligible, the first eligible tenant in order
+   from the tenant pointer, and of that tenant the first presenting port in
+   order from ``P[t]``.
+3. Otherwise, the scrubber, when it presents a request and the reserve is open.
+
+The choice is granted when ``enq_ready_i`` is high. Without ``enq_ready_i``
+nothing is granted. Since a tier always holds an eligible tenant once it holds a
+candidate, the arbiter grants in every cycle where the channel is ready and any
+requester is admissible.
+
+3.4 Update at the clock edge
 ----------------------------
 
 The state changes at the end of the cycle as follows.
 
-1. In a replenishing cycle every deficit is set to its tenant's quantum,
-   whether or not the tenant requests and whether or not ``enq_ready_i`` is
-   high.
-2. On a grant, the winning tenant's deficit is lowered by one (it never goes
-   below zero), ``T`` moves to the tenant after the winner, and ``P`` of the
-   winning tenant moves to the requester after the winner.
-3. Without a grant the pointers do not move.
+1. In a replenishing cycle the deficit of every candidate is set to its
+   quantum, whether or not anything is granted. Deficits of other tenants are
+   kept.
+2. A granted head lowers its tenant's deficit by one unless it is zero, whichever
+   step of section 3.3 chose it.
+3. A grant of step 1 moves the starvation pointer past the winner. A grant of
+   step 2 moves the tenant pointer past the winning tenant and ``P[t]`` of that
+   tenant past the winning port. Without a grant no pointer moves.
+4. The wait count of a requester that presents a request and is not granted
+   rises by one, saturating at 65,535. A granted requester's count returns to
+   zero. A requester that presents nothing keeps its count, because a port may
+   hide a write head in cycles where it shows a write to another channel.
+5. The starving flag of the next cycle is set when STARVE_CAP is not zero, the
+   new wait count is at least STARVE_CAP and the requester was not granted.
+6. Every level becomes ``L[t] + TOKEN_RATE[t] - 256 n``, where n is the number of
+   channels that granted tenant t in the cycle (0 to 4). The result is limited
+   to at most 256 TOKEN_DEPTH[t] and at least -1,024 (one line per channel).
 
-Because replenishment sets rather than adds, a tenant that was idle keeps at
-most one quantum of credit and cannot build up a burst. The grant of the
-replenishing cycle already sees the new deficits, so a round costs no idle
-cycle.
+Because replenishment sets rather than adds, a tenant never holds more than one
+quantum of deficit. Because a charge is applied in the cycle of the grant and
+the has-tokens flag is registered from the new level, a tenant with tokens can
+be charged on every channel in its last cycle with tokens, so its level can fall
+to at most four lines below zero. The floor keeps the debt that a
+work-conserving tenant builds while it borrows to those four lines.
 
-3.4 Consequences
+3.5 Consequences
 ----------------
 
-When every tenant ``t`` in a set saturates its requests, each round of
-replenishment gives tenant ``t`` exactly ``Q[t]`` grants, so its share of the
-admitted lines is ``Q[t]`` divided by the sum of the quanta of the set. This
-holds under any pattern of ``enq_ready_i``, because a round ends only when the
-requesting tenants have used their deficits. Within one tenant, saturating
-requesters are granted in strict rotation in ascending order.
+When every tenant of a set saturates its heads with tokens in hand, each round
+of replenishment gives tenant t exactly ``Q[t]`` grants in a channel, so its
+share of the channel is ``Q[t]`` divided by the sum of the quanta of the set.
+This holds under any pattern of ``enq_ready_i``. A non-work-conserving tenant
+starting from a full bucket receives at most TOKEN_DEPTH[t] + 4 +
+TOKEN_RATE[t] N / 256 lines over N cycles across the four channels, and no more
+than two lines fewer when it saturates its heads and nothing else competes. A work-conserving tenant without tokens is
+served only in cycles where no tenant with tokens is ready.
 
-A tenant that stops requesting in the middle of a round keeps its remaining
-deficit until the next replenishment, which clears it to the quantum.
+4 Entry caps and the reservation
+================================
 
-4 Configuration
-===============
+The scheduler counts its entries per tenant and its free entries in registers
+that include the enqueue of the cycle in which they are written. The arbiter
+compares these counts with ENTRY_CAP and LC_RESERVE in the cycle of the grant
+and grants at most one request per cycle. A tenant's count can therefore rise by
+at most one between the check and the next check, so a tenant admitted at
+``ENTRY_CAP - 1`` entries ends at exactly ENTRY_CAP and is refused in the next
+cycle. In the same way a request outside the latency class is granted only while
+more than LC_RESERVE entries are free, so it leaves at least LC_RESERVE entries
+for the latency class. Neither check can be passed by two grants in one cycle,
+and neither waits on a count that lags an enqueue. A count may lag a release by
+one cycle, which only delays the next admission of that tenant. A cap lowered
+below a tenant's count by COMMIT.QOS takes no entries away and stops further
+admission of that tenant until its count falls below the new cap.
 
-The quanta come from the QUANTUM registers (interface specification, section
-11.7) through COMMIT.QOS, which changes ``qos_cfg_i`` of every channel in one
-cycle. A new quantum takes effect at the next replenishment, and deficits held
-at the commit are not rescaled. The registers refuse a quantum of 0. An
-arbiter that sees one anyway reports it by assertion, and such a tenant is then
-served only in replenishing cycles.
+5 Wait bounds
+=============
 
-5 Verification
+The bounds below count the cycles in which a head is presented before its
+grant, with ``S`` for STARVE_CAP and ``R`` for the number of requesters of the
+channel (8P + 1: 33 in stk_axi, 65 in stk_nat). They hold while the channel
+queue accepts (``enq_ready_i`` high) and the head's tenant stays admissible in
+every one of those cycles.
+
+1. With ``S`` > 0, any head, and the scrubber, is granted after at most
+   ``S + R - 1`` cycles. From its wait count ``S`` on it is starving, and the
+   starvation round robin serves at most ``R - 1`` others before it. The head
+   must be presented in each of these cycles, because a hidden head can miss
+   its turn.
+2. A head of the latency class, with one latency-class tenant and tokens in
+   hand, is granted after at most ``P - 1`` cycles when no other requester is
+   starving, because every other grant goes to the other ports of its own
+   tenant in round robin.
+3. Starvation grants can delay it further. Within a window of ``S + 1`` cycles
+   every other requester can be granted as starving at most once, since its
+   next head needs ``S`` more cycles to starve. With ``S >= R + P - 2`` a
+   latency-class head is therefore granted after at most ``R + P - 2`` cycles,
+   which is 35 cycles in stk_axi and 71 in stk_nat. With a smaller ``S`` the
+   bound of item 1 applies, and with ``S = 0`` the bound of item 2 holds
+   without condition.
+
+With more than one latency-class tenant, the deficit round robin among them adds
+at most the sum of their quanta per round to these bounds.
+
+6 Configuration changes
+=======================
+
+All registers come from COMMIT.QOS (interface specification, section 12.7),
+which changes ``qos_cfg_i`` of every channel and of the buckets in the same
+cycle, also under traffic. The arbiter and the buckets apply the new values
+from that cycle on as follows.
+
+* Caps, the reservation, the classes and WORK_CONSERVING decide the first cycle
+  in force.
+* A new quantum takes effect at the next replenishment. Deficits held at the
+  commit are not rescaled.
+* A new rate or depth is used by the level update of the first cycle in force,
+  so a level above a lowered depth is cut at that edge. Raising the depth does
+  not add tokens.
+* A starving flag is computed at the clock edge with the STARVE_CAP in force in
+  the cycle before it. A new STARVE_CAP therefore decides the flags from the
+  second cycle in force on. Wait counts are kept across the commit.
+
+The registers refuse a quantum of 0. An arbiter that sees one reports it by
+assertion, and such a tenant is then served only in replenishing cycles.
+
+7 Implementation
+================
+
+The wait counts and starving flags are registered per requester in
+``stk_qos_wait``. The compare against STARVE_CAP is made before the grant is
+known, so the late grant only clears the flag. The has-tokens vector is a
+register of ``stk_qos_tokens``. Each bucket computes its new level for every
+possible number of charges (0 to 4) from registered state, and the charges of
+the cycle only select one, so the grant path does not pass through an adder.
+The tiers are each evaluated with their own replenish term, and the first
+non-empty tier is selected after that. The tenant, port and starvation choices
+use ``stk_rr_arb``. The per-tenant request is selected by the port grant in
+parallel with the tenant choice.
+
+The RTL carries these properties as concurrent assertions: one grant per cycle,
+no grant without ``enq_ready_i`` or without a request, ``enq_valid_o`` equal to
+a grant, ``charge_o`` one-hot and zero for a scrub, the tenant field of every
+head equal to its slot, no grant at or above an entry cap, no grant into the
+reserve outside the latency class, no grant without tokens outside a
+work-conserving tenant, a starving requester first, work conservation, the
+class bit of ``enq_req_o``, legal quanta, and in the buckets a level never below
+the floor and a has-tokens flag equal to a positive level.
+
+8 Verification
 ==============
 
-The unit test is run by ``make test-qos``. Its testbench instantiates the
-arbiter with nine requesters and eight tenants and compares every cycle with a
-reference model of section 3 (grant, ``enq_valid_o`` and ``enq_req_o``). It
-also checks that at most one requester is granted per cycle and that nothing is
-granted while ``enq_ready_i`` is low. The RTL carries the same properties as
-concurrent assertions, together with work conservation.
+The unit test is run by ``make test-qos``. The testbench instantiates four
+arbiters and one ``stk_qos_tokens``, wired as in ``stk_core``, and is built twice,
+with four ports (33 requesters) and with eight ports (65 requesters). A
+reference model of sections 3 and 4 is compared with the design in every cycle
+(the grant of every requester, ``enq_valid_o``, ``enq_req_o`` with its class
+bit, ``charge_o`` and every has-tokens flag). The testbench models the channel
+queues that drive ``tenant_count_i``, ``free_count_i`` and ``enq_ready_i``, and
+checks independently that no grant passes an entry cap or the reservation.
+Heads carry a random class bit that the arbiter must replace. Runs with hidden
+heads, random ``enq_ready_i`` and commits under traffic exercise section 6.
 
-The runs and their results are listed below. Shares are measured on four
-tenants with quanta 4, 3, 2 and 1, served by 3, 2, 2 and 2 saturating
-requesters. The pass limit on each share is 1 % of the share.
+The runs and their results with ``QOS_SEED=1`` are listed below. Seeds 2 and 3
+also pass. The share limit
+is 1 % of the share, which is tighter than the 5 % of the requirements.
 
-================================== =========== ========================================
-Run                                Cycles      Result (``make test-qos``, seed 1)
-================================== =========== ========================================
-Saturation, ``enq_ready_i`` always 20,000      40.00 %, 30.00 %, 20.00 %, 10.00 %
-Saturation, ``enq_ready_i`` 60 %   20,000      39.99 %, 30.00 %, 20.00 %, 10.00 %
-Random heads, tenants and quanta   20,000      Equal to the reference model
-Reset under traffic                67          Equal to the reference model
-================================== =========== ========================================
+======================================== ========= ===================================================
+Run                                      Cycles    Result, 4 ports / 8 ports
+======================================== ========= ===================================================
+Shares at quanta 4:3:2:1, saturating     200,000   40.00 / 30.00 / 20.00 / 10.00 % on every channel,
+                                                   both builds
+Shares with ``enq_ready_i`` at 60 %      20,000    40.00 / 30.00 / 20.00 / 10.00 % (within 0.01 %)
+Bucket at rate 300/256, depth 64         20,000    23,504 lines against 23,501.5
+Bucket at rate 40/256, depth 16          20,000    3,144 lines against 3,141.0
+Burst of a 64-line bucket at rate 0      64        16 cycles of four charges, 64 lines
+Work-conserving tenant at rate 0, alone  2,000     8,000 lines, every channel every cycle
+Precedence order                         30        Latency class, tokens, borrowing, scrub
+Starving head behind the latency class   21        Granted at wait 20 with STARVE_CAP 20
+Starvation without a cap                 3,000     Longest wait and scrub wait 2,999 cycles (the
+                                                   whole run), latency class 3 / 7 (bounds 3 / 7)
+Starvation, cap 50                       20,000    Longest wait 77 / 105 cycles (bounds 82 / 114),
+                                                   latency class 32 / 66 (bounds 35 / 114)
+Starvation, cap 100                      20,000    Longest wait 127 / 155 cycles (bounds 132 / 164),
+                                                   latency class 32 / 64 (bounds 35 / 71)
+Reservation of 8 entries                 20,000    Latency-class lines admitted at wait 0 on a full
+                                                   queue, no more than 56 other entries
+Entry cap of 3                           5,000     Tenant reaches exactly 3 entries
+Random traffic with commits              100,000   Equal to the model
+Reset under traffic                      300       Equal to the model from the first cycle
+======================================== ========= ===================================================
 
-6 Synthesis
+Note that the model and the tests were written alongside the RTL from this
+document, not by a separate author. The 40/30/20/10 target of the requirements
+is measured at the arbiter, not at the top level.
+
+9 Synthesis
 ===========
 
 The arbiter is synthesized for ASAP7 with the shared synthesis set-up at a
 clock period of 2.78 ns (360 MHz). Input and output ports each keep 30 % of the
 period for the neighbouring units. Slack is taken at the slow (WC) corner
-before placement. The results for both shipped requester counts are listed
-below.
+before placement. The results are listed below.
 
-=============== ========== ====== ========== ============ =============================================
-Build           Requesters Cells  Area       Setup slack  Worst path
-=============== ========== ====== ========== ============ =============================================
-AXI (default)   4          1,411  169.6 um2  +340.5 ps    ``req_i`` to ``enq_req_o``, 17 cells
-Native          8          2,183  251.1 um2  +281.5 ps    ``req_valid_i`` to ``enq_req_o``, 17 cells
-=============== ========== ====== ========== ============ =============================================
+================ ========== ====== ========= ============ ==========================================
+Build            Requesters Cells  Area      Setup slack  Worst path
+================ ========== ====== ========= ============ ==========================================
+stk_qos, AXI     33         9,097  1,130 um2 +64.4 ps     LC_RESERVE through the tiers to ``grant_o``
+stk_qos, native  65         17,005 2,122 um2 +90.9 ps     LC_RESERVE through the tiers to ``grant_o``
+stk_qos_tokens   4 channels 8,908  977 um2   +896.1 ps    ``charge_i`` to the level registers
+================ ========== ====== ========= ============ ==========================================
 
 The AXI row is measured by ``make synth SYN_TOP=stk_qos SYN_F=rtl/qos/stk_qos.f``
 and the native row by the same command with
-``VERILOG_TOP_PARAMS="CFG stk_pkg::STK_CFG_NAT"`` on a clean
-``build/syn/stk_qos``. The flow does not rebuild when only a parameter changes,
-so the work directory must be removed between the two runs. Both worst paths
-run from the port inputs through the tenant and requester choice to the
-granted head, because the grant is combinational. No RTL change was needed.
-Timing after placement and routing has not been run.
+``VERILOG_TOP_PARAMS="CFG stk_pkg::STK_CFG_NAT"`` in a separate ``BUILD``
+folder, because the flow does not rebuild when only a parameter changes. The
+buckets are measured with ``SYN_TOP=stk_qos_tokens``. The worst paths run from
+the configuration and count inputs, which the constraints give 30 % of the
+period although they come from registers of the neighbouring units. Timing
+after placement and routing has not been run.

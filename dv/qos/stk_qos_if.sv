@@ -1,6 +1,6 @@
 // ============================================================================
 // stk_qos_if.sv
-// Testbench interface around stk_qos, nine requesters
+// Testbench interface around the four channel arbiters
 // ============================================================================
 
 interface stk_qos_if (
@@ -9,15 +9,23 @@ interface stk_qos_if (
 
   import stk_pkg::*;
 
-  localparam int unsigned NUM_REQ = 9;
+  localparam int unsigned NUM_PORTS = `TB_QOS_PORTS;
+  localparam int unsigned NUM_CHANNELS = 4;
 
-  logic          rst_ni;
-  stk_qos_cfg_t  qos_cfg;
-  logic          req_valid [NUM_REQ];
-  stk_chan_req_t req       [NUM_REQ];
-  logic          grant     [NUM_REQ];
-  logic          enq_ready;
-  logic          enq_valid;
-  stk_chan_req_t enq_req;
+  logic                              rst_ni;
+  stk_qos_cfg_t                      qos_cfg;
+  logic          [  NUM_TENANTS-1:0] req_valid   [NUM_CHANNELS] [  NUM_PORTS];
+  stk_chan_req_t                     req         [NUM_CHANNELS] [  NUM_PORTS] [NUM_TENANTS];
+  logic          [  NUM_TENANTS-1:0] grant       [NUM_CHANNELS] [  NUM_PORTS];
+  logic                              scrub_valid [NUM_CHANNELS];
+  stk_chan_req_t                     scrub_req   [NUM_CHANNELS];
+  logic                              scrub_grant [NUM_CHANNELS];
+  logic          [ENTRY_COUNT_W-1:0] tenant_count[NUM_CHANNELS] [NUM_TENANTS];
+  logic          [ENTRY_COUNT_W-1:0] free_count  [NUM_CHANNELS];
+  logic                              enq_ready   [NUM_CHANNELS];
+  logic                              enq_valid   [NUM_CHANNELS];
+  stk_chan_req_t                     enq_req     [NUM_CHANNELS];
+  logic          [  NUM_TENANTS-1:0] charge      [NUM_CHANNELS];
+  logic          [  NUM_TENANTS-1:0] has_tokens  [NUM_CHANNELS];
 
 endinterface

@@ -1,6 +1,6 @@
 // ============================================================================
 // tb_qos.sv
-// stk_qos unit testbench top
+// Admission testbench top, four channels and shared buckets
 // ============================================================================
 
 module tb_qos;
@@ -10,13 +10,14 @@ module tb_qos;
 
   localparam time CLOCK_PERIOD = 2778ps;
 
-  function automatic stk_cfg_t nine_requesters();
-    stk_cfg_t cfg = STK_CFG_NAT;
-    cfg.num_ports = NUM_REQ;
+  function automatic stk_cfg_t test_cfg();
+    stk_cfg_t cfg = STK_CFG_AXI;
+    cfg.num_ports    = NUM_PORTS;
+    cfg.num_channels = NUM_CHANNELS;
     return cfg;
   endfunction
 
-  localparam stk_cfg_t CFG = nine_requesters();
+  localparam stk_cfg_t CFG = test_cfg();
 
   logic clk;
 
@@ -27,36 +28,63 @@ module tb_qos;
 
   stk_qos_if qos_if (.clk_i(clk));
 
-  stk_qos #(
-      .CFG  (CFG),
-      .req_t(stk_chan_req_t)
-  ) u_dut (
-      .clk_i      (clk),
-      .rst_ni     (qos_if.rst_ni),
-      .qos_cfg_i  (qos_if.qos_cfg),
-      .req_valid_i(qos_if.req_valid),
-      .req_i      (qos_if.req),
-      .grant_o    (qos_if.grant),
-      .enq_ready_i(qos_if.enq_ready),
-      .enq_valid_o(qos_if.enq_valid),
-      .enq_req_o  (qos_if.enq_req)
+  // ---- Channel arbiters ------------------------------------------------------
+
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_chan
+    stk_qos #(
+        .CFG  (CFG),
+        .req_t(stk_chan_req_t)
+    ) u_dut (
+        .clk_i         (clk),
+        .rst_ni        (qos_if.rst_ni),
+        .qos_cfg_i     (qos_if.qos_cfg),
+        .req_valid_i   (qos_if.req_valid[c]),
+        .req_i         (qos_if.req[c]),
+        .grant_o       (qos_if.grant[c]),
+        .scrub_valid_i (qos_if.scrub_valid[c]),
+        .scrub_req_i   (qos_if.scrub_req[c]),
+        .scrub_grant_o (qos_if.scrub_grant[c]),
+        .tenant_count_i(qos_if.tenant_count[c]),
+        .free_count_i  (qos_if.free_count[c]),
+        .has_tokens_i  (qos_if.has_tokens[c]),
+        .charge_o      (qos_if.charge[c]),
+        .enq_ready_i   (qos_if.enq_ready[c]),
+        .enq_valid_o   (qos_if.enq_valid[c]),
+        .enq_req_o     (qos_if.enq_req[c])
+    );
+  end
+
+  // ---- Shared buckets --------------------------------------------------------
+
+  stk_qos_tokens #(
+      .CFG(CFG)
+  ) u_tokens (
+      .clk_i        (clk),
+      .rst_ni       (qos_if.rst_ni),
+      .token_rate_i (qos_if.qos_cfg.token_rate),
+      .token_depth_i(qos_if.qos_cfg.token_depth),
+      .charge_i     (qos_if.charge),
+      .has_tokens_o (qos_if.has_tokens)
   );
+
+  // ---- Test ------------------------------------------------------------------
 
   initial begin
     qos_test test;
     test = new(qos_if);
     test.run();
     if (test.errors == 0 && test.checks > 0) begin
-      $display("PASS: test-qos (%0d checks)", test.checks);
+      $display("PASS: test-qos %0d ports (%0d checks)", NUM_PORTS, test.checks);
       $finish;
     end else begin
-      $display("FAIL: test-qos (%0d of %0d checks failed)", test.errors, test.checks);
+      $display("FAIL: test-qos %0d ports (%0d of %0d checks failed)", NUM_PORTS, test.errors,
+               test.checks);
       $fatal(1);
     end
   end
 
   initial begin
-    #(CLOCK_PERIOD * 200000);
+    #(CLOCK_PERIOD * 2000000);
     $display("FAIL: test-qos timed out");
     $fatal(1);
   end

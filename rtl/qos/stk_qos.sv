@@ -1,155 +1,320 @@
 // ============================================================================
 // stk_qos.sv
-// Per-channel admission arbiter, deficit-weighted round robin
+// Per-channel admission arbiter with tenant QoS
 // ============================================================================
 
 module stk_qos #(
-    parameter stk_pkg::stk_cfg_t CFG   = stk_pkg::STK_CFG_AXI,
-    parameter type               req_t = stk_pkg::stk_chan_req_t
+    parameter  stk_pkg::stk_cfg_t CFG       = stk_pkg::STK_CFG_AXI,
+    parameter  type               req_t     = stk_pkg::stk_chan_req_t,
+    localparam int unsigned       NUM_PORTS = CFG.num_ports,
+    localparam int unsigned       COUNT_W   = stk_pkg::ENTRY_COUNT_W
 ) (
-    input  logic                  clk_i,
-    input  logic                  rst_ni,
-    input  stk_pkg::stk_qos_cfg_t qos_cfg_i,
-    input  logic                  req_valid_i[CFG.num_ports],
-    input  req_t                  req_i      [CFG.num_ports],
-    output logic                  grant_o    [CFG.num_ports],
-    input  logic                  enq_ready_i,
-    output logic                  enq_valid_o,
-    output req_t                  enq_req_o
+    input logic clk_i,
+    input logic rst_ni,
+    input stk_pkg::stk_qos_cfg_t qos_cfg_i,
+    input logic [stk_pkg::NUM_TENANTS-1:0] req_valid_i[NUM_PORTS],
+    input req_t req_i[NUM_PORTS][stk_pkg::NUM_TENANTS],
+    output logic [stk_pkg::NUM_TENANTS-1:0] grant_o[NUM_PORTS],
+    input logic scrub_valid_i,
+    input req_t scrub_req_i,
+    output logic scrub_grant_o,
+    input logic [COUNT_W-1:0] tenant_count_i[stk_pkg::NUM_TENANTS],
+    input logic [COUNT_W-1:0] free_count_i,
+    input logic [stk_pkg::NUM_TENANTS-1:0] has_tokens_i,
+    output logic [stk_pkg::NUM_TENANTS-1:0] charge_o,
+    input logic enq_ready_i,
+    output logic enq_valid_o,
+    output req_t enq_req_o
 );
 
   import stk_pkg::*;
 
-  localparam int unsigned NUM_REQ = CFG.num_ports;
-  localparam int unsigned NUM_TEN = CFG.num_tenants;
-  localparam int unsigned TEN_IDX_W = stk_clog2(NUM_TEN);
+  localparam int unsigned NUM_HEADS = NUM_PORTS * NUM_TENANTS;
+  localparam int unsigned SCRUB = NUM_HEADS;
+  localparam int unsigned NUM_REQ = NUM_HEADS + 1;
+  localparam int unsigned TENANT_IDX_W = stk_clog2(NUM_TENANTS);
+  localparam int unsigned PORT_IDX_W = stk_clog2(NUM_PORTS);
+  localparam int unsigned REQ_IDX_W = stk_clog2(NUM_REQ);
   localparam int unsigned REQ_W = $bits(req_t);
 
-  // ---- Request matrix --------------------------------------------------------
+  // Head h of the flat vectors is tenant h / NUM_PORTS at port h % NUM_PORTS,
+  // and the scrubber is the last requester.
 
-  logic [NUM_TEN-1:0][NUM_REQ-1:0] tenant_req;
-  logic [NUM_TEN-1:0]              tenant_request;
+  // ==========================================================================
+  // Tenant admission flags
+  // ==========================================================================
+  // The counts are registered in the scheduler and include every enqueue up to
+  // the last clock edge. With one grant per cycle the checks are exact.
+
+  logic [NUM_TENANTS-1:0][NUM_PORTS-1:0] port_valid;
+  logic [NUM_TENANTS-1:0]                present;
+  logic [NUM_TENANTS-1:0]                cap_ok;
+  logic [NUM_TENANTS-1:0]                tokens;
+  logic [NUM_TENANTS-1:0]                admissible;
+  logic                                  reserve_ok;
 
   always_comb begin
-    tenant_req = '0;
-    for (int unsigned p = 0; p < NUM_REQ; p++) begin
-      for (int unsigned t = 0; t < NUM_TEN; t++) begin
-        tenant_req[t][p] = req_valid_i[p] && (32'(req_i[p].tenant) == t);
+    for (int unsigned t = 0; t < NUM_TENANTS; t++) begin
+      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+        port_valid[t][p] = req_valid_i[p][t];
       end
     end
   end
 
-  for (genvar t = 0; t < NUM_TEN; t++) begin : g_tenant_request
-    assign tenant_request[t] = |tenant_req[t];
+  assign reserve_ok = (free_count_i > qos_cfg_i.lc_reserve);
+  assign tokens     = has_tokens_i;
+
+  for (genvar t = 0; t < NUM_TENANTS; t++) begin : g_tenant_flags
+    assign present[t] = |port_valid[t];
+    assign cap_ok[t] = (tenant_count_i[t] < qos_cfg_i.entry_cap[t]);
+    assign admissible[t] = cap_ok[t] && (qos_cfg_i.latency_class[t] || reserve_ok) &&
+                           (tokens[t] || qos_cfg_i.work_conserving[t]);
   end
 
-  // ---- Deficit and eligibility -----------------------------------------------
-  // Replenishment happens in the cycle where no requesting tenant has credit
-  // left, and that cycle's grant already sees the new deficits, so a round
-  // costs no idle cycle.
+  // ==========================================================================
+  // Starved heads
+  // ==========================================================================
 
-  logic [NUM_TEN-1:0][QUANTUM_W-1:0] deficit_q;
-  logic [NUM_TEN-1:0][QUANTUM_W-1:0] deficit_d;
-  logic [NUM_TEN-1:0]                deficit_positive;
-  logic                              replenish;
-  logic [NUM_TEN-1:0]                tenant_eligible;
+  logic [  NUM_REQ-1:0] req_valid;
+  logic [  NUM_REQ-1:0] starving;
+  logic [  NUM_REQ-1:0] starve_req;
+  logic [  NUM_REQ-1:0] starve_grant;
+  logic [  NUM_REQ-1:0] grant_vec;
+  logic                 starve_any;
+  logic [REQ_IDX_W-1:0] starve_idx;
 
-  for (genvar t = 0; t < NUM_TEN; t++) begin : g_deficit_positive
-    assign deficit_positive[t] = (deficit_q[t] != '0);
+  for (genvar h = 0; h < NUM_HEADS; h++) begin : g_head
+    assign req_valid[h]  = port_valid[h/NUM_PORTS][h%NUM_PORTS];
+    assign starve_req[h] = req_valid[h] && starving[h] && admissible[h/NUM_PORTS];
   end
 
-  assign replenish       = (|tenant_request) && !(|(tenant_request & deficit_positive));
-  assign tenant_eligible = replenish ? tenant_request : (tenant_request & deficit_positive);
+  assign req_valid[SCRUB]  = scrub_valid_i;
+  assign starve_req[SCRUB] = scrub_valid_i && starving[SCRUB] && reserve_ok;
 
-  // ---- Tenant arbiter ----------------------------------------------------------
-
-  logic [  NUM_TEN-1:0] tenant_grant;
-  logic [TEN_IDX_W-1:0] tenant_grant_idx;
-  logic                 tenant_grant_valid;
-  logic                 take;
-
-  assign take = enq_ready_i && tenant_grant_valid;
+  for (genvar h = 0; h < NUM_REQ; h++) begin : g_wait
+    stk_qos_wait u_wait (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .starve_cap_i(qos_cfg_i.starve_cap),
+        .valid_i     (req_valid[h]),
+        .grant_i     (grant_vec[h]),
+        .starving_o  (starving[h])
+    );
+  end
 
   stk_rr_arb #(
-      .N(NUM_TEN)
+      .N(NUM_REQ)
+  ) u_starve_arb (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (starve_req),
+      .advance_i    (enq_ready_i),
+      .grant_o      (starve_grant),
+      .grant_idx_o  (starve_idx),
+      .grant_valid_o(starve_any)
+  );
+
+  // ==========================================================================
+  // Tenant tiers and deficits
+  // ==========================================================================
+  // The latency class with tokens goes first, then tenants with tokens, then
+  // work-conserving tenants without. One deficit round robin serves the first
+  // tier that has a candidate.
+
+  logic [NUM_TENANTS-1:0]                tier_latency;
+  logic [NUM_TENANTS-1:0]                tier_tokens;
+  logic [NUM_TENANTS-1:0]                tier_borrow;
+  logic [NUM_TENANTS-1:0]                candidate;
+  logic [NUM_TENANTS-1:0]                eligible;
+  logic                                  replenish;
+  logic [NUM_TENANTS-1:0][QUANTUM_W-1:0] deficit_q;
+  logic [NUM_TENANTS-1:0][QUANTUM_W-1:0] deficit_d;
+  logic [NUM_TENANTS-1:0]                credit_q;
+
+  assign tier_latency = present & admissible & tokens & qos_cfg_i.latency_class;
+  assign tier_tokens  = present & admissible & tokens;
+  assign tier_borrow  = present & admissible & ~tokens;
+
+  // A round ends when no candidate has credit left, and the grant of that
+  // cycle already sees the new deficits. Each tier is evaluated on its own and
+  // the first one with a candidate is taken afterwards, to keep the tier choice
+  // off the replenish path.
+  logic [NUM_TENANTS-1:0] latency_eligible;
+  logic [NUM_TENANTS-1:0] tokens_eligible;
+  logic [NUM_TENANTS-1:0] borrow_eligible;
+  logic                   latency_replenish;
+  logic                   tokens_replenish;
+  logic                   borrow_replenish;
+
+  assign latency_replenish = (tier_latency != '0) && ((tier_latency & credit_q) == '0);
+  assign tokens_replenish  = (tier_tokens != '0) && ((tier_tokens & credit_q) == '0);
+  assign borrow_replenish  = (tier_borrow != '0) && ((tier_borrow & credit_q) == '0);
+  assign latency_eligible  = latency_replenish ? tier_latency : (tier_latency & credit_q);
+  assign tokens_eligible   = tokens_replenish ? tier_tokens : (tier_tokens & credit_q);
+  assign borrow_eligible   = borrow_replenish ? tier_borrow : (tier_borrow & credit_q);
+
+  always_comb begin
+    if (tier_latency != '0) begin
+      candidate = tier_latency;
+      replenish = latency_replenish;
+      eligible  = latency_eligible;
+    end else if (tier_tokens != '0) begin
+      candidate = tier_tokens;
+      replenish = tokens_replenish;
+      eligible  = tokens_eligible;
+    end else begin
+      candidate = tier_borrow;
+      replenish = borrow_replenish;
+      eligible  = borrow_eligible;
+    end
+  end
+
+  // ---- Tenant choice -----------------------------------------------------------
+
+  logic [ NUM_TENANTS-1:0] tenant_grant;
+  logic [TENANT_IDX_W-1:0] tenant_idx;
+  logic                    tenant_any;
+
+  stk_rr_arb #(
+      .N(NUM_TENANTS)
   ) u_tenant_arb (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .req_i        (tenant_eligible),
-      .advance_i    (enq_ready_i),
+      .req_i        (eligible),
+      .advance_i    (enq_ready_i && !starve_any),
       .grant_o      (tenant_grant),
-      .grant_idx_o  (tenant_grant_idx),
-      .grant_valid_o(tenant_grant_valid)
+      .grant_idx_o  (tenant_idx),
+      .grant_valid_o(tenant_any)
   );
 
-  // ---- Requester arbiters, one per tenant --------------------------------------
+  // ---- Port choice, one arbiter per tenant ------------------------------------
 
-  logic [NUM_TEN-1:0][NUM_REQ-1:0] tenant_port_grant;
+  logic [NUM_TENANTS-1:0][NUM_PORTS-1:0] port_grant;
+  logic [NUM_TENANTS-1:0][    REQ_W-1:0] tenant_bits;
 
-  for (genvar t = 0; t < NUM_TEN; t++) begin : g_port_arb
-    logic [stk_clog2(NUM_REQ)-1:0] port_idx;
-    logic                          port_valid;
+  for (genvar t = 0; t < NUM_TENANTS; t++) begin : g_port_arb
+    logic [PORT_IDX_W-1:0] port_idx;
+    logic                  port_any;
 
     stk_rr_arb #(
-        .N(NUM_REQ)
+        .N(NUM_PORTS)
     ) u_port_arb (
         .clk_i        (clk_i),
         .rst_ni       (rst_ni),
-        .req_i        (tenant_req[t]),
-        .advance_i    (take && tenant_grant[t]),
-        .grant_o      (tenant_port_grant[t]),
+        .req_i        (port_valid[t]),
+        .advance_i    (enq_ready_i && !starve_any && tenant_grant[t]),
+        .grant_o      (port_grant[t]),
         .grant_idx_o  (port_idx),
-        .grant_valid_o(port_valid)
+        .grant_valid_o(port_any)
     );
+
+    always_comb begin
+      tenant_bits[t] = '0;
+      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+        tenant_bits[t] = tenant_bits[t] | ({REQ_W{port_grant[t][p]}} & REQ_W'(req_i[p][t]));
+      end
+    end
 
     // Only the one-hot grant is used
     logic unused_port;
-    assign unused_port = ^{port_idx, port_valid};
+    assign unused_port = ^{port_idx, port_any};
   end
 
-  // ---- Grant and enqueue -----------------------------------------------------
+  // ==========================================================================
+  // Grant
+  // ==========================================================================
 
-  logic [NUM_REQ-1:0] grant_vec;
-  logic [  REQ_W-1:0] enq_bits;
+  logic                   scrub_pick;
+  logic [NUM_TENANTS-1:0] grant_tenant;
+
+  assign scrub_pick = scrub_valid_i && reserve_ok && !tenant_any;
 
   always_comb begin
-    grant_vec = '0;
-    for (int unsigned t = 0; t < NUM_TEN; t++) begin
-      if (tenant_grant[t]) begin
-        grant_vec = grant_vec | tenant_port_grant[t];
+    for (int unsigned h = 0; h < NUM_HEADS; h++) begin
+      if (starve_any) begin
+        grant_vec[h] = enq_ready_i && starve_grant[h];
+      end else begin
+        grant_vec[h] = enq_ready_i && tenant_grant[h/NUM_PORTS] && port_grant[h/NUM_PORTS][h%NUM_PORTS];
       end
     end
-    if (!enq_ready_i) begin
-      grant_vec = '0;
+    if (starve_any) begin
+      grant_vec[SCRUB] = enq_ready_i && starve_grant[SCRUB];
+    end else begin
+      grant_vec[SCRUB] = enq_ready_i && scrub_pick;
     end
   end
 
   always_comb begin
-    enq_bits = '0;
-    for (int unsigned p = 0; p < NUM_REQ; p++) begin
-      enq_bits = enq_bits | ({REQ_W{grant_vec[p]}} & REQ_W'(req_i[p]));
+    for (int unsigned t = 0; t < NUM_TENANTS; t++) begin
+      if (starve_any) begin
+        grant_tenant[t] = |starve_grant[t*NUM_PORTS+:NUM_PORTS];
+      end else begin
+        grant_tenant[t] = tenant_grant[t];
+      end
     end
   end
 
-  for (genvar p = 0; p < NUM_REQ; p++) begin : g_grant
-    assign grant_o[p] = grant_vec[p];
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_grant
+    for (genvar t = 0; t < NUM_TENANTS; t++) begin : g_tenant
+      assign grant_o[p][t] = grant_vec[t*NUM_PORTS+p];
+    end
   end
 
-  assign enq_valid_o = |grant_vec;
-  assign enq_req_o   = req_t'(enq_bits);
+  assign scrub_grant_o = grant_vec[SCRUB];
+  assign charge_o      = enq_ready_i ? grant_tenant : '0;
+  assign enq_valid_o   = enq_ready_i && (starve_any || tenant_any || scrub_pick);
 
-  // Only the quanta are used by this arbiter
-  logic unused_cfg;
-  assign unused_cfg = ^{qos_cfg_i.token_rate, qos_cfg_i.token_depth, qos_cfg_i.work_conserving,
-                        qos_cfg_i.latency_class, qos_cfg_i.entry_cap, qos_cfg_i.starve_cap,
-                        qos_cfg_i.lc_reserve, qos_cfg_i.sched};
+  // ---- Granted head ----------------------------------------------------------
 
-  // ---- Deficit update --------------------------------------------------------
+  logic [REQ_W-1:0] starve_bits;
+  logic [REQ_W-1:0] dwrr_bits;
+  logic [REQ_W-1:0] enq_bits;
+  req_t             enq_req;
 
   always_comb begin
-    for (int unsigned t = 0; t < NUM_TEN; t++) begin
-      deficit_d[t] = replenish ? qos_cfg_i.quantum[t] : deficit_q[t];
-      if (take && tenant_grant[t] && (deficit_d[t] != '0)) begin
+    starve_bits = {REQ_W{starve_grant[SCRUB]}} & REQ_W'(scrub_req_i);
+    for (int unsigned h = 0; h < NUM_HEADS; h++) begin
+      starve_bits = starve_bits |
+          ({REQ_W{starve_grant[h]}} & REQ_W'(req_i[h%NUM_PORTS][h/NUM_PORTS]));
+    end
+  end
+
+  always_comb begin
+    dwrr_bits = '0;
+    for (int unsigned t = 0; t < NUM_TENANTS; t++) begin
+      dwrr_bits = dwrr_bits | ({REQ_W{tenant_grant[t]}} & tenant_bits[t]);
+    end
+  end
+
+  always_comb begin
+    if (starve_any) begin
+      enq_bits = starve_bits;
+    end else if (tenant_any) begin
+      enq_bits = dwrr_bits;
+    end else begin
+      enq_bits = REQ_W'(scrub_req_i);
+    end
+  end
+
+  // The class bit comes from the committed flags, never from the port
+  always_comb begin
+    enq_req    = req_t'(enq_bits);
+    enq_req.lc = |(grant_tenant & qos_cfg_i.latency_class);
+    if (!enq_valid_o) begin
+      enq_req = req_t'('0);
+    end
+  end
+
+  assign enq_req_o = enq_req;
+
+  // ==========================================================================
+  // Deficit update
+  // ==========================================================================
+
+  always_comb begin
+    for (int unsigned t = 0; t < NUM_TENANTS; t++) begin
+      deficit_d[t] = (replenish && candidate[t]) ? qos_cfg_i.quantum[t] : deficit_q[t];
+      if (charge_o[t] && (deficit_d[t] != '0)) begin
         deficit_d[t] = deficit_d[t] - 1'b1;
       end
     end
@@ -158,42 +323,95 @@ module stk_qos #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       deficit_q <= '0;
+      credit_q  <= '0;
     end else begin
       deficit_q <= deficit_d;
+      for (int unsigned t = 0; t < NUM_TENANTS; t++) begin
+        credit_q[t] <= (deficit_d[t] != '0);
+      end
     end
   end
 
-  // ---- Assertions ------------------------------------------------------------
+  // Fields used by the scheduler and the ports, and unused indices
+  logic unused;
+  assign unused = ^{qos_cfg_i.token_rate, qos_cfg_i.token_depth, qos_cfg_i.rd_slot_cap,
+                        qos_cfg_i.wr_line_cap, qos_cfg_i.sched, starve_idx, tenant_idx};
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
 `ifndef SYNTHESIS
-  logic [NUM_REQ-1:0] valid_vec;
-  logic               quantum_zero;
+  logic tenant_fields_ok;
+  logic granted_cap_ok;
+  logic granted_reserve_ok;
+  logic granted_tokens_ok;
+  logic granted_starving_ok;
+  logic quantum_zero;
+  logic any_admissible;
 
   always_comb begin
-    for (int unsigned p = 0; p < NUM_REQ; p++) begin
-      valid_vec[p] = req_valid_i[p];
-    end
-    quantum_zero = 1'b0;
-    for (int unsigned t = 0; t < NUM_TEN; t++) begin
+    tenant_fields_ok    = 1'b1;
+    granted_cap_ok      = 1'b1;
+    granted_reserve_ok  = 1'b1;
+    granted_tokens_ok   = 1'b1;
+    granted_starving_ok = 1'b1;
+    quantum_zero        = 1'b0;
+    any_admissible      = scrub_valid_i && reserve_ok;
+    for (int unsigned t = 0; t < NUM_TENANTS; t++) begin
       quantum_zero = quantum_zero || (qos_cfg_i.quantum[t] == '0);
+      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+        if (req_valid_i[p][t] && (32'(req_i[p][t].tenant) != t)) begin
+          tenant_fields_ok = 1'b0;
+        end
+        if (req_valid_i[p][t] && admissible[t]) begin
+          any_admissible = 1'b1;
+        end
+        if (grant_o[p][t]) begin
+          granted_cap_ok     = granted_cap_ok && (tenant_count_i[t] < qos_cfg_i.entry_cap[t]);
+          granted_reserve_ok = granted_reserve_ok && (qos_cfg_i.latency_class[t] || reserve_ok);
+          granted_tokens_ok  = granted_tokens_ok && (tokens[t] || qos_cfg_i.work_conserving[t]);
+        end
+      end
+    end
+    if (scrub_grant_o) begin
+      granted_reserve_ok = granted_reserve_ok && reserve_ok;
+    end
+    if (enq_ready_i && (starve_req != '0)) begin
+      granted_starving_ok = ((grant_vec & starve_req) != '0);
     end
   end
 
-  initial assert (NUM_TEN <= NUM_TENANTS && NUM_REQ >= 1);
+  initial assert (CFG.num_tenants == NUM_TENANTS && NUM_PORTS >= 1 && NUM_PORTS <= MAX_PORTS);
 
   a_grant_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(grant_vec));
   a_grant_needs_ready :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !enq_ready_i |-> grant_vec == '0);
   a_grant_needs_valid :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (grant_vec & ~valid_vec) == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (grant_vec & ~req_valid) == '0);
   a_enq_matches_grant :
   assert property (@(posedge clk_i) disable iff (!rst_ni) enq_valid_o == (grant_vec != '0));
+  a_charge_matches_grant :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      charge_o
+  ) && ((charge_o != '0) == (enq_valid_o && !scrub_grant_o)));
+  a_tenant_field :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tenant_fields_ok);
+  a_entry_cap :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) granted_cap_ok);
+  a_reserve :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) granted_reserve_ok);
+  a_tokens :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) granted_tokens_ok);
+  a_starving_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) granted_starving_ok);
   a_work_conserving :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   (enq_ready_i && valid_vec != '0) |-> enq_valid_o);
-  a_grant_has_credit :
+                   (enq_ready_i && any_admissible) |-> enq_valid_o);
+  a_lc_fill :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   (take && !replenish) |-> deficit_q[tenant_grant_idx] != '0);
+                   enq_valid_o |-> (enq_req_o.lc == (!scrub_grant_o &&
+                                                     qos_cfg_i.latency_class[enq_req_o.tenant])));
   a_quantum_legal :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !quantum_zero);
 `endif
