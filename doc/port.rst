@@ -13,7 +13,7 @@ AXI Host Port (stk_port) and Map (stk_amap)
 Each AXI4 slave port of ``stk_axi`` is one ``stk_port_axi`` with its own
 ``stk_amap``. The port accepts bursts into transaction trackers, splits them into
 line requests, maps every line to a physical address, and holds the lines in one
-virtual output queue per channel until the channel's admission arbiter grants
+queue per channel and tenant until the channel's admission arbiter grants
 them. Returning lines land in a response buffer at the slot that the line took
 at split, and a release engine sends them on R in per-ID order. Write data is
 merged into whole lines in a write buffer before the line is queued, and B is
@@ -21,8 +21,8 @@ sent once every line of the burst has been admitted.
 
 .. code-block:: text
 
-    AR ──> AR queue ──> read splitter ──> slot ──┐
-                                                 ├──> stk_amap ──> VOQ[c] ──> adm_*[c]
+    AR ──> AR lists ──> read splitter ──> slot ──┐
+                                                 ├──> stk_amap ──> TQ[c][t] ──> adm_*[c][t]
     AW ──> AW queue ──> write splitter ──> line ─┼─┐        │
     W  ─────────────────────────> beat merge ────┘ │        └──> outside window: DECERR
                                         │          │
@@ -30,8 +30,8 @@ sent once every line of the burst has been admitted.
     rsp_i ──> response buffer ──> release engine ──> R
     admitted or refused lines ──> write trackers ──> B
 
-The modules are listed below. The split, ID ordering and release are separate
-modules so that the native port can reuse the queues and buffers.
+The modules are listed below. The split, ID ordering, queues and release are
+separate modules so that the native port can reuse the queues and buffers.
 
 =========================== ==================================================
 Module                      Contents
@@ -44,11 +44,12 @@ Module                      Contents
 ``stk_port_wmerge``         W beats merged into lines
 ``stk_port_wbuf``           Write buffer (64 lines with strobes)
 ``stk_port_rbuf``           Response buffer (128 slots) and slot allocation
-``stk_port_voq``            Per-channel virtual output queues, write presentation
+``stk_port_tq``             Queues per channel and tenant, write presentation
+``stk_port_txq``            Accepted reads per tenant ahead of the splitter
 ``stk_port_ram_fifo``       FIFO on ``stk_ram_1r1w`` with a three-entry output stage
 ``stk_port_alloc``          Free-index allocator
-``stk_port_pick``           Round-robin pick, log depth
-``stk_port_first``          Lowest set bit, log depth
+``stk_rr_arb``              Round-robin arbiter, log depth (rtl/common)
+``stk_find_first``          Lowest set bit, log depth (rtl/common)
 ``stk_amap``                Window check and address map
 =========================== ==================================================
 
@@ -68,12 +69,14 @@ Port                    Dir  Type                           Meaning
 ``port_cfg_i``          in   ``stk_port_cfg_t``             Tenant source and register tenant
 ``map_cfg_i``           in   ``stk_map_cfg_t``              Map selects and XOR enable
 ``tenant_cfg_i[t]``     in   ``stk_tenant_cfg_t``           Window, confinement and row base
-``adm_valid_o[c]``      out  logic                          Head of the channel's queue is valid
-``adm_req_o[c]``        out  ``req_t``                      Head request
-``adm_grant_i[c]``      in   logic                          Head admitted at this edge
+``qos_cfg_i``           in   ``stk_qos_cfg_t``              Committed QoS registers (PORT_CAP used)
+``adm_valid_o[c]``      out  logic [NUM_TENANTS-1:0]        Head of queue (c, t) is presented
+``adm_req_o[c][t]``     out  ``req_t``                      Head request of queue (c, t)
+``adm_grant_i[c]``      in   logic [NUM_TENANTS-1:0]        One-hot or zero, head admitted at this edge
 ``wdata_o``             out  ``stk_wdata_t``                Line of the write presented last cycle
 ``rsp_valid_i``         in   logic                          Line returned for this port
 ``rsp_i``               in   ``stk_line_rsp_t``             Slot, response and data
+``lat_sample_o``        out  ``stk_lat_sample_t``           Read latency, one per read transaction
 ``idle_o``              out  logic                          Nothing outstanding
 ======================= ==== ============================== ==========================================
 
@@ -86,10 +89,10 @@ which ``adm_valid_o`` rises.
 ===== ============================================================================
 Cycle Stage
 ===== ============================================================================
-0     AR handshake, tracker allocated, burst written to the AR queue (bypass)
+0     AR handshake, tracker allocated, burst written to its tenant's AR list
 1     Splitter presents the first line, response slot allocated
 2     Map stage 1 (window compare, field selects, row offset)
-3     Map stage 2 (physical row), VOQ push through the queue bypass
+3     Map stage 2 (physical row), queue push through the head bypass
 4     Head presented on ``adm_valid_o``
 ===== ============================================================================
 
@@ -106,7 +109,9 @@ The storage of one port is listed below. RAMs sit behind ``stk_ram_1r1w``.
 ========================= ======= ================================= ===========
 Buffer                    Entries Contents                          Storage
 ========================= ======= ================================= ===========
-AR queue                  128     Burst, tenant, tracker            RAM
+AR lists                  128     Burst, tenant, tracker            RAM
+AR list heads             8       Oldest burst of each tenant       Flops
+AR list links             128     Next tracker                      Flops
 AW queue                  64      Burst, tenant, tracker            RAM
 Read trackers             128     ID, beats, first slot, flags      Flops
 Write trackers            64      ID, lines pending, flags          Flops
@@ -114,14 +119,16 @@ Line lists                128     Owner, next slot, beats of next   Flops
 Response buffer           128     512 data bits and response        RAM
 Write buffer              64      512 data bits and 64 strobes      RAM
 Write line descriptors    8       Buffer line, beats, address       Flops
-Virtual output queue      192 x 4 ``req_t``                         RAM
+Tenant queue entries      192 x 4 ``req_t``                         RAM
+Tenant queue heads        3 x 32  ``req_t``                         Flops
+Tenant queue links        192     Next entry                        Flops
 R output queue            4       R beat                            Flops
 B output queue            2       B response                        Flops
 ========================= ======= ================================= ===========
 
-Every virtual output queue holds as many entries as the port has response
-slots and write buffer lines together, so a line is never refused by its queue
-and a channel that grants nothing holds only its own lines.
+The tenant queues have one entry for every response slot and write buffer
+line of the port, so a line is never refused by its queue, and a channel or
+tenant that is not granted holds only its own lines.
 
 5 Bursts
 ========
@@ -163,23 +170,167 @@ merged strobe is not all ones. WLAST is checked by an assertion only.
 6 Admission
 ===========
 
-``adm_req_o[c]`` carries ``port = PORT_INDEX``, the tenant, the physical
+6.1 Requests
+------------
+
+``adm_req_o[c][t]`` carries ``port = PORT_INDEX``, the tenant, the physical
 address without the channel, ``partial`` and ``slot``. For a read ``slot`` is
-the response slot, and for a write it is the write buffer line.
+the response slot, and for a write it is the write buffer line. ``lc`` and
+``scrub`` are left clear.
+
+6.2 Tenant queues
+-----------------
+
+Mapped lines wait in ``stk_port_tq``, which keeps one queue per channel and
+tenant, so a tenant that admission does not serve holds back only its own
+lines to that channel. Its ports are listed below. ``CFG`` gives the channel
+count and the entry count, and ``req_t`` must have the fields ``write``,
+``slot`` and ``tenant``.
+
+======================= ==== ============================== ==========================================
+Port                    Dir  Type                           Meaning
+======================= ==== ============================== ==========================================
+``push_i``              in   logic                          Line enters its queue
+``push_channel_i``      in   logic [CH_IW-1:0]              Channel of the line
+``push_req_i``          in   ``req_t``                      Request, tenant in ``push_req_i.tenant``
+``push_ready_o``        out  logic                          Always high (every line has an entry)
+``adm_valid_o[c]``      out  logic [NUM_TENANTS-1:0]        Head of queue (c, t) is presented
+``adm_req_o[c][t]``     out  ``req_t``                      Head of queue (c, t)
+``adm_grant_i[c]``      in   logic [NUM_TENANTS-1:0]        One-hot or zero, pops that head at the edge
+``wr_present_o``        out  logic                          A write head is presented this cycle
+``wr_index_o``          out  logic [RSP_SLOT_W-1:0]         Its ``slot`` (write buffer line)
+``wr_granted_o``        out  logic                          The presented write is granted
+``empty_o``             out  logic                          Every queue is empty
+======================= ==== ============================== ==========================================
+
+Every queued line holds a response slot or a write buffer line, and that
+resource names its entry: a read takes entry ``slot`` and a write entry
+``CFG.rd_outstanding + slot``. The queues are linked lists over these
+``CFG.rd_outstanding + CFG.wr_outstanding`` entries, so a push never waits and
+needs no free list. A read slot and a write line must be unique among the
+lines queued at one time, and each must be below its count. Each channel
+keeps the requests in one ``stk_ram_1r1w`` indexed by entry, and the links
+are flops shared by all queues. Each queue shows up to three heads from flops
+(the one presented, one arriving from the RAM and one read in flight), and the
+RAM of a channel refills one queue per cycle in round-robin order. A queue
+that is popped every cycle is popped without a gap while the other queues of
+its channel hold three heads or are empty. A push into a queue whose RAM part
+is empty goes straight to its heads, so a line can be granted in the cycle
+after its push.
+
+Lines of one port to one channel and one tenant keep their push order. Lines
+of different tenants to one channel have no order between them.
 
 At most one write head is shown per cycle, because the write buffer has one
-read port. The write chosen rotates every cycle among the queues whose head is a
-write, granted or not. A write head that is not chosen holds ``adm_valid_o``
-low, so ``adm_valid_o`` of a queue can fall without a grant. The write buffer
+read port. The write chosen rotates every cycle among the queues whose head
+is a write, granted or not, so every write head is shown at least once in 32
+cycles (four channels of eight tenants) and an assertion checks this bound. A
+write whose tenant admission never takes therefore holds back no other write
+of the port. A write head that is not chosen holds its
+``adm_valid_o`` bit low, so a bit can fall without a grant. The write buffer
 is read at the chosen line every cycle and the line appears on ``wdata_o`` in
 the next cycle. The line is freed at its grant.
+
+6.3 Tenant caps
+---------------
+
+A tenant may hold at most ``rd_slot_cap[t]`` response slots and
+``wr_line_cap[t]`` write buffer lines of the port (PORT_CAP, committed by
+COMMIT.QOS). The number of line requests of each accepted burst is computed at
+AR or AW. A burst starts splitting only when its tenant's held slots (lines),
+together with the line taken in that cycle, plus the burst's line requests do
+not exceed the cap, or when the tenant holds none. Once started, a burst takes slots or lines without further
+check. So a tenant holds at most its cap, or the line requests of one burst
+when that burst alone is larger than the cap. Slots and lines released in a
+cycle are counted from the next cycle. A cap of 128 slots or 64 lines (the
+reset values) is no cap, and a burst then starts as soon as the splitter
+takes it.
+
+Whole bursts are held back, and not single lines, because a transaction that
+stopped part way at its cap could become the active read and then wait for a
+slot held by an older transaction of its tenant queued behind it. The price is
+throughput: below the reset value a 4 KiB read (64 lines) starts only when its
+tenant holds at most the cap minus 64 slots.
+
+6.4 Split order
+---------------
+
+Accepted reads wait in ``stk_port_txq``, which keeps one list per tenant in
+acceptance order. The bursts sit in a RAM at their tracker index, and the
+oldest burst of each tenant is kept in flops. Whenever the read splitter is
+free it takes the oldest burst of one tenant, chosen round robin among the
+tenants whose oldest burst has room under section 6.3. A tenant at its cap,
+or one whose lines admission does not take, therefore holds back only its
+own later reads. The splitter still cuts one burst at a time, so the lines of
+a burst take consecutive places in the line lists of section 7.
+
+An AR is accepted only while its ID has no outstanding read of a different
+tenant, and an AW only while its ID has no outstanding write of a different
+tenant. A read is outstanding while its tracker is in use, and a write until
+its B is queued. Each ID therefore carries one tenant at a time, its
+transactions split in acceptance order, and its lines to one channel share a
+tenant queue and keep their order. The ID is compared with the youngest
+transaction of each ID, which ``stk_port_id_order`` already finds for the
+ID lists, and with the tenant kept per tracker.
+
+Writes are split in AW order. AXI4 sends W beats in AW order, and a beat is
+accepted only for a line already cut, so a write burst that waits for its
+tenant's cap stalls W, and every later write of the port with it, until its
+tenant's lines are admitted. Cutting a later burst first would not help,
+because its beats arrive only after those of the waiting burst, and its lines
+would take write buffer lines that the waiting burst needs. The write cap
+bounds the buffer lines of a tenant, but a tenant whose writes are never
+admitted stops the port's writes once its next write burst is the oldest
+without lines. The lines it already holds never block other tenants' lines,
+because they wait in queues of their own and the presented write rotates.
+A read that waits never holds back a write, or the reverse.
+
+6.5 Freedom from deadlock
+-------------------------
+
+The argument below shows that every read finishes, provided admission takes
+every queued line in finite time and the master accepts R. Two facts hold by
+construction. First, at most one transaction is part way through its split,
+and every older transaction of its ID is fully split, because those have the
+same tenant and one tenant splits in acceptance order. Second, a transaction
+starts on R only when it is fully split, or when the slots held by all other
+transactions leave at least two (section 7).
+
+1. A fully split transaction finishes. Its lines hold slots and queue
+   entries, are admitted and land. The older transactions of its ID are fully
+   split and finish first, by induction on ID order, so it becomes the head of
+   its ID, is picked, and while active waits only for its own lines.
+2. A transaction that starts part way through its split finishes. While it is
+   active no other transaction frees or takes a slot. It takes one slot per
+   new line and frees one per line sent, except the last line split, so the
+   free slots plus its own stay at two or more. When no slot is free it holds
+   a line that is not its last split, and sending that line frees its slot.
+3. The burst in the splitter gets all its slots. Every slot that is not its
+   own belongs to a fully split transaction, which finishes by step 1, or it
+   is active itself and step 2 applies.
+4. The oldest waiting read of a tenant starts. Its tenant starts no other
+   read meanwhile, so the tenant's held slots only fall, and they belong to
+   transactions that finish by steps 1 to 3. Once the burst has room it keeps
+   it, and the round robin over eight tenants takes it after at most seven
+   other bursts, each split in finite time by step 3.
+
+The second fact closes a case that the rule before it allowed. With 127
+single-line reads whose lines admission does not take, a two-line read takes
+the last slot for its first line. That line lands, and the read, once picked,
+sends it and then waits for a slot that only the held reads can free, while
+they wait behind it for R. Under the rule of section 7 the two-line read is
+not picked until the held reads have freed slots. The ``Partial split`` phase
+of section 11 builds this case.
 
 7 Read release
 ==============
 
 A read transaction may start when its first line has landed and no older
 transaction of its ID remains, other than the transaction that is active or
-queued to start next. One transaction is active at a time and sends one beat
+queued to start next. A transaction part way through its split may start only
+while the slots held by all other transactions number at most 126. The release
+engine counts the slots in use and those of the transaction being split, and
+the check is made when the transaction is queued to start next. One transaction is active at a time and sends one beat
 per cycle while its lines are in the response buffer. When the next line of
 the active transaction has not landed, R waits for it, because beats of one
 transaction are never interleaved with another's. A slot is freed when the last
@@ -187,7 +338,25 @@ beat of its line is issued and its successor in the transaction is known. A
 tracker is freed when its last beat enters the R output queue.
 
 Read trackers and response slots are allocated by lowest free index. Slots are
-taken at split in acceptance order, and the splitter waits while none is free.
+taken at split in the order of section 6.4, and the splitter waits while none
+is free.
+
+7.1 Latency samples
+-------------------
+
+``lat_sample_o`` carries one sample per read transaction, DECERR lines
+included. It is valid for one cycle, in the cycle after the R handshake of the
+transaction's last beat. ``cycles`` is the number of cycles from the cycle of
+the AR handshake to the cycle of the last R handshake, saturated at 65,535,
+and ``tenant`` is the transaction's tenant. At most one sample is given per
+cycle.
+
+The count is taken from a free-running 17-bit time. Each read tracker keeps its
+AR time and the number of times, up to three, that the time has passed a
+multiple of 2^15 since. The count moves with the last beat into a four-entry
+queue beside the R output queue and keeps counting until the handshake. Three
+passes mean more than 2^16 cycles, and fewer than three mean less than 2^17,
+where the time difference is exact.
 
 8 Write responses
 =================
@@ -236,7 +405,56 @@ backpressure on R, B and the grants, W beats ahead of and far behind their AW,
 and windows that bursts leave part way. A channel model grants at random and
 returns lines in random order per channel with data computed from the address.
 The scoreboard predicts read data and response per beat, per-ID order, B order
-and BRESP, and each admitted write line with its strobes. The map testbench
+and BRESP, and each admitted write line with its strobes. The channel model
+grants one tenant per channel and cycle from a random starting tenant, and can
+hold a tenant so that none of its heads is granted. Every latency sample is
+compared with the testbench's own count from AR handshake to RLAST handshake,
+and a sample must follow every read in the next cycle.
+
+The phases added for the tenant queues and caps are listed below.
+
+=========================== =====================================================
+Phase                       Check
+=========================== =====================================================
+Held tenant                 Tenant 0 is never granted and holds 32 single-line
+                            reads to channel 1. 100 reads of tenant 3 to
+                            channel 1 must complete, and none of tenant 0's.
+Caps, reads                 ``rd_slot_cap[0]`` is 4, R stalls 85 % of cycles.
+                            Lines admitted and not yet returned on R stay at or
+                            below the cap plus 5 (the R output queue and the
+                            beat in flight) and reach the cap.
+Caps, writes                ``wr_line_cap[0]`` is 3, grants 4 % of cycles.
+                            Lines with complete data that wait for admission
+                            never exceed the cap.
+Caps, random                Random bursts of every shape with caps of 16 and
+                            8 (tenant 0) and 2 and 1 (tenant 1), so bursts
+                            larger than the cap occur.
+Cap, reads and others       Tenant 0 is never granted and holds its cap of four
+                            slots, and its next read waits for room. 60 reads
+                            of tenant 3 accepted after it must complete, and
+                            none of tenant 0's.
+Cap, writes and others      Tenant 0 is never granted and holds its cap of two
+                            lines. 40 writes of tenant 3 ahead of tenant 0's
+                            next write in W order must complete, and the 10
+                            after it must wait until tenant 0 is granted.
+One tenant per ID           With tenant 0 held, an AR of tenant 3 on an ID
+                            with a read of tenant 0 outstanding is not taken
+                            in 300 cycles. Eight pairs of writes of tenants 0
+                            and 3 on one ID to one line, with both tenants on
+                            one window, must be admitted in AW order and the
+                            second AW taken only after the first B.
+Write rotation              Tenant 0 is never granted and has 8 write lines
+                            on four channels. 100 writes of tenant 3 to the
+                            same channels must complete.
+Partial split               127 reads of a held tenant hold all slots but one.
+                            A two-line read of tenant 3 must not send a beat
+                            while held, and every read completes once the
+                            tenant is released.
+Long latency                Single reads held on R for 20,000, 65,400, 70,000
+                            and 140,000 cycles. The last two saturate.
+=========================== =====================================================
+
+The map testbench
 compares the map with a bit-level reference and checks that confined windows
 are one to one and that tenants allowed by the conflict rule do not share lines.
 
@@ -284,6 +502,10 @@ Read pick path                   +1,527.0 ps, active tracker to the queued
                                  tracker index, 26 cells
 ================================ ==============================================
 
+These results were taken before the tenant queues, the tenant caps, the
+latency samples, the per-tenant read split order and the one-tenant-per-ID
+check were added and have not been measured again.
+
 The figures were measured by ``make synth SYN_TOP=stk_port_axi
 SYN_F=<list with the stand-in>``. The synthesis step passed, but the timing
 script of the set-up failed at that time, so the timing was taken from the
@@ -302,3 +524,142 @@ removes the tracker field mux and the next-pointer mux from the 128-way pick
 path. Latency and order at the ports are unchanged, and ``test-port`` gives
 the same cycle counts as before. The release path before the change was not
 synthesized to completion, so its slack is not known.
+
+13 Native port
+==============
+
+13.1 Design
+-----------
+
+Each native port of ``stk_nat`` is one ``stk_port_nat``. It shares the address
+map, write buffer, response buffer and tenant queues with the AXI port and adds
+request credits, tagged responses and the native request stage. A request is
+registered at acceptance, mapped by ``stk_amap`` and pushed into ``stk_port_tq``.
+Write data goes into the write buffer in the cycle after acceptance. Responses
+are released from three queues against the fabric's response credits.
+
+.. code-block:: text
+
+    nat_req_i ──> accept (slot or line, credit) ──> stk_amap ──> stk_port_tq ──> adm_*[c][t]
+                      │                                 │
+                      └──> write buffer                 └──> outside window or closed: refused
+    rsp_i ──> response buffer ──> arrived queue ──┐
+    write granted ───────────────> written queue ─┼──> one per cycle, rsp_credit ──> nat_rsp_o
+    refused ─────────────────────> refused queue ─┘                            └──> lat_sample_o
+
+The modules are listed below.
+
+=========================== ==================================================
+Module                      Contents
+=========================== ==================================================
+``stk_port_nat``            Front end and tenant queues
+``stk_port_nat_front``      Acceptance, map, write buffer, glue
+``stk_port_nat_credit``     Request credits and per-tenant caps, one per kind
+``stk_port_nat_rsp``        Response buffer, response queues, release, samples
+=========================== ==================================================
+
+13.2 Ports
+----------
+
+The ports of ``stk_port_nat`` are listed below. Those not listed are as in
+section 2.
+
+======================= ==== ============================== ==========================================
+Port                    Dir  Type                           Meaning
+======================= ==== ============================== ==========================================
+``nat_req_i``           in   ``nat_req_t``                  Request, write data and response credit
+``nat_rsp_o``           out  ``nat_rsp_t``                  Request credits and response
+``qos_cfg_i``           in   ``stk_qos_cfg_t``              Committed QoS set (port caps used)
+``adm_valid_o[c]``      out  logic [7:0]                    Head of each tenant's queue is valid
+``adm_req_o[c][t]``     out  ``req_t``                      Head request
+``adm_grant_i[c]``      in   logic [7:0]                    One-hot, head admitted at this edge
+``lat_sample_o``        out  ``stk_lat_sample_t``           Read latency sample
+======================= ==== ============================== ==========================================
+
+13.3 Pipeline
+-------------
+
+An idle request passes the stages below.
+
+===== ============================================================================
+Cycle Stage
+===== ============================================================================
+0     Request sampled, credit used, slot or write-buffer line taken
+1     Request register, write line written, map stage 1, read description written
+2     Map stage 2
+3     Push into the tenant queue through its bypass, or refused
+4     Head presented on ``adm_valid_o``
+===== ============================================================================
+
+A line returned in cycle A is written into the response buffer and its slot
+into the arrived queue. With a response credit at hand it is picked in cycle
+A + 1, the buffer and the read description are read, and the response is on
+``nat_rsp_o`` in cycle A + 2. Its latency sample follows in cycle A + 3.
+
+13.4 Credits and caps
+---------------------
+
+``stk_port_nat_credit`` keeps, for one kind, the credits outstanding (granted
+and not returned), the credits unused at the fabric, and per tenant the buffers
+held. The grant decision is made from registered counts and registered into the
+pulse. A read holds its count from acceptance to delivery. A write holds its
+count from acceptance to admission or refusal, and its credit until delivery,
+so the write buffer is freed before the credit returns. A request that arrives
+without an unused credit is dropped, so the counts stay consistent, and an
+assertion reports it.
+
+13.5 Responses
+--------------
+
+The arrived queue (128 slots), the written queue (64 tags) and the refused
+queue (192 entries, tag for a write and slot for a read) are RAM FIFOs, each
+deep enough for every request that can wait in it. A round-robin pick takes one
+non-empty queue per cycle while the response-credit count is not zero. A read's
+tag, tenant and acceptance stamp sit in a 128-entry description RAM read in
+parallel with the response buffer. The slot is freed when it is picked.
+
+The stamp is 16 bits. Each slot also counts, up to three, the turns of the
+stamp's top bit since acceptance. With one turn or none the difference of the
+stamps is exact. With two it is exact when its top bit is set and the wait is
+above the stamp range otherwise. With three the wait is above the range. A wait
+above the range is reported as 65,535.
+
+13.6 Verification
+-----------------
+
+``test-port-nat`` runs ``stk_port_nat`` with ``stk_port_tq`` against a fabric
+model, an admission model that grants random heads per channel, and a channel
+model that returns each read after a random delay of 2 to 42 cycles, one line
+per cycle, in random order. The channel model keeps its own memory, applies each
+admitted write from ``wdata_o`` with its strobes and answers lines of a fixed
+address set as SLVERR. The fabric model predicts every response from what it
+sent: read data from its own memory updated in send order, status from the
+window, the closed state and the poison set, the admitted request per channel
+and tenant in send order, the write line at admission, and each latency sample.
+It checks that no response comes without a response credit, no write response
+comes before admission, the credits held never exceed 128 and 64, the caps are
+never exceeded, and all credits come back after each drain.
+
+The test passes through these phases: closed port, opening, one tenant from
+PORT_CFG with random grant rates and response-credit starvation, the port
+closed for 60 cycles with credits at the fabric, eight tenants from the request
+field, reset in mid traffic, caps of 4 + 3t slots and 2 + t lines with tenants
+from the field and then from PORT_CFG, waits of 40,000 and 70,000 cycles for the
+stamp range, and a final random run. The counts of the run with seed 1 are
+listed below.
+
+================================================= ==========
+Count                                             Value
+================================================= ==========
+Reads answered                                    14,637
+Writes answered                                   11,276
+``NAT_DECERR`` responses                          950
+``NAT_POISON`` responses                          171
+Read responses out of request order               6,649
+Reads outstanding at the peak                     128
+Requests sent while the port was closed           51
+Sends that reached a tenant's cap                 748
+================================================= ==========
+
+The test does not cover a cap lowered while the fabric holds credits, or the
+port inside ``stk_nat``.

@@ -21,8 +21,25 @@ module tb_port;
 
   tb_port_if #(.CHANNELS(CHANNELS)) bus (.clk(clk));
 
+  // One tenant per channel and cycle, from a random starting tenant, never a
+  // held tenant
+  function automatic logic [NUM_TENANTS-1:0] pick_grant(logic enable, int unsigned start,
+                                                        logic [NUM_TENANTS-1:0] valid,
+                                                        logic [NUM_TENANTS-1:0] hold);
+    logic [NUM_TENANTS-1:0] grant;
+    grant = '0;
+    for (int unsigned k = 0; k < NUM_TENANTS; k++) begin
+      int unsigned t;
+      t = (start + k) % NUM_TENANTS;
+      if (enable && grant == '0 && valid[t] && !hold[t]) grant[t] = 1'b1;
+    end
+    return grant;
+  endfunction
+
   for (genvar c = 0; c < CHANNELS; c++) begin : g_grant
-    assign bus.adm_grant[c] = bus.adm_valid[c] && bus.grant_en[c];
+    assign bus.adm_grant[c] = pick_grant(
+        bus.grant_en[c], bus.grant_start[c], bus.adm_valid[c], bus.tenant_hold
+    );
   end
 
   stk_tenant_cfg_t tenant_cfg[NUM_TENANTS];
@@ -41,12 +58,14 @@ module tb_port;
       .port_cfg_i  (port_cfg),
       .map_cfg_i   (map),
       .tenant_cfg_i(tenant_cfg),
+      .qos_cfg_i   (bus.qos_cfg),
       .adm_valid_o (bus.adm_valid),
       .adm_req_o   (bus.adm_req),
       .adm_grant_i (bus.adm_grant),
       .wdata_o     (bus.wdata),
       .rsp_valid_i (bus.rsp_valid),
       .rsp_i       (bus.rsp),
+      .lat_sample_o(bus.lat_sample),
       .idle_o      (bus.idle)
   );
 
@@ -67,10 +86,13 @@ module tb_port;
       if (measuring) begin
         if (bus.axi_req.ar_valid && bus.axi_rsp.ar_ready) ar_cycle = cycle;
         if (ar_cycle != 0 && adm_cycle == 0 &&
-            (bus.adm_valid[0] || bus.adm_valid[1] || bus.adm_valid[2] || bus.adm_valid[3])) begin
+            (bus.adm_valid[0] != '0 || bus.adm_valid[1] != '0 || bus.adm_valid[2] != '0 ||
+             bus.adm_valid[3] != '0)) begin
           adm_cycle = cycle;
         end
       end
+      sb.now = cycle;
+      sb.check_sample(bus.lat_sample);
       master.sample();
       chan.sample();
     end
@@ -96,7 +118,10 @@ module tb_port;
     bus.axi_req   = '0;
     bus.rsp_valid = 1'b0;
     bus.rsp       = '0;
-    foreach (bus.grant_en[c]) bus.grant_en[c] = 1'b0;
+    foreach (bus.grant_en[c]) begin
+      bus.grant_en[c]    = 1'b0;
+      bus.grant_start[c] = 0;
+    end
   endtask
 
   function automatic bit all_done();
@@ -111,9 +136,12 @@ module tb_port;
       @(posedge clk);
       waited++;
     end
+    // Later phases would wait on the stuck traffic, so the run stops here
     if (!all_done()) begin
       sb.fail($sformatf("%s: traffic did not drain in %0d cycles", phase, DRAIN_LIMIT));
       sb.report_leftovers();
+      $display("FAIL: test-port (%0d errors)", sb.errors);
+      $fatal(1);
     end
     repeat (4) @(posedge clk);
     if (!bus.idle) sb.fail({phase, ": idle_o low after drain"});
@@ -236,18 +264,371 @@ module tb_port;
   endtask
 
   // Read of one line on a given channel; narrow bursts stay inside the line
-  function automatic axi_burst line_read(bit [7:0] id, int unsigned channel, int unsigned index);
+  function automatic axi_burst line_read(bit [7:0] id, int unsigned channel, int unsigned index,
+                                         int unsigned tenant = 0);
     axi_burst b;
     b = master.random_burst(0);
     b.id = id;
-    b.tenant = 0;
+    b.tenant = tenant;
     b.kind = AXI_BURST_INCR;
     b.size = $urandom_range(0, 6);
     b.len = (64 >> b.size) - 1;
     if (b.len > 15) b.len = 15;
-    b.addr = (windows[0].base + (longint'(index) << 6) + (longint'(channel) << 4)) * LINE_BYTES;
+    b.addr = (windows[tenant].base + (longint'(index) << 6) + (longint'(channel) << 4)) *
+        LINE_BYTES;
     return b;
   endfunction
+
+  // Write of one whole or partial line on a given channel. IDs 0 to 7 are
+  // used by tenant 3 and IDs from 200 by the other tenants, unless the ID is
+  // given, so that the tenants share no ID.
+  function automatic axi_burst line_write(int unsigned channel, int unsigned index,
+                                          int unsigned tenant, int id = -1);
+    axi_burst b;
+    b = master.random_burst(1);
+    b.tenant = tenant;
+    if (id >= 0) b.id = 8'(id);
+    else if (tenant == 3) b.id = 8'($urandom_range(0, 7));
+    else b.id = 8'($urandom_range(200, 207));
+    b.kind = AXI_BURST_INCR;
+    b.size = 6;
+    b.len = 0;
+    b.addr = (windows[tenant].base + (longint'(index) << 6) + (longint'(channel) << 4)) *
+        LINE_BYTES;
+    b.make_payload();
+    return b;
+  endfunction
+
+  task automatic wait_reads(int unsigned target, int unsigned start_count, int unsigned limit,
+                            output int unsigned waited);
+    waited = 0;
+    while (sb.reads_done - start_count < target && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+  endtask
+
+  // A tenant that admission never serves holds 32 reads to channel 1, and
+  // another tenant's reads to that channel still complete
+  task automatic phase_tenant_hold();
+    int unsigned reads_before;
+    int unsigned waited;
+    $display("port: a held tenant does not block another tenant on its channel");
+    default_knobs();
+    master.r_stall_pct = 0;
+    bus.tenant_hold = NUM_TENANTS'(1);
+    for (int i = 0; i < 32; i++) master.queue_read(line_read(8'd200, 1, i, 0));
+    repeat (200) @(posedge clk);
+    reads_before = sb.reads_done;
+    for (int i = 0; i < 100; i++) master.queue_read(line_read(8'(i % 8), 1, i, 3));
+    wait_reads(100, reads_before, 20000, waited);
+    if (sb.reads_done - reads_before != 100) begin
+      sb.fail($sformatf(
+              "tenant hold: %0d of 100 reads of tenant 3 completed", sb.reads_done - reads_before));
+    end
+    if (!sb.read_q.exists(200) || sb.read_q[200].size() != 32) begin
+      sb.fail("tenant hold: reads of the held tenant completed while it was held");
+    end
+    $display("  100 reads of tenant 3 completed in %0d cycles behind 32 held reads of tenant 0",
+             waited);
+    bus.tenant_hold = '0;
+    drain("tenant hold");
+  endtask
+
+  // Single-line bursts, so a tenant may hold at most its cap. Reads are
+  // counted from admission to RLAST, which trails the slot release by up to
+  // R_SLACK lines (the R queue and the beat in flight).
+  localparam int unsigned R_SLACK = 5;
+
+  task automatic phase_caps();
+    int unsigned rd_cap;
+    int unsigned wr_cap;
+    $display("port: tenant caps on response slots and write buffer lines");
+    rd_cap = 4;
+    wr_cap = 3;
+    default_knobs();
+    bus.qos_cfg.rd_slot_cap[0] = 8'(rd_cap);
+    bus.qos_cfg.wr_line_cap[0] = 7'(wr_cap);
+    master.r_stall_pct = 85;
+    sb.clear_max();
+    for (int i = 0; i < 150; i++) begin
+      master.queue_read(line_read(8'($urandom_range(0, 7)), $urandom_range(0, 3), i, 0));
+    end
+    drain("caps, reads");
+    if (sb.rd_out_max[0] > int'(rd_cap + R_SLACK) || sb.rd_out_max[0] < int'(rd_cap)) begin
+      sb.fail($sformatf(
+              "caps: tenant 0 held up to %0d read lines with a cap of %0d", sb.rd_out_max[0], rd_cap
+              ));
+    end
+    $display("  reads: at most %0d lines admitted and not returned, cap %0d", sb.rd_out_max[0],
+             rd_cap);
+
+    default_knobs();
+    foreach (chan.grant_pct[c]) chan.grant_pct[c] = 4;
+    sb.clear_max();
+    for (int i = 0; i < 60; i++) master.queue_write(line_write($urandom_range(0, 3), i, 0));
+    drain("caps, writes");
+    if (sb.wr_wait_max[0] > int'(wr_cap) || sb.wr_wait_max[0] < 1) begin
+      sb.fail($sformatf(
+              "caps: tenant 0 held up to %0d complete write lines with a cap of %0d",
+              sb.wr_wait_max[0],
+              wr_cap
+              ));
+    end
+    $display("  writes: at most %0d complete lines waiting for admission, cap %0d",
+             sb.wr_wait_max[0], wr_cap);
+
+    // Bursts longer than the cap start when their tenant holds nothing
+    $display("port: random bursts under small caps");
+    default_knobs();
+    bus.qos_cfg.rd_slot_cap[0] = 8'd16;
+    bus.qos_cfg.wr_line_cap[0] = 7'd8;
+    bus.qos_cfg.rd_slot_cap[1] = 8'd2;
+    bus.qos_cfg.wr_line_cap[1] = 7'd1;
+    queue_random(300, 150);
+    drain("caps, random");
+    bus.qos_cfg = STK_QOS_CFG_RESET;
+  endtask
+
+  // Wait until a tenant has completed a number of reads or writes
+  task automatic wait_tenant(bit write, int unsigned tenant, int unsigned target,
+                             int unsigned limit, output int unsigned waited);
+    waited = 0;
+    while ((write ? sb.tenant_writes[tenant] : sb.tenant_reads[tenant]) < target &&
+           waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+  endtask
+
+  // Tenant 0 is never granted and fills its cap of four slots. Its next read
+  // waits for room, and the reads of tenant 3 accepted behind it complete.
+  task automatic phase_cap_reads_other();
+    int unsigned before_0;
+    int unsigned before_3;
+    int unsigned waited;
+    axi_burst    long_read;
+    $display("port: a tenant at its slot cap does not hold back another tenant's reads");
+    default_knobs();
+    master.r_stall_pct = 0;
+    bus.qos_cfg.rd_slot_cap[0] = 8'd4;
+    bus.tenant_hold = NUM_TENANTS'(1);
+    before_0 = sb.tenant_reads[0];
+    before_3 = sb.tenant_reads[3];
+    for (int i = 0; i < 4; i++) master.queue_read(line_read(8'd210, i % 4, i, 0));
+    long_read = line_read(8'd211, 2, 40, 0);
+    long_read.size = 6;
+    long_read.len = 3;
+    master.queue_read(long_read);
+    for (int i = 0; i < 60; i++) master.queue_read(line_read(8'(i % 8), i % 4, i, 3));
+    wait_tenant(0, 3, before_3 + 60, 20000, waited);
+    if (sb.tenant_reads[3] - before_3 != 60) begin
+      sb.fail($sformatf(
+              "cap, reads: %0d of 60 reads of tenant 3 completed behind a capped tenant",
+              sb.tenant_reads[3] - before_3
+              ));
+    end
+    if (sb.tenant_reads[0] != before_0) begin
+      sb.fail("cap, reads: a read of the held tenant completed while it was held");
+    end
+    if (long_read.ar_cycle == 0) sb.fail("cap, reads: the read beyond the cap was not accepted");
+    $display("  60 reads of tenant 3 completed in %0d cycles behind a read waiting at its cap",
+             waited);
+    bus.tenant_hold = '0;
+    drain("cap, reads");
+    bus.qos_cfg = STK_QOS_CFG_RESET;
+  endtask
+
+  // Tenant 0 is never granted and fills its cap of two write lines. The
+  // writes of tenant 3 ahead of its next write in W order complete. The ones
+  // after it wait for its W beats, which AXI4 sends in AW order and which
+  // have no line to go to until tenant 0 is granted again.
+  task automatic phase_cap_writes_other();
+    int unsigned before_0;
+    int unsigned before_3;
+    int unsigned waited;
+    axi_burst    after[$];
+    $display("port: a tenant at its write-line cap and another tenant's writes");
+    default_knobs();
+    master.b_stall_pct = 0;
+    bus.qos_cfg.wr_line_cap[0] = 7'd2;
+    bus.tenant_hold = NUM_TENANTS'(1);
+    before_0 = sb.tenant_writes[0];
+    before_3 = sb.tenant_writes[3];
+    for (int i = 0; i < 2; i++) master.queue_write(line_write(i, i, 0));
+    for (int i = 0; i < 40; i++) master.queue_write(line_write(i % 4, i, 3));
+    master.queue_write(line_write(1, 50, 0));
+    for (int i = 0; i < 10; i++) begin
+      axi_burst b;
+      b = line_write(i % 4, 60 + i, 3);
+      after.push_back(b);
+      master.queue_write(b);
+    end
+    wait_tenant(1, 3, before_3 + 40, 20000, waited);
+    repeat (300) @(posedge clk);
+    if (sb.tenant_writes[3] - before_3 != 40) begin
+      sb.fail($sformatf(
+              "cap, writes: %0d of 40 writes of tenant 3 ahead in W order completed",
+              sb.tenant_writes[3] - before_3
+              ));
+    end
+    if (sb.tenant_writes[0] != before_0) begin
+      sb.fail("cap, writes: a write of the held tenant completed while it was held");
+    end
+    foreach (after[i]) begin
+      if (after[i].done_cycle != 0) begin
+        sb.fail("cap, writes: a write behind the capped write in W order completed first");
+      end
+    end
+    $display("  40 writes of tenant 3 completed in %0d cycles beside 2 held lines of tenant 0",
+             waited);
+    bus.tenant_hold = '0;
+    drain("cap, writes");
+    bus.qos_cfg = STK_QOS_CFG_RESET;
+  endtask
+
+  // One ID used by tenant 0, which is held, and then by tenant 3. The second
+  // AR (AW) is accepted only after the first has left. For writes both
+  // tenants share a window, so both writes go to the same line and the
+  // scoreboard checks that they are admitted in AW order.
+  task automatic phase_id_tenant();
+    axi_burst first;
+    axi_burst second;
+    window_t  saved;
+    $display("port: one tenant per ID at a time");
+    default_knobs();
+    master.r_stall_pct = 0;
+    master.b_stall_pct = 0;
+    bus.tenant_hold = NUM_TENANTS'(1);
+    first = line_read(8'd77, 1, 5, 0);
+    second = line_read(8'd77, 2, 6, 3);
+    master.queue_read(first);
+    master.queue_read(second);
+    repeat (300) @(posedge clk);
+    if (first.ar_cycle == 0) sb.fail("id tenant: first read not accepted");
+    if (second.ar_cycle != 0) begin
+      sb.fail("id tenant: read of a second tenant accepted on an ID with an outstanding read");
+    end
+    bus.tenant_hold = '0;
+    drain("id tenant, reads");
+    if (second.ar_cycle <= first.ar_cycle + 300) begin
+      sb.fail("id tenant: second read accepted while the first was held");
+    end
+
+    @(negedge clk);
+    saved = windows[3];
+    windows[3] = windows[0];
+    tenant_cfg[3] = window_cfg(3);
+    repeat (4) @(posedge clk);
+    for (int round = 0; round < 8; round++) begin
+      bus.tenant_hold = NUM_TENANTS'(1);
+      first = line_write(round % 4, 100 + round, 0);
+      second = line_write(round % 4, 100 + round, 3);
+      first.id = 8'(90 + round);
+      second.id = 8'(90 + round);
+      master.queue_write(first);
+      master.queue_write(second);
+      repeat (200) @(posedge clk);
+      if (second.ar_cycle != 0) begin
+        sb.fail("id tenant: write of a second tenant accepted on an ID with an outstanding write");
+      end
+      bus.tenant_hold = '0;
+      drain("id tenant, writes");
+      if (second.ar_cycle < first.done_cycle) begin
+        sb.fail("id tenant: second write accepted before the first write's B");
+      end
+    end
+    @(negedge clk);
+    windows[3] = saved;
+    tenant_cfg[3] = window_cfg(3);
+    repeat (4) @(posedge clk);
+  endtask
+
+  // Tenant 0 is never granted and keeps write heads on every channel. The
+  // presented write rotates past them, so tenant 3's writes to the same
+  // channels complete.
+  task automatic phase_write_rotation();
+    int unsigned before_0;
+    int unsigned before_3;
+    int unsigned waited;
+    $display("port: write presentation rotates past a tenant that is never granted");
+    default_knobs();
+    master.b_stall_pct = 0;
+    bus.tenant_hold = NUM_TENANTS'(1);
+    before_0 = sb.tenant_writes[0];
+    before_3 = sb.tenant_writes[3];
+    for (int i = 0; i < 8; i++) master.queue_write(line_write(i % 4, i, 0));
+    for (int i = 0; i < 100; i++) master.queue_write(line_write(i % 4, i, 3));
+    wait_tenant(1, 3, before_3 + 100, 20000, waited);
+    if (sb.tenant_writes[3] - before_3 != 100) begin
+      sb.fail(
+          $sformatf(
+          "write rotation: %0d of 100 writes of tenant 3 completed", sb.tenant_writes[3] - before_3
+          ));
+    end
+    if (sb.tenant_writes[0] != before_0) begin
+      sb.fail("write rotation: a write of the held tenant completed while it was held");
+    end
+    $display("  100 writes of tenant 3 completed in %0d cycles beside 8 held writes of tenant 0",
+             waited);
+    bus.tenant_hold = '0;
+    drain("write rotation");
+  endtask
+
+  // 127 single-line reads of a held tenant take every slot but one. A
+  // two-line read of tenant 3 takes the last slot for its first line, which
+  // lands. It must not start on R before its second line has a slot, or the
+  // held reads, which hold the slots it needs, could never be sent.
+  task automatic phase_partial_split();
+    axi_burst    two_line;
+    int unsigned before_3;
+    int unsigned waited;
+    $display("port: a read part way through its split with every other slot held");
+    default_knobs();
+    master.r_stall_pct = 0;
+    master.ar_gap_pct = 0;
+    bus.tenant_hold = NUM_TENANTS'(1);
+    for (int i = 0; i < 127; i++) master.queue_read(line_read(8'(i), i % 4, i, 0));
+    two_line = line_read(8'd200, 1, 300, 3);
+    two_line.size = 6;
+    two_line.len = 1;
+    master.queue_read(two_line);
+    before_3 = sb.tenant_reads[3];
+    waited   = 0;
+    while (two_line.ar_cycle == 0 && waited < 5000) begin
+      @(posedge clk);
+      waited++;
+    end
+    repeat (300) @(posedge clk);
+    if (two_line.ar_cycle == 0) sb.fail("partial split: two-line read not accepted");
+    if (two_line.beats_seen != 0) begin
+      sb.fail("partial split: read started on R with its second line still unsplit");
+    end
+    bus.tenant_hold = '0;
+    drain("partial split");
+    if (sb.tenant_reads[3] - before_3 != 1) sb.fail("partial split: two-line read lost");
+  endtask
+
+  // Reads held on R for long enough to pass 2^15, 2^16 and 2^17 cycles
+  task automatic phase_latency_long();
+    int unsigned holds[4] = '{20000, 65400, 70000, 140000};
+    int unsigned saturated_before;
+    $display("port: long read latency and saturation");
+    saturated_before = sb.lat_saturated;
+    foreach (holds[i]) begin
+      default_knobs();
+      master.r_stall_pct = 100;
+      master.queue_read(line_read(8'd9, 2, i, 3));
+      repeat (holds[i]) @(posedge clk);
+      master.r_stall_pct = 0;
+      drain("latency long");
+    end
+    if (sb.lat_saturated - saturated_before != 2) begin
+      sb.fail($sformatf(
+              "latency long: %0d saturated samples, expected 2", sb.lat_saturated - saturated_before
+              ));
+    end
+  endtask
 
   // Full-rate streaming of R beats
   task automatic phase_stream(bit single, output real rate);
@@ -367,6 +748,8 @@ module tb_port;
     map = map_cfg();
     port_cfg.tenant_src = TENANT_FROM_USER;
     port_cfg.tenant_id = '0;
+    bus.qos_cfg = STK_QOS_CFG_RESET;
+    bus.tenant_hold = '0;
 
     sb = new();
     master = new(bus, sb);
@@ -393,6 +776,13 @@ module tb_port;
     phase_random();
     phase_aw_before_w();
     phase_channel_held();
+    phase_tenant_hold();
+    phase_caps();
+    phase_cap_reads_other();
+    phase_cap_writes_other();
+    phase_id_tenant();
+    phase_write_rotation();
+    phase_partial_split();
 
     $display("port: streaming");
     phase_stream(0, stream_rate);
@@ -405,6 +795,7 @@ module tb_port;
     phase_latency(latency);
     $display("  idle read: %0d cycles from AR handshake to adm_valid", latency);
 
+    phase_latency_long();
     phase_reset();
 
     pass = (sb.errors == 0) && (closed_errors == 0);
@@ -413,6 +804,8 @@ module tb_port;
     $display("  totals: %0d reads, %0d writes, %0d R beats, %0d B, %0d lines read, %0d written",
              sb.reads_done, sb.writes_done, sb.r_beats, sb.b_count, sb.lines_read,
              sb.lines_written);
+    $display("  latency samples: %0d checked, %0d saturated", sb.lat_samples, sb.lat_saturated);
+    if (sb.lat_samples < 1000) pass = 0;
     if (pass && sb.reads_done > 1000 && sb.writes_done > 300) begin
       $display("PASS: test-port");
       $finish;

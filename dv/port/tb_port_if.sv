@@ -15,13 +15,17 @@ interface tb_port_if
   logic          open;
   stk_axi_req_t  axi_req;
   stk_axi_rsp_t  axi_rsp;
-  logic          adm_valid [CHANNELS];
-  stk_chan_req_t adm_req   [CHANNELS];
-  logic          grant_en  [CHANNELS];
-  logic          adm_grant [CHANNELS];
-  stk_wdata_t    wdata;
-  logic          rsp_valid;
-  stk_line_rsp_t rsp;
-  logic          idle;
+  logic            [NUM_TENANTS-1:0] adm_valid   [CHANNELS];
+  stk_chan_req_t                     adm_req     [CHANNELS] [NUM_TENANTS];
+  logic                              grant_en    [CHANNELS];
+  int unsigned                       grant_start [CHANNELS];
+  logic            [NUM_TENANTS-1:0] tenant_hold;
+  logic            [NUM_TENANTS-1:0] adm_grant   [CHANNELS];
+  stk_wdata_t                        wdata;
+  logic                              rsp_valid;
+  stk_line_rsp_t                     rsp;
+  stk_qos_cfg_t                      qos_cfg;
+  stk_lat_sample_t                   lat_sample;
+  logic                              idle;
 
 endinterface

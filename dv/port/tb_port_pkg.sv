@@ -18,7 +18,8 @@ package tb_port_pkg;
   // Memory picture seen by the testbench
   // ==========================================================================
   // Tenant 0 has a large window, tenant 1 a 1 KiB window so that bursts can
-  // run off its end, and tenant 2 is disabled. The map uses the reset
+  // run off its end, tenant 2 is disabled, and tenant 3 has a window of its
+  // own rows that reaches every channel. The map uses the reset
   // selects with no hashing or confinement, so the window offset of a line is
   // {row - ROW_BASE, bank, bank group, channel, column}.
 
@@ -40,6 +41,7 @@ package tb_port_pkg;
     end
     windows[0] = '{1'b1, 64'h0010_0000, 20, 0};
     windows[1] = '{1'b1, 64'h0300_0010, 4, 2000};
+    windows[3] = '{1'b1, 64'h0040_0000, 16, 8192};
   endfunction
 
   function automatic stk_tenant_cfg_t window_cfg(int unsigned t);
@@ -106,14 +108,17 @@ package tb_port_pkg;
     int unsigned           size;
     bit              [1:0] kind;
     int unsigned           tenant;
-    stk_data_t             wdata          [$];
-    stk_strb_t             wstrb          [$];
+    stk_data_t             wdata           [$];
+    stk_strb_t             wstrb           [$];
     int unsigned           serial;
     // Scoreboard progress
     int unsigned           beats_seen;
     int unsigned           lines_expected;
     int unsigned           lines_granted;
     bit                    decerr;
+    longint unsigned       ar_cycle;
+    longint unsigned       done_cycle;
+    int unsigned           lines_in_window;
 
     function automatic longint unsigned beat_addr(int unsigned i);
       longint unsigned bytes;
@@ -211,24 +216,46 @@ package tb_port_pkg;
     stk_strb_t strb;
   } write_line_t;
 
+  localparam longint unsigned LATENCY_MAX = 64'hFFFF;
+
+  typedef struct {
+    int unsigned     tenant;
+    longint unsigned cycles;
+  } lat_expect_t;
+
   class scoreboard;
-    axi_burst    read_q[int]                  [$];
-    axi_burst    write_q[int]                 [$];
-    write_line_t write_lines[longint unsigned][$];
-    int unsigned read_lines[longint unsigned];
-    axi_burst    current;
-    int unsigned errors;
-    int unsigned r_beats;
-    int unsigned b_count;
-    int unsigned reads_done;
-    int unsigned writes_done;
-    int unsigned lines_read;
-    int unsigned lines_written;
-    int unsigned decerr_beats;
-    int unsigned slverr_beats;
+    axi_burst        read_q[int]                                [$];
+    axi_burst        write_q[int]                               [$];
+    write_line_t     write_lines[longint unsigned]              [$];
+    int unsigned     read_lines[longint unsigned];
+    axi_burst        current;
+    int unsigned     errors;
+    int unsigned     r_beats;
+    int unsigned     b_count;
+    int unsigned     reads_done;
+    int unsigned     writes_done;
+    int unsigned     tenant_reads                 [NUM_TENANTS];
+    int unsigned     tenant_writes                [NUM_TENANTS];
+    int unsigned     lines_read;
+    int unsigned     lines_written;
+    int unsigned     decerr_beats;
+    int unsigned     slverr_beats;
+    // Latency samples and tenant occupancy, from the testbench's own clock
+    longint unsigned now;
+    lat_expect_t     lat_q                        [          $];
+    int unsigned     lat_samples;
+    int unsigned     lat_saturated;
+    int              rd_out                       [NUM_TENANTS];
+    int              rd_out_max                   [NUM_TENANTS];
+    int              wr_wait                      [NUM_TENANTS];
+    int              wr_wait_max                  [NUM_TENANTS];
 
     function new();
       errors = 0;
+      foreach (tenant_reads[t]) begin
+        tenant_reads[t]  = 0;
+        tenant_writes[t] = 0;
+      end
       flush();
     endfunction
 
@@ -238,6 +265,48 @@ package tb_port_pkg;
       write_lines.delete();
       read_lines.delete();
       current = null;
+      lat_q.delete();
+      foreach (rd_out[t]) begin
+        rd_out[t]  = 0;
+        wr_wait[t] = 0;
+      end
+      clear_max();
+    endfunction
+
+    function automatic void clear_max();
+      foreach (rd_out_max[t]) begin
+        rd_out_max[t]  = rd_out[t];
+        wr_wait_max[t] = wr_wait[t];
+      end
+    endfunction
+
+    // One sample per read, in the cycle after its RLAST handshake
+    function automatic void check_sample(stk_lat_sample_t s);
+      lat_expect_t e;
+      if (s.valid) begin
+        if (lat_q.size() == 0) begin
+          fail("latency sample with no read completed in the cycle before");
+          return;
+        end
+        e = lat_q.pop_front();
+        if (s.tenant != TENANT_W'(e.tenant) || 64'(s.cycles) != e.cycles) begin
+          fail($sformatf(
+               "latency sample tenant %0d cycles %0d, expected tenant %0d cycles %0d",
+               s.tenant,
+               s.cycles,
+               e.tenant,
+               e.cycles
+               ));
+        end
+        lat_samples++;
+        if (e.cycles == LATENCY_MAX) lat_saturated++;
+      end
+      if (lat_q.size() != 0) begin
+        fail($sformatf(
+             "no latency sample in the cycle after the RLAST of a tenant %0d read", lat_q[0].tenant
+             ));
+        lat_q.delete();
+      end
     endfunction
 
     function automatic void fail(string what);
@@ -248,9 +317,12 @@ package tb_port_pkg;
     function automatic void on_ar(axi_burst b);
       visit_t v[$];
       read_q[b.id].push_back(b);
+      b.ar_cycle = now;
+      b.lines_in_window = 0;
       b.visits(v);
       foreach (v[i]) begin
         if (in_window(b.tenant, v[i].line)) begin
+          b.lines_in_window++;
           if (!read_lines.exists(v[i].line)) read_lines[v[i].line] = 0;
           read_lines[v[i].line]++;
         end
@@ -259,6 +331,7 @@ package tb_port_pkg;
 
     function automatic void on_aw(axi_burst b);
       visit_t v[$];
+      b.ar_cycle = now;
       write_q[b.id].push_back(b);
       b.visits(v);
       b.lines_expected = 0;
@@ -323,8 +396,15 @@ package tb_port_pkg;
       end
       b.beats_seen++;
       if (b.beats_seen > b.len) begin
+        lat_expect_t e;
+        e.tenant = b.tenant;
+        e.cycles = (now - b.ar_cycle > LATENCY_MAX) ? LATENCY_MAX : now - b.ar_cycle;
+        lat_q.push_back(e);
+        rd_out[b.tenant] -= b.lines_in_window;
         void'(read_q[r.id].pop_front());
         current = null;
+        b.done_cycle = now;
+        tenant_reads[b.tenant]++;
         reads_done++;
       end
     endfunction
@@ -350,14 +430,18 @@ package tb_port_pkg;
              b.describe()
              ));
       end
+      b.done_cycle = now;
+      tenant_writes[b.tenant]++;
       writes_done++;
     endfunction
 
-    function automatic void on_read_grant(longint unsigned line);
+    function automatic void on_read_grant(int unsigned tenant, longint unsigned line);
       if (!read_lines.exists(line) || read_lines[line] == 0) begin
         fail($sformatf("read of line %h admitted with none expected", line));
         return;
       end
+      rd_out[tenant]++;
+      if (rd_out[tenant] > rd_out_max[tenant]) rd_out_max[tenant] = rd_out[tenant];
       read_lines[line]--;
       if (read_lines[line] == 0) read_lines.delete(line);
       lines_read++;
@@ -387,6 +471,14 @@ package tb_port_pkg;
       end
       w.burst.lines_granted++;
       lines_written++;
+      wr_wait[w.burst.tenant]--;
+    endfunction
+
+    // Every in-window line of the burst now holds a write buffer line with
+    // complete data until it is admitted
+    function automatic void on_w_done(axi_burst b);
+      wr_wait[b.tenant] += b.lines_expected;
+      if (wr_wait[b.tenant] > wr_wait_max[b.tenant]) wr_wait_max[b.tenant] = wr_wait[b.tenant];
     endfunction
 
     function automatic bit empty();
@@ -472,7 +564,7 @@ package tb_port_pkg;
       b.id     = pick_id();
       b.serial = serial++;
       pick     = $urandom_range(0, 99);
-      b.tenant = (pick < 80) ? 0 : (pick < 96) ? 1 : 2;
+      b.tenant = (pick < 60) ? 0 : (pick < 80) ? 3 : (pick < 96) ? 1 : 2;
       b.size   = $urandom_range(0, 6);
       bytes    = 64'd1 << b.size;
       unique case ($urandom_range(
@@ -486,7 +578,8 @@ package tb_port_pkg;
         // Around the small window, so bursts leave it part way
         b.addr = (windows[1].base * LINE_BYTES - 2048) + 64'($urandom_range(0, 4095));
       end else begin
-        b.addr = windows[0].base * LINE_BYTES + 64'($urandom_range(0, (1 << 22) - 1));
+        b.addr = windows[(b.tenant==3)?3 : 0].base * LINE_BYTES +
+            64'($urandom_range(0, (1 << 22) - 1));
       end
       unique case (b.kind)
         AXI_BURST_WRAP: begin
@@ -532,6 +625,7 @@ package tb_port_pkg;
         w_busy = 0;
         w_beat++;
         if (w_beat > w_q[0].len) begin
+          sb.on_w_done(w_q[0]);
           void'(w_q.pop_front());
           w_beat = 0;
         end
@@ -656,13 +750,21 @@ package tb_port_pkg;
         capture.valid = 0;
       end
       for (int c = 0; c < CHANNELS; c++) begin
+        if (!$onehot0(vif.adm_grant[c])) sb.fail($sformatf("two grants on channel %0d", c));
+        if ((vif.adm_grant[c] & ~vif.adm_valid[c]) != '0) sb.fail("grant without valid");
+      end
+      for (int c = 0; c < CHANNELS; c++)
+      for (int t = 0; t < NUM_TENANTS; t++) begin
         stk_chan_req_t   req;
         longint unsigned line;
-        if (!(vif.adm_valid[c] && vif.adm_grant[c])) continue;
+        if (!(vif.adm_valid[c][t] && vif.adm_grant[c][t])) continue;
         grants++;
-        req = vif.adm_req[c];
+        req = vif.adm_req[c][t];
         if (req.port != PORT_W'(PORT_INDEX)) sb.fail($sformatf("request port %0d", req.port));
-        if (int'(req.tenant) >= 2) begin
+        if (int'(req.tenant) != t)
+          sb.fail($sformatf("tenant %0d in the queue of tenant %0d", req.tenant, t));
+        if (req.lc || req.scrub) sb.fail("port set lc or scrub");
+        if (int'(req.tenant) == 2 || !windows[req.tenant].enable) begin
           sb.fail($sformatf("request of disabled tenant %0d reached channel %0d", req.tenant, c));
           continue;
         end
@@ -678,7 +780,7 @@ package tb_port_pkg;
           capture.req   = req;
         end else begin
           pending_t p;
-          sb.on_read_grant(line);
+          sb.on_read_grant(req.tenant, line);
           p.slot = req.slot;
           p.line = line;
           p.ready_at = cycle + $urandom_range(min_latency, max_latency);
@@ -690,7 +792,8 @@ package tb_port_pkg;
     function automatic void drive();
       bit chosen;
       for (int c = 0; c < CHANNELS; c++) begin
-        vif.grant_en[c] = ($urandom_range(0, 99) < grant_pct[c]);
+        vif.grant_en[c]    = ($urandom_range(0, 99) < grant_pct[c]);
+        vif.grant_start[c] = $urandom_range(0, NUM_TENANTS - 1);
       end
 
       // At most one line a cycle into the port, from a random channel and a

@@ -1,10 +1,10 @@
 // ============================================================================
 // stk_rr_arb.sv
-// Round-robin arbiter with a rotating priority pointer
+// Round-robin arbiter with a rotating priority mask
 // ============================================================================
 
 module stk_rr_arb #(
-    parameter int unsigned N = 4,
+    parameter  int unsigned N     = 4,
     localparam int unsigned IDX_W = (N <= 1) ? 1 : $clog2(N)
 ) (
     input  logic             clk_i,
@@ -16,39 +16,54 @@ module stk_rr_arb #(
     output logic             grant_valid_o
 );
 
-  // The pointer marks the highest-priority requester. After a grant that is
-  // taken (advance_i), the requester after the winner gets top priority.
-  logic [N-1:0] mask_q;
-  logic [N-1:0] masked_req;
-  logic [N-1:0] masked_grant;
-  logic [N-1:0] plain_grant;
+  // Requesters above the last taken winner have priority. Both searches are
+  // prefix trees, so the grant is log depth in N.
+  logic [    N-1:0] above_q;
+  logic [    N-1:0] masked_onehot;
+  logic [    N-1:0] plain_onehot;
+  logic [IDX_W-1:0] masked_index;
+  logic [IDX_W-1:0] plain_index;
+  logic             masked_any;
+  logic             plain_any;
 
-  assign masked_req = req_i & mask_q;
+  stk_find_first #(
+      .N(N)
+  ) u_masked (
+      .vector_i(req_i & above_q),
+      .onehot_o(masked_onehot),
+      .index_o (masked_index),
+      .any_o   (masked_any)
+  );
 
-  // Lowest set bit of each vector
-  assign masked_grant = masked_req & (~masked_req + 1'b1);
-  assign plain_grant  = req_i & (~req_i + 1'b1);
+  stk_find_first #(
+      .N(N)
+  ) u_plain (
+      .vector_i(req_i),
+      .onehot_o(plain_onehot),
+      .index_o (plain_index),
+      .any_o   (plain_any)
+  );
 
-  assign grant_o       = (|masked_req) ? masked_grant : plain_grant;
-  assign grant_valid_o = |req_i;
+  assign grant_o       = masked_any ? masked_onehot : plain_onehot;
+  assign grant_idx_o   = masked_any ? masked_index : plain_index;
+  assign grant_valid_o = plain_any;
+
+  // ---- Priority mask ---------------------------------------------------------
+
+  logic [N-1:0] winner_and_above;
 
   always_comb begin
-    grant_idx_o = '0;
-    for (int unsigned i = 0; i < N; i++) begin
-      if (grant_o[i]) begin
-        grant_idx_o = IDX_W'(i);
-      end
+    winner_and_above = grant_o;
+    for (int unsigned shift = 1; shift < N; shift = shift * 2) begin
+      winner_and_above = winner_and_above | (winner_and_above << shift);
     end
   end
 
-  // ---- Priority pointer ------------------------------------------------------
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      mask_q <= '1;
+      above_q <= '1;
     end else if (advance_i && grant_valid_o) begin
-      // Every requester above the winner keeps priority next time
-      mask_q <= ~((grant_o << 1) - 1'b1);
+      above_q <= winner_and_above << 1;
     end
   end
 

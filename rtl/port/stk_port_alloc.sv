@@ -20,7 +20,7 @@ module stk_port_alloc #(
   logic [N-1:0] take_onehot;
   logic [N-1:0] first_onehot;
 
-  stk_port_first #(
+  stk_find_first #(
       .N(N)
   ) u_first (
       .vector_i(free_q),

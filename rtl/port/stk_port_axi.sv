@@ -10,21 +10,23 @@ module stk_port_axi #(
     parameter type               axi_rsp_t  = stk_pkg::stk_axi_rsp_t,
     parameter type               req_t      = stk_pkg::stk_chan_req_t
 ) (
-    input  logic                     clk_i,
-    input  logic                     rst_ni,
-    input  logic                     open_i,
-    input  axi_req_t                 axi_req_i,
-    output axi_rsp_t                 axi_rsp_o,
-    input  stk_pkg::stk_port_cfg_t   port_cfg_i,
-    input  stk_pkg::stk_map_cfg_t    map_cfg_i,
-    input  stk_pkg::stk_tenant_cfg_t tenant_cfg_i[stk_pkg::NUM_TENANTS],
-    output logic                     adm_valid_o [    CFG.num_channels],
-    output req_t                     adm_req_o   [    CFG.num_channels],
-    input  logic                     adm_grant_i [    CFG.num_channels],
-    output stk_pkg::stk_wdata_t      wdata_o,
-    input  logic                     rsp_valid_i,
-    input  stk_pkg::stk_line_rsp_t   rsp_i,
-    output logic                     idle_o
+    input logic clk_i,
+    input logic rst_ni,
+    input logic open_i,
+    input axi_req_t axi_req_i,
+    output axi_rsp_t axi_rsp_o,
+    input stk_pkg::stk_port_cfg_t port_cfg_i,
+    input stk_pkg::stk_map_cfg_t map_cfg_i,
+    input stk_pkg::stk_tenant_cfg_t tenant_cfg_i[stk_pkg::NUM_TENANTS],
+    input stk_pkg::stk_qos_cfg_t qos_cfg_i,
+    output logic [stk_pkg::NUM_TENANTS-1:0] adm_valid_o[CFG.num_channels],
+    output req_t adm_req_o[CFG.num_channels][stk_pkg::NUM_TENANTS],
+    input logic [stk_pkg::NUM_TENANTS-1:0] adm_grant_i[CFG.num_channels],
+    output stk_pkg::stk_wdata_t wdata_o,
+    input logic rsp_valid_i,
+    input stk_pkg::stk_line_rsp_t rsp_i,
+    output stk_pkg::stk_lat_sample_t lat_sample_o,
+    output logic idle_o
 );
 
   import stk_pkg::*;
@@ -41,6 +43,9 @@ module stk_port_axi #(
   localparam int unsigned CH_N = CFG.num_channels;
   localparam int unsigned CH_IW = (CH_N <= 1) ? 1 : $clog2(CH_N);
   localparam int unsigned MAP_LATENCY = stk_amap_pkg::AMAP_LATENCY;
+  localparam int unsigned RD_HELD_W = RSP_SLOT_W + 1;
+  localparam int unsigned WR_HELD_W = WBUF_IDX_W + 1;
+  localparam int unsigned ROOM_W = BEATS_W + 2;
 
   // ==========================================================================
   // Open for transfers
@@ -74,43 +79,85 @@ module stk_port_axi #(
       axi_req_i.aw.user[TENANT_W-1:0] : port_cfg_i.tenant_id;
 
   // ==========================================================================
+  // Tenant room
+  // ==========================================================================
+  // A burst starts splitting only when its tenant will then hold no more
+  // response slots (reads) or write buffer lines (writes) than its cap, or
+  // when the tenant holds none. The line taken in this cycle is counted, and
+  // lines leaving in this cycle are not. A cap as large as the pool is no
+  // cap, so that a long burst can start while the pool is still busy.
+  // Reads wait per tenant. Writes wait in AW order, because W beats follow
+  // AW order and a later burst could not be filled first.
+
+  logic        [  RD_HELD_W-1:0] rd_held_q       [NUM_TENANTS];
+  logic        [  WR_HELD_W-1:0] wr_held_q       [NUM_TENANTS];
+  stk_tenant_t                   slot_tenant_q   [  RSP_SLOTS];
+  stk_tenant_t                   wline_tenant_q  [ WBUF_LINES];
+  logic                          slot_free;
+  logic        [RSP_SLOT_IW-1:0] slot_free_index;
+  logic                          rd_start;
+  logic                          wr_start;
+  logic        [NUM_TENANTS-1:0] rd_room;
+  logic                          wr_room;
+
+  function automatic logic tenant_room(input logic [ROOM_W-1:0] held,
+                                       input logic [ROOM_W-1:0] lines, input logic [ROOM_W-1:0] cap,
+                                       input logic [ROOM_W-1:0] pool);
+    return (cap >= pool) || (held == '0) || (held + lines <= cap);
+  endfunction
+
+
+  // ==========================================================================
   // Read acceptance and split
   // ==========================================================================
+  // An AR waits while its ID has outstanding reads of another tenant, so the
+  // reads of one ID always share a tenant queue and keep their order.
 
-  logic                               rd_trk_avail;
-  logic          [         RD_IW-1:0] rd_trk_index;
-  logic                               ar_fire;
-  stk_port_cmd_t                      ar_cmd;
-  stk_port_cmd_t                      ar_head;
-  logic                               ar_queue_full;
-  logic                               ar_queue_empty;
-  logic                               ar_pop;
-  logic          [$clog2(RD_N+1)-1:0] unused_ar_count;
+  logic                            rd_trk_avail;
+  logic          [      RD_IW-1:0] rd_trk_index;
+  logic                            ar_conflict;
+  logic                            ar_fire;
+  stk_port_cmd_t                   ar_cmd;
+  stk_port_cmd_t                   ar_head;
+  logic          [NUM_TENANTS-1:0] ar_tenant_valid;
+  stk_port_cmd_t                   ar_tenant_head  [NUM_TENANTS];
+  logic                            ar_queue_empty;
+  logic                            ar_pop;
 
-  assign axi_rsp_o.ar_ready = accept && rd_trk_avail;
-  assign ar_fire            = axi_req_i.ar_valid && axi_rsp_o.ar_ready;
+  assign axi_rsp_o.ar_ready = accept && rd_trk_avail && !ar_conflict;
+  assign ar_fire = axi_req_i.ar_valid && axi_rsp_o.ar_ready;
 
-  assign ar_cmd.addr        = axi_req_i.ar.addr;
-  assign ar_cmd.len         = axi_req_i.ar.len;
-  assign ar_cmd.size        = axi_req_i.ar.size;
-  assign ar_cmd.burst       = axi_req_i.ar.burst;
-  assign ar_cmd.tenant      = ar_tenant;
-  assign ar_cmd.tracker     = TRK_W'(rd_trk_index);
+  assign ar_cmd.addr = axi_req_i.ar.addr;
+  assign ar_cmd.len = axi_req_i.ar.len;
+  assign ar_cmd.size = axi_req_i.ar.size;
+  assign ar_cmd.burst = axi_req_i.ar.burst;
+  assign ar_cmd.tenant = ar_tenant;
+  assign ar_cmd.tracker = TRK_W'(rd_trk_index);
+  assign ar_cmd.lines = burst_lines(
+      axi_req_i.ar.addr[LINE_OFFSET_W-1:0],
+      axi_req_i.ar.len,
+      axi_req_i.ar.size,
+      axi_req_i.ar.burst,
+      1'b0
+  );
 
-  // Every waiting burst holds a tracker, so the queue cannot overflow
-  stk_port_ram_fifo #(
-      .data_t(stk_port_cmd_t),
-      .DEPTH (RD_N)
+  // Every waiting burst holds a tracker, which names its entry
+  stk_port_txq #(
+      .N     (RD_N),
+      .data_t(stk_port_cmd_t)
   ) u_ar_queue (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .push_i     (ar_fire),
-      .push_data_i(ar_cmd),
-      .full_o     (ar_queue_full),
-      .pop_i      (ar_pop && !ar_queue_empty),
-      .pop_data_o (ar_head),
-      .empty_o    (ar_queue_empty),
-      .count_o    (unused_ar_count)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_i      (ar_fire),
+      .push_index_i(rd_trk_index),
+      .push_data_i (ar_cmd),
+      .head_valid_o(ar_tenant_valid),
+      .head_o      (ar_tenant_head),
+      .ready_i     (rd_room),
+      .take_i      (ar_pop),
+      .valid_o     (rd_start),
+      .data_o      (ar_head),
+      .empty_o     (ar_queue_empty)
   );
 
   logic                             rd_line_valid;
@@ -125,7 +172,7 @@ module stk_port_axi #(
   ) u_rd_split (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .cmd_valid_i (!ar_queue_empty),
+      .cmd_valid_i (rd_start),
       .cmd_ready_o (ar_pop),
       .cmd_i       (ar_head),
       .line_valid_o(rd_line_valid),
@@ -139,6 +186,7 @@ module stk_port_axi #(
 
   logic                               wr_trk_avail;
   logic          [         WR_IW-1:0] wr_trk_index;
+  logic                               aw_conflict;
   logic                               aw_fire;
   stk_port_cmd_t                      aw_cmd;
   stk_port_cmd_t                      aw_head;
@@ -147,15 +195,22 @@ module stk_port_axi #(
   logic                               aw_pop;
   logic          [$clog2(WR_N+1)-1:0] unused_aw_count;
 
-  assign axi_rsp_o.aw_ready = accept && wr_trk_avail;
-  assign aw_fire            = axi_req_i.aw_valid && axi_rsp_o.aw_ready;
+  assign axi_rsp_o.aw_ready = accept && wr_trk_avail && !aw_conflict;
+  assign aw_fire = axi_req_i.aw_valid && axi_rsp_o.aw_ready;
 
-  assign aw_cmd.addr        = axi_req_i.aw.addr;
-  assign aw_cmd.len         = axi_req_i.aw.len;
-  assign aw_cmd.size        = axi_req_i.aw.size;
-  assign aw_cmd.burst       = axi_req_i.aw.burst;
-  assign aw_cmd.tenant      = aw_tenant;
-  assign aw_cmd.tracker     = TRK_W'(wr_trk_index);
+  assign aw_cmd.addr = axi_req_i.aw.addr;
+  assign aw_cmd.len = axi_req_i.aw.len;
+  assign aw_cmd.size = axi_req_i.aw.size;
+  assign aw_cmd.burst = axi_req_i.aw.burst;
+  assign aw_cmd.tenant = aw_tenant;
+  assign aw_cmd.tracker = TRK_W'(wr_trk_index);
+  assign aw_cmd.lines = burst_lines(
+      axi_req_i.aw.addr[LINE_OFFSET_W-1:0],
+      axi_req_i.aw.len,
+      axi_req_i.aw.size,
+      axi_req_i.aw.burst,
+      1'b1
+  );
 
   stk_port_ram_fifo #(
       .data_t(stk_port_cmd_t),
@@ -166,7 +221,7 @@ module stk_port_axi #(
       .push_i     (aw_fire),
       .push_data_i(aw_cmd),
       .full_o     (aw_queue_full),
-      .pop_i      (aw_pop && !aw_queue_empty),
+      .pop_i      (aw_pop && wr_start),
       .pop_data_o (aw_head),
       .empty_o    (aw_queue_empty),
       .count_o    (unused_aw_count)
@@ -186,7 +241,7 @@ module stk_port_axi #(
   ) u_wr_split (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .cmd_valid_i (!aw_queue_empty),
+      .cmd_valid_i (wr_start),
       .cmd_ready_o (aw_pop),
       .cmd_i       (aw_head),
       .line_valid_o(wr_line_valid),
@@ -318,7 +373,7 @@ module stk_port_axi #(
   assign out_write_decerr = map_out_valid && out_side.write && !map_in_window;
 
   // ==========================================================================
-  // Virtual output queues
+  // Tenant queues
   // ==========================================================================
 
   req_t                  voq_req;
@@ -326,6 +381,7 @@ module stk_port_axi #(
   logic [RSP_SLOT_W-1:0] wr_present_index;
   logic                  wr_granted;
   logic                  voq_empty;
+  logic                  unused_push_ready;
 
   always_comb begin
     voq_req            = '0;
@@ -340,15 +396,16 @@ module stk_port_axi #(
     voq_req.column     = map_phys.column;
   end
 
-  stk_port_voq #(
+  stk_port_tq #(
       .CFG  (CFG),
       .req_t(req_t)
-  ) u_voq (
+  ) u_tq (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .push_i        (out_read_ok || out_write_ok),
       .push_channel_i(CH_IW'(map_phys.channel)),
       .push_req_i    (voq_req),
+      .push_ready_o  (unused_push_ready),
       .adm_valid_o   (adm_valid_o),
       .adm_req_o     (adm_req_o),
       .adm_grant_i   (adm_grant_i),
@@ -398,6 +455,66 @@ module stk_port_axi #(
   );
 
   // ==========================================================================
+  // Held slots and lines per tenant
+  // ==========================================================================
+
+  logic [RD_HELD_W-1:0] rd_held_now [NUM_TENANTS];
+  logic [WR_HELD_W-1:0] wr_held_now;
+
+  always_ff @(posedge clk_i) begin
+    if (rd_line_fire) begin
+      slot_tenant_q[slot_index] <= rd_line.tenant;
+    end
+    if (wr_line_fire) begin
+      wline_tenant_q[wbuf_index] <= wr_line.tenant;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned t = 0; t < NUM_TENANTS; t++) begin
+        rd_held_q[t] <= '0;
+        wr_held_q[t] <= '0;
+      end
+    end else begin
+      for (int unsigned t = 0; t < NUM_TENANTS; t++) begin
+        logic rd_take;
+        logic rd_leave;
+        logic wr_take;
+        logic [1:0] wr_leave;
+        rd_take = rd_line_fire && 32'(rd_line.tenant) == t;
+        rd_leave = slot_free && 32'(slot_tenant_q[slot_free_index]) == t;
+        wr_take = wr_line_fire && 32'(wr_line.tenant) == t;
+        wr_leave = 2'(wr_granted && 32'(wline_tenant_q[wr_present_index[WBUF_W-1:0]]) == t) +
+            2'(out_write_decerr && 32'(out_side.tenant) == t);
+        rd_held_q[t] <= rd_held_q[t] + RD_HELD_W'(rd_take) - RD_HELD_W'(rd_leave);
+        wr_held_q[t] <= wr_held_q[t] + WR_HELD_W'(wr_take) - WR_HELD_W'(wr_leave);
+      end
+    end
+  end
+
+  for (genvar t = 0; t < NUM_TENANTS; t++) begin : g_rd_room
+    assign rd_held_now[t] = rd_held_q[t] + RD_HELD_W'(rd_line_fire && 32'(rd_line.tenant) == t);
+    assign rd_room[t] = tenant_room(
+        ROOM_W'(rd_held_now[t]),
+        ROOM_W'(ar_tenant_head[t].lines),
+        ROOM_W'(qos_cfg_i.rd_slot_cap[t]),
+        ROOM_W'(RSP_SLOTS)
+    );
+  end
+
+  assign wr_held_now = wr_held_q[aw_head.tenant] +
+      WR_HELD_W'(wr_line_fire && wr_line.tenant == aw_head.tenant);
+
+  assign wr_room = tenant_room(
+      ROOM_W'(wr_held_now),
+      ROOM_W'(aw_head.lines),
+      ROOM_W'(qos_cfg_i.wr_line_cap[aw_head.tenant]),
+      ROOM_W'(WBUF_LINES)
+  );
+  assign wr_start = !aw_queue_empty && wr_room;
+
+  // ==========================================================================
   // Write responses
   // ==========================================================================
 
@@ -412,6 +529,8 @@ module stk_port_axi #(
       .alloc_index_o   (wr_trk_index),
       .alloc_i         (aw_fire),
       .alloc_id_i      (axi_req_i.aw.id),
+      .alloc_tenant_i  (aw_tenant),
+      .alloc_conflict_o(aw_conflict),
       .split_i         (wr_line_fire),
       .split_tracker_i (wr_line.tracker[WR_IW-1:0]),
       .split_last_i    (wr_line.last),
@@ -436,8 +555,6 @@ module stk_port_axi #(
   logic      [RSP_SLOT_IW-1:0] rbuf_rd_slot;
   stk_resp_e                   rbuf_rd_resp;
   stk_data_t                   rbuf_rd_data;
-  logic                        slot_free;
-  logic      [RSP_SLOT_IW-1:0] slot_free_index;
   logic                        rd_idle;
 
 
@@ -467,48 +584,62 @@ module stk_port_axi #(
   stk_port_release #(
       .CFG(CFG)
   ) u_release (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .alloc_avail_o  (rd_trk_avail),
-      .alloc_index_o  (rd_trk_index),
-      .alloc_i        (ar_fire),
-      .alloc_id_i     (axi_req_i.ar.id),
-      .alloc_beats_i  (BEATS_W'(axi_req_i.ar.len) + 1'b1),
-      .link_i         (rd_line_fire),
-      .link_slot_i    (slot_index),
-      .link_tracker_i (rd_line.tracker[RD_IW-1:0]),
-      .link_first_i   (rd_line.first),
-      .link_beats_i   (LINE_BEATS_W'(rd_line.beats)),
-      .arrive_a_i     (rsp_valid_i),
-      .arrive_a_slot_i(rsp_i.slot[RSP_SLOT_IW-1:0]),
-      .arrive_b_i     (out_read_decerr),
-      .arrive_b_slot_i(out_side.index[RSP_SLOT_IW-1:0]),
-      .arrived_i      (slot_arrived),
-      .decerr_i       (slot_decerr),
-      .rd_en_o        (rbuf_rd_en),
-      .rd_slot_o      (rbuf_rd_slot),
-      .rd_resp_i      (rbuf_rd_resp),
-      .rd_data_i      (rbuf_rd_data),
-      .free_o         (slot_free),
-      .free_slot_o    (slot_free_index),
-      .r_valid_o      (axi_rsp_o.r_valid),
-      .r_ready_i      (axi_req_i.r_ready),
-      .r_o            (axi_rsp_o.r),
-      .idle_o         (rd_idle)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .alloc_avail_o   (rd_trk_avail),
+      .alloc_index_o   (rd_trk_index),
+      .alloc_i         (ar_fire),
+      .alloc_id_i      (axi_req_i.ar.id),
+      .alloc_beats_i   (BEATS_W'(axi_req_i.ar.len) + 1'b1),
+      .alloc_tenant_i  (ar_tenant),
+      .alloc_conflict_o(ar_conflict),
+      .link_i          (rd_line_fire),
+      .link_slot_i     (slot_index),
+      .link_tracker_i  (rd_line.tracker[RD_IW-1:0]),
+      .link_first_i    (rd_line.first),
+      .link_last_i     (rd_line.last),
+      .link_beats_i    (LINE_BEATS_W'(rd_line.beats)),
+      .arrive_a_i      (rsp_valid_i),
+      .arrive_a_slot_i (rsp_i.slot[RSP_SLOT_IW-1:0]),
+      .arrive_b_i      (out_read_decerr),
+      .arrive_b_slot_i (out_side.index[RSP_SLOT_IW-1:0]),
+      .arrived_i       (slot_arrived),
+      .decerr_i        (slot_decerr),
+      .rd_en_o         (rbuf_rd_en),
+      .rd_slot_o       (rbuf_rd_slot),
+      .rd_resp_i       (rbuf_rd_resp),
+      .rd_data_i       (rbuf_rd_data),
+      .free_o          (slot_free),
+      .free_slot_o     (slot_free_index),
+      .r_valid_o       (axi_rsp_o.r_valid),
+      .r_ready_i       (axi_req_i.r_ready),
+      .r_o             (axi_rsp_o.r),
+      .lat_sample_o    (lat_sample_o),
+      .idle_o          (rd_idle)
   );
 
   assign idle_o = rd_idle && wr_idle;
 
-  // Reads need no last-line mark, writes no first-line mark
+  // Only the port caps of the QoS registers apply here
+  stk_qos_cfg_t qos_other;
+  logic         unused_qos_other;
+
+  always_comb begin
+    qos_other             = qos_cfg_i;
+    qos_other.rd_slot_cap = '0;
+    qos_other.wr_line_cap = '0;
+  end
+
+  assign unused_qos_other = ^qos_other;
+
+  // Writes need no first-line mark, and room is only asked of waiting reads
   logic unused_line_marks;
-  assign unused_line_marks = ^{rd_line.last, wr_line.first, wr_present_index};
+  assign unused_line_marks = ^{wr_line.first, wr_present_index, ar_queue_empty, ar_tenant_valid};
 
   // ==========================================================================
   // Assertions
   // ==========================================================================
 `ifndef SYNTHESIS
-  a_ar_queue_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ar_fire |-> !ar_queue_full);
   a_aw_queue_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) aw_fire |-> !aw_queue_full);
   a_closed_quiet :
@@ -516,6 +647,12 @@ module stk_port_axi #(
                    !open_i |-> !axi_rsp_o.ar_ready && !axi_rsp_o.aw_ready && !axi_rsp_o.w_ready);
   a_wlast :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !last_mismatch);
+  a_tq_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) unused_push_ready);
+  a_rd_held_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(rd_held_q[ar_head.tenant]) <= RSP_SLOTS);
+  a_wr_held_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(wr_held_q[aw_head.tenant]) <= WBUF_LINES);
   a_idle_empty :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    idle_o |-> voq_empty && slot_used == '0 && wbuf_used == '0);

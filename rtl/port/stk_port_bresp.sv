@@ -8,28 +8,30 @@ module stk_port_bresp #(
     localparam int unsigned       TRK_N  = CFG.wr_outstanding,
     localparam int unsigned       TRK_IW = (TRK_N <= 1) ? 1 : $clog2(TRK_N)
 ) (
-    input  logic                                    clk_i,
-    input  logic                                    rst_ni,
+    input  logic                                     clk_i,
+    input  logic                                     rst_ni,
     // Tracker allocation at AW
-    output logic                                    alloc_avail_o,
-    output logic                [       TRK_IW-1:0] alloc_index_o,
-    input  logic                                    alloc_i,
-    input  logic                [stk_pkg::ID_W-1:0] alloc_id_i,
+    output logic                                     alloc_avail_o,
+    output logic                 [       TRK_IW-1:0] alloc_index_o,
+    input  logic                                     alloc_i,
+    input  logic                 [stk_pkg::ID_W-1:0] alloc_id_i,
+    input  stk_pkg::stk_tenant_t                     alloc_tenant_i,
+    output logic                                     alloc_conflict_o,
     // Line split
-    input  logic                                    split_i,
-    input  logic                [       TRK_IW-1:0] split_tracker_i,
-    input  logic                                    split_last_i,
+    input  logic                                     split_i,
+    input  logic                 [       TRK_IW-1:0] split_tracker_i,
+    input  logic                                     split_last_i,
     // Line admitted into a channel
-    input  logic                                    grant_i,
-    input  logic                [       TRK_IW-1:0] grant_tracker_i,
+    input  logic                                     grant_i,
+    input  logic                 [       TRK_IW-1:0] grant_tracker_i,
     // Line outside the window
-    input  logic                                    decerr_i,
-    input  logic                [       TRK_IW-1:0] decerr_tracker_i,
+    input  logic                                     decerr_i,
+    input  logic                 [       TRK_IW-1:0] decerr_tracker_i,
     // B channel
-    output logic                                    b_valid_o,
-    input  logic                                    b_ready_i,
-    output stk_pkg::stk_axi_b_t                     b_o,
-    output logic                                    idle_o
+    output logic                                     b_valid_o,
+    input  logic                                     b_ready_i,
+    output stk_pkg::stk_axi_b_t                      b_o,
+    output logic                                     idle_o
 );
 
   import stk_pkg::*;
@@ -46,6 +48,7 @@ module stk_port_bresp #(
   logic [ TRK_N-1:0] trk_next_valid;
   logic [TRK_IW-1:0] trk_next          [TRK_N];
   logic [TRK_IW-1:0] trk_prev          [TRK_N];
+  logic [ TRK_N-1:0] trk_tail_match;
   logic              trk_release;
   logic [TRK_IW-1:0] trk_release_index;
 
@@ -77,8 +80,30 @@ module stk_port_bresp #(
       .id_o         (trk_id),
       .next_valid_o (trk_next_valid),
       .next_o       (trk_next),
-      .prev_o       (trk_prev)
+      .prev_o       (trk_prev),
+      .tail_match_o (trk_tail_match)
   );
+
+  // ---- One tenant per ID -----------------------------------------------------
+  // Every outstanding write of an ID has one tenant, so checking the youngest
+  // of the ID is enough.
+
+  stk_tenant_t             trk_tenant_q [TRK_N];
+  logic        [TRK_N-1:0] tenant_clash;
+
+  always_ff @(posedge clk_i) begin
+    if (alloc_i) begin
+      trk_tenant_q[alloc_index_o] <= alloc_tenant_i;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned t = 0; t < TRK_N; t++) begin
+      tenant_clash[t] = trk_tail_match[t] && (trk_tenant_q[t] != alloc_tenant_i);
+    end
+  end
+
+  assign alloc_conflict_o = |tenant_clash;
 
   // ---- Lines still to admit --------------------------------------------------
   // A burst is done once every split line has been admitted or refused and
@@ -136,16 +161,16 @@ module stk_port_bresp #(
   stk_axi_b_t                         b_push;
   logic       [$clog2(B_DEPTH+1)-1:0] unused_b_count;
 
-  stk_port_pick #(
+  stk_rr_arb #(
       .N(TRK_N)
   ) u_pick (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (done),
-      .advance_i(trk_release),
-      .grant_o  (pick_onehot),
-      .index_o  (pick_index),
-      .valid_o  (pick_valid)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (done),
+      .advance_i    (trk_release),
+      .grant_o      (pick_onehot),
+      .grant_idx_o  (pick_index),
+      .grant_valid_o(pick_valid)
   );
 
   assign trk_release       = pick_valid && !b_full;
@@ -202,6 +227,8 @@ module stk_port_bresp #(
   ));
   a_pick_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(pick_onehot));
+  a_alloc_one_tenant :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_i |-> !alloc_conflict_o);
 `endif
 
 endmodule

@@ -20,7 +20,8 @@ module stk_port_id_order #(
     output logic [ ID_W-1:0] id_o         [N],
     output logic [    N-1:0] next_valid_o,
     output logic [IDX_W-1:0] next_o       [N],
-    output logic [IDX_W-1:0] prev_o       [N]
+    output logic [IDX_W-1:0] prev_o       [N],
+    output logic [    N-1:0] tail_match_o
 );
 
   // Trackers of one ID form a list in acceptance order. A tracker is the head
@@ -108,6 +109,7 @@ module stk_port_id_order #(
   assign id_o         = id_q;
   assign next_valid_o = next_valid_q;
   assign next_o       = next_q;
+  assign tail_match_o = tail_match;
 
   // A tracker whose predecessor has left is the head of its ID, so a stale
   // predecessor index is harmless to any user that also checks the head.

@@ -20,7 +20,36 @@ package stk_port_pkg;
     logic [1:0]                 burst;
     stk_pkg::stk_tenant_t       tenant;
     logic [TRK_W-1:0]           tracker;
+    logic [BEATS_W-1:0]         lines;
   } stk_port_cmd_t;
+
+  // ---- Line requests of one burst --------------------------------------------
+  // Used only to hold a burst back until its tenant has room. It matches the
+  // splitter for every legal burst, and an illegal WRAP length may differ.
+
+  function automatic logic [BEATS_W-1:0] burst_lines(
+      input logic [stk_pkg::LINE_OFFSET_W-1:0] offset, input logic [7:0] len,
+      input logic [2:0] size, input logic [1:0] burst, input logic write);
+    logic [                       2:0] size_eff;
+    logic [stk_pkg::LINE_OFFSET_W-1:0] start;
+    logic [        BEATS_W+MAX_SIZE:0] bytes;
+    logic [        BEATS_W+MAX_SIZE:0] reach;
+    size_eff = (32'(size) > MAX_SIZE) ? 3'(MAX_SIZE) : size;
+    start    = offset & ~stk_pkg::LINE_OFFSET_W'((1 << size_eff) - 1);
+    bytes    = (BEATS_W + MAX_SIZE + 1)'(BEATS_W'(len) + 1'b1) << size_eff;
+    if (burst == stk_pkg::AXI_BURST_FIXED) begin
+      return write ? BEATS_W'(1) : BEATS_W'(len) + 1'b1;
+    end
+    if (burst == stk_pkg::AXI_BURST_WRAP) begin
+      if (32'(bytes) <= (1 << stk_pkg::LINE_OFFSET_W)) begin
+        return BEATS_W'(1);
+      end
+      return BEATS_W'(bytes >> stk_pkg::LINE_OFFSET_W) + BEATS_W'(start != '0);
+    end
+    reach = bytes + (BEATS_W + MAX_SIZE + 1)'(start) +
+        (BEATS_W + MAX_SIZE + 1)'((1 << stk_pkg::LINE_OFFSET_W) - 1);
+    return BEATS_W'(reach >> stk_pkg::LINE_OFFSET_W);
+  endfunction
 
   // ---- Line request out of the splitter --------------------------------------
 

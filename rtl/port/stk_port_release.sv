@@ -10,39 +10,44 @@ module stk_port_release #(
     localparam int unsigned       TRK_IW = (TRK_N <= 1) ? 1 : $clog2(TRK_N),
     localparam int unsigned       SLOT_W = (SLOTS <= 1) ? 1 : $clog2(SLOTS)
 ) (
-    input  logic                                                 clk_i,
-    input  logic                                                 rst_ni,
+    input  logic                                                      clk_i,
+    input  logic                                                      rst_ni,
     // Tracker allocation at AR
-    output logic                                                 alloc_avail_o,
-    output logic                [                    TRK_IW-1:0] alloc_index_o,
-    input  logic                                                 alloc_i,
-    input  logic                [             stk_pkg::ID_W-1:0] alloc_id_i,
-    input  logic                [     stk_port_pkg::BEATS_W-1:0] alloc_beats_i,
+    output logic                                                      alloc_avail_o,
+    output logic                     [                    TRK_IW-1:0] alloc_index_o,
+    input  logic                                                      alloc_i,
+    input  logic                     [             stk_pkg::ID_W-1:0] alloc_id_i,
+    input  logic                     [     stk_port_pkg::BEATS_W-1:0] alloc_beats_i,
+    input  stk_pkg::stk_tenant_t                                      alloc_tenant_i,
+    output logic                                                      alloc_conflict_o,
     // Line split, in acceptance order
-    input  logic                                                 link_i,
-    input  logic                [                    SLOT_W-1:0] link_slot_i,
-    input  logic                [                    TRK_IW-1:0] link_tracker_i,
-    input  logic                                                 link_first_i,
-    input  logic                [stk_port_pkg::LINE_BEATS_W-1:0] link_beats_i,
+    input  logic                                                      link_i,
+    input  logic                     [                    SLOT_W-1:0] link_slot_i,
+    input  logic                     [                    TRK_IW-1:0] link_tracker_i,
+    input  logic                                                      link_first_i,
+    input  logic                                                      link_last_i,
+    input  logic                     [stk_port_pkg::LINE_BEATS_W-1:0] link_beats_i,
     // Lines landing in the response buffer
-    input  logic                                                 arrive_a_i,
-    input  logic                [                    SLOT_W-1:0] arrive_a_slot_i,
-    input  logic                                                 arrive_b_i,
-    input  logic                [                    SLOT_W-1:0] arrive_b_slot_i,
-    input  logic                [                     SLOTS-1:0] arrived_i,
-    input  logic                [                     SLOTS-1:0] decerr_i,
+    input  logic                                                      arrive_a_i,
+    input  logic                     [                    SLOT_W-1:0] arrive_a_slot_i,
+    input  logic                                                      arrive_b_i,
+    input  logic                     [                    SLOT_W-1:0] arrive_b_slot_i,
+    input  logic                     [                     SLOTS-1:0] arrived_i,
+    input  logic                     [                     SLOTS-1:0] decerr_i,
     // Response buffer read and slot release
-    output logic                                                 rd_en_o,
-    output logic                [                    SLOT_W-1:0] rd_slot_o,
-    input  stk_pkg::stk_resp_e                                   rd_resp_i,
-    input  stk_pkg::stk_data_t                                   rd_data_i,
-    output logic                                                 free_o,
-    output logic                [                    SLOT_W-1:0] free_slot_o,
+    output logic                                                      rd_en_o,
+    output logic                     [                    SLOT_W-1:0] rd_slot_o,
+    input  stk_pkg::stk_resp_e                                        rd_resp_i,
+    input  stk_pkg::stk_data_t                                        rd_data_i,
+    output logic                                                      free_o,
+    output logic                     [                    SLOT_W-1:0] free_slot_o,
     // R channel
-    output logic                                                 r_valid_o,
-    input  logic                                                 r_ready_i,
-    output stk_pkg::stk_axi_r_t                                  r_o,
-    output logic                                                 idle_o
+    output logic                                                      r_valid_o,
+    input  logic                                                      r_ready_i,
+    output stk_pkg::stk_axi_r_t                                       r_o,
+    // Read latency, one sample per transaction
+    output stk_pkg::stk_lat_sample_t                                  lat_sample_o,
+    output logic                                                      idle_o
 );
 
   import stk_pkg::*;
@@ -63,6 +68,7 @@ module stk_port_release #(
   logic [ TRK_N-1:0] trk_next_valid;
   logic [TRK_IW-1:0] trk_next          [TRK_N];
   logic [TRK_IW-1:0] trk_prev          [TRK_N];
+  logic [ TRK_N-1:0] trk_tail_match;
   logic              trk_release;
   logic [TRK_IW-1:0] trk_release_index;
 
@@ -96,7 +102,8 @@ module stk_port_release #(
       .id_o         (trk_id),
       .next_valid_o (trk_next_valid),
       .next_o       (trk_next),
-      .prev_o       (trk_prev)
+      .prev_o       (trk_prev),
+      .tail_match_o (trk_tail_match)
   );
 
   logic [     BEATS_W-1:0] trk_beats_q       [TRK_N];
@@ -113,6 +120,50 @@ module stk_port_release #(
       trk_first_beats_q[link_tracker_i] <= link_beats_i;
     end
   end
+
+  // ==========================================================================
+  // One tenant per ID
+  // ==========================================================================
+  // Every outstanding read of an ID has one tenant, so checking the youngest
+  // of the ID is enough.
+
+  stk_tenant_t             trk_tenant_q [TRK_N];
+  logic        [TRK_N-1:0] tenant_clash;
+
+  always_ff @(posedge clk_i) begin
+    if (alloc_i) begin
+      trk_tenant_q[alloc_index_o] <= alloc_tenant_i;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned t = 0; t < TRK_N; t++) begin
+      tenant_clash[t] = trk_tail_match[t] && (trk_tenant_q[t] != alloc_tenant_i);
+    end
+  end
+
+  assign alloc_conflict_o = |tenant_clash;
+
+  // ==========================================================================
+  // Split progress
+  // ==========================================================================
+  // At most one transaction is part way through its split. It may start on R
+  // only while the slots held by all other transactions leave at least two,
+  // because it frees its own slots only as it takes new ones, and the others
+  // free none while it is active. Its line being sent and the slot of its
+  // next line are the two. The held count of the others only falls until it
+  // starts, so the check is made at the pick.
+
+  localparam int unsigned USED_W = $clog2(SLOTS + 1);
+
+  logic [       TRK_N-1:0] trk_split_done_q;
+  logic [      USED_W-1:0] used_q;
+  logic                    partial_q;
+  logic [      TRK_IW-1:0] partial_trk_q;
+  logic [      USED_W-1:0] partial_held_q;
+  logic                    partial_free;
+  logic [      USED_W-1:0] others_held;
+  logic                    partial_ok;
 
   // ==========================================================================
   // Line lists
@@ -191,18 +242,19 @@ module stk_port_release #(
     end
   end
 
-  assign eligible = trk_valid & trk_first_ready_q & (trk_head | after_active | after_next);
+  assign eligible = trk_valid & trk_first_ready_q & (trk_head | after_active | after_next) &
+      (trk_split_done_q | {TRK_N{partial_ok}});
 
-  stk_port_pick #(
+  stk_rr_arb #(
       .N(TRK_N)
   ) u_pick (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (eligible),
-      .advance_i(pick_take),
-      .grant_o  (pick_onehot),
-      .index_o  (pick_index),
-      .valid_o  (pick_valid)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (eligible),
+      .advance_i    (pick_take),
+      .grant_o      (pick_onehot),
+      .grant_idx_o  (pick_index),
+      .grant_valid_o(pick_valid)
   );
 
   assign pick_take = pick_valid && (!nxt_valid_q || load);
@@ -314,6 +366,41 @@ module stk_port_release #(
   assign free_o            = (issue && last_of_line && (last_of_txn || link_ok)) || advance_late;
   assign free_slot_o       = act_slot_q;
 
+  // ---- Split progress --------------------------------------------------------
+
+  assign partial_free      = free_o && partial_q && (act_trk_q == partial_trk_q);
+  assign others_held       = used_q - (partial_q ? partial_held_q : '0);
+  assign partial_ok        = 32'(others_held) + 2 <= SLOTS;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      trk_split_done_q <= '0;
+      used_q           <= '0;
+      partial_q        <= 1'b0;
+      partial_trk_q    <= '0;
+      partial_held_q   <= '0;
+    end else begin
+      used_q <= used_q + USED_W'(link_i) - USED_W'(free_o);
+      for (int unsigned t = 0; t < TRK_N; t++) begin
+        if (alloc_i && 32'(alloc_index_o) == t) begin
+          trk_split_done_q[t] <= 1'b0;
+        end
+        if (link_i && link_last_i && 32'(link_tracker_i) == t) begin
+          trk_split_done_q[t] <= 1'b1;
+        end
+      end
+      if (link_i) begin
+        partial_q     <= !link_last_i;
+        partial_trk_q <= link_tracker_i;
+      end
+      if (link_i && link_first_i) begin
+        partial_held_q <= USED_W'(1);
+      end else begin
+        partial_held_q <= partial_held_q + USED_W'(link_i) - USED_W'(partial_free);
+      end
+    end
+  end
+
   // ==========================================================================
   // R output
   // ==========================================================================
@@ -365,6 +452,127 @@ module stk_port_release #(
   assign r_valid_o = !r_empty;
   assign idle_o    = (trk_used == '0) && r_empty && !in_flight_q;
 
+  // ==========================================================================
+  // Read latency
+  // ==========================================================================
+  // A transaction is stamped with a 17-bit time at AR and counts the passes
+  // of time over a 2^15 boundary, up to three. With fewer than three passes
+  // the elapsed time is below 2^17, so the stamp difference is exact. Three
+  // passes mean more than 2^16 cycles, and the sample saturates.
+
+  localparam int unsigned TIME_W = LATENCY_W + 1;
+  localparam int unsigned PASS_W = 2;
+  localparam int unsigned LAT_DEPTH = R_DEPTH;
+  localparam int unsigned LAT_IW = $clog2(LAT_DEPTH);
+
+  typedef struct packed {
+    stk_tenant_t       tenant;
+    logic [TIME_W-1:0] stamp;
+    logic [PASS_W-1:0] passes;
+  } lat_tag_t;
+
+  logic [TIME_W-1:0] now_q;
+  logic              tick;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      now_q <= '0;
+    end else begin
+      now_q <= now_q + 1'b1;
+    end
+  end
+
+  assign tick = (now_q[TIME_W-3:0] == '1);
+
+  function automatic logic [PASS_W-1:0] pass_add(input logic [PASS_W-1:0] passes, input logic add);
+    return (add && passes != '1) ? passes + 1'b1 : passes;
+  endfunction
+
+  // ---- Per tracker -----------------------------------------------------------
+
+  lat_tag_t trk_lat_q[TRK_N];
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned t = 0; t < TRK_N; t++) begin
+      if (alloc_i && 32'(alloc_index_o) == t) begin
+        trk_lat_q[t].tenant <= alloc_tenant_i;
+        trk_lat_q[t].stamp  <= now_q;
+        trk_lat_q[t].passes <= PASS_W'(tick);
+      end else begin
+        trk_lat_q[t].passes <= pass_add(trk_lat_q[t].passes, tick);
+      end
+    end
+  end
+
+  // ---- Last beats in the R queue ---------------------------------------------
+  // The tag leaves its tracker with the last beat and waits beside the R queue
+  // for the RLAST handshake, still counting passes.
+
+  lat_tag_t              finish_tag_q;
+  lat_tag_t              lat_q        [LAT_DEPTH];
+  logic     [LAT_IW-1:0] lat_wr_q;
+  logic     [LAT_IW-1:0] lat_rd_q;
+  logic     [  LAT_IW:0] lat_count_q;
+  logic                  lat_push;
+  logic                  lat_pop;
+
+  always_ff @(posedge clk_i) begin
+    if (finish) begin
+      finish_tag_q        <= trk_lat_q[act_trk_q];
+      finish_tag_q.passes <= pass_add(trk_lat_q[act_trk_q].passes, tick);
+    end
+  end
+
+  assign lat_push = in_flight_q && beat_last_q;
+  assign lat_pop  = r_valid_o && r_ready_i && r_o.last;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lat_wr_q    <= '0;
+      lat_rd_q    <= '0;
+      lat_count_q <= '0;
+    end else begin
+      lat_count_q <= lat_count_q + (LAT_IW + 1)'(lat_push) - (LAT_IW + 1)'(lat_pop);
+      if (lat_push) begin
+        lat_wr_q <= lat_wr_q + 1'b1;
+      end
+      if (lat_pop) begin
+        lat_rd_q <= lat_rd_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned i = 0; i < LAT_DEPTH; i++) begin
+      if (lat_push && 32'(lat_wr_q) == i) begin
+        lat_q[i]        <= finish_tag_q;
+        lat_q[i].passes <= pass_add(finish_tag_q.passes, tick);
+      end else begin
+        lat_q[i].passes <= pass_add(lat_q[i].passes, tick);
+      end
+    end
+  end
+
+  // ---- Sample ----------------------------------------------------------------
+
+  lat_tag_t              done_tag;
+  logic     [TIME_W-1:0] elapsed;
+  logic                  saturate;
+
+  assign done_tag = lat_q[lat_rd_q];
+  assign elapsed  = now_q - done_tag.stamp;
+  assign saturate = (done_tag.passes == '1) || (elapsed >= TIME_W'({LATENCY_W{1'b1}}));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lat_sample_o <= '0;
+    end else begin
+      lat_sample_o.valid  <= lat_pop;
+      lat_sample_o.tenant <= done_tag.tenant;
+      lat_sample_o.cycles <= saturate ? '1 : elapsed[LATENCY_W-1:0];
+    end
+  end
+
   // Successors are taken from the predecessor indices instead
   logic [TRK_N-1:0] unused_next_valid;
   logic [TRK_IW-1:0] unused_next[TRK_N];
@@ -403,6 +611,25 @@ module stk_port_release #(
   ));
   a_pick_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(pick_onehot));
+  a_one_partial :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   pick_take && !trk_split_done_q[pick_index] |->
+                   partial_q && pick_index == partial_trk_q);
+  a_partial_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   link_i && !link_first_i |-> partial_q && link_tracker_i == partial_trk_q);
+  a_used_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(used_q) <= SLOTS);
+  a_partial_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   partial_q |-> partial_held_q != '0 && partial_held_q <= used_q);
+  a_alloc_one_tenant :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_i |-> !alloc_conflict_o);
+  a_lat_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lat_pop |-> lat_count_q != '0);
+  a_lat_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   lat_push |-> 32'(lat_count_q) < LAT_DEPTH);
 `endif
 
 endmodule

@@ -140,6 +140,10 @@ module stk_port_split #(
   assign line_o.first   = first_q;
   assign line_o.last    = last_now;
 
+  // The line count serves the tenant room check in front of the splitter
+  logic unused_cmd_lines;
+  assign unused_cmd_lines = ^cmd_i.lines;
+
   // ---- Assertions ------------------------------------------------------------
 `ifndef SYNTHESIS
   a_line_held :

@@ -1,9 +1,9 @@
 // ============================================================================
-// stk_port_first.sv
-// Lowest set bit of a vector, log-depth
+// stk_find_first.sv
+// Lowest set bit of a vector, log depth
 // ============================================================================
 
-module stk_port_first #(
+module stk_find_first #(
     parameter  int unsigned N     = 64,
     localparam int unsigned IDX_W = (N <= 1) ? 1 : $clog2(N)
 ) (
