@@ -21,14 +21,16 @@ channel response buffers to the ports.
 
 The per-channel modules are listed below.
 
-================ ==============================================================
-Module           Contents
-================ ==============================================================
-``stk_rmw``      Write buffer, RMW buffer, issue delay, merge, ``stk_ecc_enc``
-``stk_chan_rd``  PHY read register, pairing, ``stk_ecc_dec``, line steering
-``stk_chan_rsp`` Channel response buffer, one queue per port
-``stk_xbar``     Response crossbar (one in ``stk_core``)
-================ ==============================================================
+================== ============================================================
+Module             Contents
+================== ============================================================
+``stk_rmw``        Write buffer, RMW buffer, issue delay, merge, ``stk_ecc_enc``
+``stk_chan_rd``    PHY read register, pairing, ``stk_ecc_dec``, line steering
+``stk_poison_rec`` Poison record of the channel
+``stk_chan_rsp``   Channel response buffer, one queue per port
+``stk_xbar``       Response crossbar (one in ``stk_core``)
+``stk_scrub``      Scrub requesters and error log (one in ``stk_core``)
+================== ============================================================
 
 In this section cycle W is the cycle of a WR or WRA on the column lane and
 cycle R the cycle of an RD or RDA.
@@ -75,7 +77,10 @@ which the STATIC access of LATENCY ensures.
 
 For a plain write the line is taken as it is and its strobes must all be set.
 For an RMW, byte b comes from the write when strobe b is set and from the old
-line otherwise. A scrub RMW with no strobe set writes the old line back.
+line otherwise. A scrub has no write data. Its enqueue carries the scrub flag
+(``alloc_i.scrub``), and its line is written into the buffer with every strobe
+clear, whatever the core steers to ``wdata_i``, so its merge keeps the old
+line. The flag is also kept per entry for the write-back decision.
 
 The merged line is encoded poisoned when the old line decoded as
 uncorrectable or poison, or when its read-valid was missing. Data read from a
@@ -86,9 +91,22 @@ bad line is never encoded as good.
 
 The RMW buffer holds 16 old lines in one ``stk_ram_1r1w``, each 512 data bits
 and one poison flag. The decoder fills slot ``rmw_slot`` of the read's tag.
-``rmw_done`` (with the entry) reaches the scheduler one cycle after the fill,
-so a WR issued on it always finds the old line written. The slot is released
-with ``rmw_free`` in the cycle after its buffer read.
+``rmw_done`` (``stk_rmw_done_t``, with the entry) reaches the scheduler one
+cycle after the fill, so a WR issued on it always finds the old line written.
+The slot is released with ``rmw_free`` in the cycle after its buffer read.
+
+For a scrub entry ``rmw_done.skip`` is set unless the fill is ECC_CORRECTED
+with ``status.outside`` set and the line is not missing. A skipped entry gets
+no WR. The scheduler retires it at ``rmw_done``, releases its dependents and
+frees the entry, and ``stk_rmw`` sends no ``wbuf_free`` for it. Its old-data
+slot is kept in a pending mask from the fill and released with ``rmw_free`` in
+the first cycle, from the ``rmw_done`` cycle on, in which no write releases a
+slot. The lowest pending slot goes first, and the channel is not idle while one
+waits.
+
+The poison flag of every slot is also kept in flops, so at each WR ``stk_rmw``
+reports on ``wr_poison_o``, in the cycle of the WR, whether the line will be
+stored poisoned. The poison record uses it (section 3.3).
 
 3 Read path
 ===========
@@ -115,12 +133,53 @@ A missing line keeps its place in the decoder, so later tags never slip.
 3.2 Decode and steering
 -----------------------
 
-The decoder has a fixed latency of DEC_LATENCY cycles (8) and carries the tag
-and the missing bit beside the line. In cycle R + RL + 1 + DEC_LATENCY each
+The decoder has a fixed latency of DEC_LATENCY cycles (8) and carries the tag,
+the missing bit and the record hit beside the line. A line with the record hit
+is reported as ECC_POISON, with errors 0 and ``outside`` clear, and
+``ecc_evt.record`` is set. In cycle R + RL + 1 + DEC_LATENCY each
 decoded line produces one ECC event for the registers and goes to exactly one
 place. A host line is pushed into the channel response buffer with RESP
 SLVERR when it was uncorrectable, poison or missing, and OKAY otherwise. An
 RMW line fills the RMW buffer.
+
+3.3 Poison record
+-----------------
+
+``stk_poison_rec`` keeps up to 16 line locations (``stk_line_loc_t``) with a
+valid bit each in flops. Every lookup compares all 16 in parallel. The line of a
+column command is taken from the command (bank group, bank, column) and from
+``bank_state`` of its bank, which holds the open row in the cycle of the
+command. Its ports are listed below.
+
+=================== ====== ===========================================================
+Signal              Dir    Meaning
+=================== ====== ===========================================================
+``rd_issue_i``      in     RD or RDA on the column lane this cycle
+``wr_issue_i``      in     WR or WRA on the column lane this cycle
+``wr_poison_i``     in     The WR stores its line poisoned (``stk_rmw``)
+``cmd_loc_i``       in     Line of the column command
+``rd_return_i``     in     A read tag is popped (``rd_return_valid``)
+``rd_hit_o``        out    The popped read's line was held at its RD
+``rd_return_loc_i`` in     Line of the popped tag, checked by an assertion only
+``ecc_evt_i``       in     Decoder result, for scrub inserts
+``overflow_o``      out    An insert found the record full (sticky until reset)
+``count_o``         out    Lines held
+=================== ====== ===========================================================
+
+The column command, its line and ``wr_poison`` are registered, and the record
+works on them one cycle after the command, which keeps the 16 comparators off
+the column picker's path. Every command is delayed alike, so a read issued
+after a write sees that write's change and a read issued before it does not.
+A WR of a poisoned line takes the lowest free place and a scrub insert the
+highest, so both fit in one cycle. A WR of a good line clears the place that
+holds it. A scrub insert takes effect at the edge after its decoder result,
+before any dependent of the scrub can issue. The hit of each RD waits in a
+64-deep FIFO of one bit until the read's tag is popped, RL cycles after the
+RD, and is registered with the tag into the decoder. The hit is pushed at the
+end of the cycle after the RD, so the scheduler's read-return delay must be at
+least 2 cycles. Reads return in issue order, so the FIFO needs no tag. An
+assertion keeps a second FIFO of the lines looked up and checks each against
+the ``loc`` of the popped tag.
 
 4 Channel response buffer
 =========================
@@ -185,14 +244,66 @@ every channel is idle. A channel is idle when its queue is empty, no write is
 between WR and the PHY, no read is in the decoder and its response buffer is
 empty.
 
-7 Verification
+7 Patrol scrub and error log
+============================
+
+One ``stk_scrub`` in ``stk_core`` serves every channel. Its ports are listed
+below.
+
+========================== ====== ============================ =================================================
+Signal                     Dir    Type                         Meaning
+========================== ====== ============================ =================================================
+``enable_i``               in     logic                        Init has completed
+``scrub_cfg_i``            in     ``stk_scrub_cfg_t``          SCRUB_CTRL, SCRUB_INTERVAL and SCRUB_RANGE
+``scrub_valid_o[c]``       out    logic                        Scrub request of channel c
+``scrub_req_o[c]``         out    ``stk_chan_req_t``           The request (write, partial and scrub set)
+``scrub_grant_i[c]``       in     logic                        Request taken by the arbiter of channel c
+``ecc_evt_i[c]``           in     ``stk_ecc_evt_t``            Decoder result of channel c
+``record_overflow_i``      in     logic [NUM_CHANNELS-1:0]     Sticky directory overflow of each channel
+``pass_pulse_o``           out    logic [NUM_CHANNELS-1:0]     Channel c finished a pass (one cycle)
+``record_complete_o``      out    logic [NUM_CHANNELS-1:0]     POISON_STATUS.RECORD_COMPLETE
+``elog_head_o``            out    ``stk_elog_entry_t``         Oldest log entry
+``elog_count_o``           out    logic [5:0]                  Entries held, 0 to 32
+``elog_drops_o``           out    logic [31:0]                 ELOG_DROPS
+``elog_overflow_o``        out    logic                        Some event was dropped (one cycle)
+``elog_pop_i``             in     logic                        Remove the head (ignored when empty)
+``elog_drops_clear_i``     in     logic                        Clear ELOG_DROPS
+========================== ====== ============================ =================================================
+
+In ``stk_core`` these connect through the wires ``scrub_valid``, ``scrub_req``,
+``scrub_grant``, ``scrub_cfg``, ``scrub_pass``, ``record_complete``,
+``record_overflow`` (driven by the channels' ``record_overflow_o``),
+``elog_head``, ``elog_count``, ``elog_drops``, ``elog_overflow``, ``elog_pop``
+and ``elog_drops_clear``. The poison-record bit of a log entry is the
+``record`` field of ``stk_elog_entry_t``.
+
+Each channel counts the cycles since scrubbing became active or since its last
+grant, and a registered request bit is set once the count reaches
+SCRUB_INTERVAL. The position is a counter of column, bank, bank group and row.
+A count of scrubs granted and not yet decoded (at most the queue depth) holds
+the next pass back until it reaches zero. The pass pulse follows two cycles
+after the last decoder result of the pass, and RECORD_COMPLETE changes in the
+same cycle.
+
+The error log takes the four ``ecc_evt`` into a register stage, classifies them
+and chooses one in the next cycle with ``stk_rr_arb``, whose pointer is shared
+by both groups and moves past the channel taken. The chosen entry is pushed
+into a 32-entry ``stk_fifo``, and the number of classified events minus the
+entry stored is added to the drop count. An event is therefore at the log head
+two cycles after its decoder result when the log was empty.
+
+8 Verification
 ==============
 
 ``make test-chan`` runs four random tests on fixed seeds in one binary. The
 response buffer test pushes and takes at random rates with a per-port model,
 with a reset under traffic. The write path test drives ``stk_rmw`` over WL 4,
 31 and random values, loops every codeword back through the read path and
-checks the data, the poison status and the exact WL. The channel test runs
+checks the data, the poison status and the exact WL. A quarter of its partial
+writes are scrub entries whose steered line carries random strobes. It checks
+that their write-back is the old line, the ``skip`` of every ``rmw_done``
+against the fill status, the later ``rmw_free`` of every skipped slot, and
+``wr_poison_o`` at every WR. The channel test runs
 ``stk_chan`` with its scheduler, timing checker and refresh against a PHY and
 stack model. It checks every read against the writes admitted before it,
 with full and partial writes, dropped and spurious read-valids, single symbol
@@ -202,3 +313,33 @@ command, not the DRAM timings. The crossbar test runs both port counts with
 full, single-port, single-channel and random loads and a reset under traffic.
 It checks the routing of every line, the one-line limits, that the matching is
 maximal and the waiting bound of section 5.
+The channel test sends no scrub and never reaches 8 erased lanes, so record
+hits in it only repeat what the decoder finds.
+
+``make test-scrub`` runs four random tests on fixed seeds in one binary, each
+against its own model in the testbench.
+
+============ ================================================================================
+Test         Contents
+============ ================================================================================
+``elog``     Events of every class on four channels at rates up to one per channel per
+             cycle, random pops and drop clears, a reset under traffic. A directed cycle with
+             four events (two uncorrectable, two corrections) checks the choice and a drop
+             count of 3. Head, count, drops and the overflow pulse are compared every cycle.
+``record``   Random RD, WR (good or poisoned) and scrub results over pools of 12 and 40
+             lines, two inserts in one cycle, returns in issue order, two resets. Every
+             popped hit, the number of lines held and the overflow flag are compared every
+             cycle.
+``walk``     Full geometry over ranges of one to three rows, intervals 1 to 7, random grant
+             delays and results out of order, a range change and a pause in mid-pass, init
+             not done, a reset in mid-pass. Every request's line, that no line repeats in a
+             pass, the exact cycle of every request and of every pass pulse are checked.
+``complete`` One bank and two columns, so a pass over all 32,768 rows takes 65,536
+             requests. Passes with a missing read or an 8-lane result, an overflow, and a
+             partial range check RECORD_COMPLETE every cycle.
+============ ================================================================================
+
+The tests do not reach the saturation of ELOG_DROPS, and the scrub bit of a
+log entry is not exercised by the log test. The scrub requester is not yet
+connected to the admission arbiters in ``stk_core``, so no top-level test runs a
+scrub.

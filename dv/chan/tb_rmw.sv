@@ -31,17 +31,19 @@ module tb_rmw;
 
   // ---- Device under test -----------------------------------------------------
 
-  logic           [        4:0] wl;
-  stk_entry_evt_t               alloc;
-  stk_wdata_t                   wdata;
-  stk_rmw_fill_t                fill;
-  logic           [ENTRY_W-1:0] fill_entry;
-  stk_entry_evt_t               rmw_done;
-  stk_wr_issue_t                wr_issue;
-  stk_entry_evt_t               wbuf_free;
-  stk_rmw_evt_t                 rmw_free;
-  stk_phy_wdata_t               phy_wdata;
-  logic                         idle;
+  logic            [        4:0] wl;
+  stk_wbuf_alloc_t               alloc;
+  stk_wdata_t                    wdata;
+  stk_rmw_fill_t                 fill;
+  logic            [ENTRY_W-1:0] fill_entry;
+  stk_rmw_done_t                 rmw_done;
+  stk_wr_issue_t                 wr_issue;
+  logic                          wr_poison;
+  logic                          wr_poison_expected;
+  stk_entry_evt_t                wbuf_free;
+  stk_rmw_evt_t                  rmw_free;
+  stk_phy_wdata_t                phy_wdata;
+  logic                          idle;
 
   stk_rmw #(
       .CFG    (CFG),
@@ -56,6 +58,7 @@ module tb_rmw;
       .fill_entry_i(fill_entry),
       .rmw_done_o  (rmw_done),
       .wr_issue_i  (wr_issue),
+      .wr_poison_o (wr_poison),
       .wbuf_free_o (wbuf_free),
       .rmw_free_o  (rmw_free),
       .phy_wdata_o (phy_wdata),
@@ -91,6 +94,7 @@ module tb_rmw;
       .rst_ni           (rst_n),
       .rd_return_valid_i(phy_wdata.valid),
       .rd_return_tag_i  (check_tag),
+      .record_hit_i     (1'b0),
       .phy_rdata_i      (phy_wdata),
       .erasure_mask_i   ('0),
       .erasure_load_i   (1'b0),
@@ -124,28 +128,35 @@ module tb_rmw;
   } expect_t;
 
   class rmw_model;
-    entry_state_e    state       [  ENTRIES];
-    stk_wdata_t      line        [  ENTRIES];
-    logic            partial     [  ENTRIES];
-    int unsigned     slot_of     [  ENTRIES];
-    longint unsigned ready_at    [  ENTRIES];
-    logic            slot_busy   [SLOTS_RMW];
-    stk_data_t       old_data    [SLOTS_RMW];
-    logic            old_poison  [SLOTS_RMW];
-    expect_t         wire_queue  [        $];
-    expect_t         decode_queue[        $];
-    int unsigned     wbuf_pending[        $];
-    int unsigned     slot_pending[        $];
+    entry_state_e    state                   [  ENTRIES];
+    stk_wdata_t      line                    [  ENTRIES];
+    logic            partial                 [  ENTRIES];
+    logic            scrub                   [  ENTRIES];
+    logic            skip                    [  ENTRIES];
+    int unsigned     slot_of                 [  ENTRIES];
+    longint unsigned ready_at                [  ENTRIES];
+    logic            slot_busy               [SLOTS_RMW];
+    stk_data_t       old_data                [SLOTS_RMW];
+    logic            old_poison              [SLOTS_RMW];
+    expect_t         wire_queue              [        $];
+    expect_t         decode_queue            [        $];
+    int unsigned     wbuf_pending            [        $];
+    int unsigned     slot_pending            [        $];
+    bit              skip_slot[int unsigned];
     int unsigned     errors;
     int unsigned     writes;
     int unsigned     rmws;
     int unsigned     poisoned;
+    int unsigned     scrubs;
+    int unsigned     skips;
 
     function new();
       errors = 0;
       writes = 0;
       rmws = 0;
       poisoned = 0;
+      scrubs = 0;
+      skips = 0;
       clear();
     endfunction
 
@@ -156,6 +167,7 @@ module tb_rmw;
       decode_queue.delete();
       wbuf_pending.delete();
       slot_pending.delete();
+      skip_slot.delete();
     endfunction
 
     function void error(string what);
@@ -165,7 +177,7 @@ module tb_rmw;
 
     function bit quiet();
       return wire_queue.size() == 0 && decode_queue.size() == 0
-          && wbuf_pending.size() == 0 && slot_pending.size() == 0;
+          && wbuf_pending.size() == 0 && slot_pending.size() == 0 && skip_slot.size() == 0;
     endfunction
 
     function int pick_entry(entry_state_e wanted, longint unsigned now);
@@ -193,7 +205,7 @@ module tb_rmw;
       result.poison = 1'b0;
       if (partial[e]) begin
         for (int b = 0; b < STRB_W; b++) begin
-          if (!line[e].strb[b]) result.data[b*8+:8] = old_data[slot_of[e]][b*8+:8];
+          if (scrub[e] || !line[e].strb[b]) result.data[b*8+:8] = old_data[slot_of[e]][b*8+:8];
         end
         result.poison = old_poison[slot_of[e]];
       end
@@ -233,10 +245,11 @@ module tb_rmw;
   logic       next_wdata_valid;
 
   task automatic idle_inputs();
-    alloc      = '0;
-    fill       = '0;
-    fill_entry = '0;
-    wr_issue   = '0;
+    alloc              = '0;
+    fill               = '0;
+    fill_entry         = '0;
+    wr_issue           = '0;
+    wr_poison_expected = 1'b0;
   endtask
 
   task automatic apply_reset();
@@ -270,8 +283,12 @@ module tb_rmw;
         alloc.valid = 1'b1;
         alloc.entry = ENTRY_W'(e);
         model.partial[e] = ($urandom_range(99, 0) < rmw_pct);
+        // A scrub carries whatever the steered port shows, with any strobes
+        model.scrub[e] = model.partial[e] && ($urandom_range(99, 0) < 25);
+        alloc.scrub = model.scrub[e];
         model.line[e].data = random_data();
-        model.line[e].strb = model.partial[e] ? random_partial_strobe() : '1;
+        model.line[e].strb = model.scrub[e] ? stk_strb_t'({$urandom(), $urandom()}) :
+            model.partial[e] ? random_partial_strobe() : '1;
         model.state[e] = model.partial[e] ? ENTRY_WAIT_FILL : ENTRY_HELD;
         model.ready_at[e] = now + 1;
         next_wdata = model.line[e];
@@ -289,7 +306,11 @@ module tb_rmw;
         fill.missing = ($urandom_range(99, 0) < 5);
         fill.status = '0;
         fill.status.ecc_class = stk_ecc_class_e'($urandom_range(3, 0));
+        fill.status.outside = (fill.status.ecc_class == ECC_CORRECTED) &&
+            ($urandom_range(1, 0) == 1);
         fill_entry = ENTRY_W'(e);
+        model.skip[e] = model.scrub[e] && !(!fill.missing && fill.status.ecc_class == ECC_CORRECTED
+                                            && fill.status.outside);
         model.slot_busy[s] = 1'b1;
         model.slot_of[e] = s;
         model.old_data[s] = fill.data;
@@ -311,12 +332,15 @@ module tb_rmw;
         wr_issue.rmw = model.partial[e];
         wr_issue.rmw_slot = model.partial[e] ? RMW_SLOT_W'(model.slot_of[e]) : '0;
         expected = model.merge(e, now + wl);
+        wr_poison_expected = expected.poison;
+        if (model.scrub[e] && expected.poison) model.error("scrub write-back of a poisoned line");
         model.wire_queue.push_back(expected);
         model.decode_queue.push_back(expected);
         model.wbuf_pending.push_back(e);
         if (model.partial[e]) model.slot_pending.push_back(model.slot_of[e]);
         model.state[e] = ENTRY_ISSUED;
         model.writes++;
+        if (model.scrub[e]) model.scrubs++;
         if (model.partial[e]) model.rmws++;
         if (expected.poison) model.poisoned++;
       end
@@ -330,10 +354,26 @@ module tb_rmw;
     longint unsigned now;
     now = cycle;
 
+    if (wr_poison !== (wr_issue.valid && wr_poison_expected)) begin
+      model.error($sformatf(
+                  "wr_poison %0b, expected %0b", wr_poison, wr_issue.valid && wr_poison_expected));
+    end
+
+    // A skipped scrub is retired here, as the scheduler does, with its line
+    // freed and no write. Its old-data slot comes back later on rmw_free.
     if (rmw_done.valid) begin
       int unsigned e = rmw_done.entry;
       if (model.state[e] != ENTRY_ISSUED || model.ready_at[e] != '1) begin
         model.error($sformatf("rmw_done for entry %0d that was not filled", e));
+      end else if (rmw_done.skip !== model.skip[e]) begin
+        model.error($sformatf(
+                    "rmw_done skip %0b for entry %0d, expected %0b", rmw_done.skip, e, model.skip[e]
+                    ));
+      end else if (rmw_done.skip) begin
+        model.state[e] = ENTRY_FREE;
+        model.ready_at[e] = 0;
+        model.skip_slot[model.slot_of[e]] = 1'b1;
+        model.skips++;
       end else begin
         model.state[e] = ENTRY_FILLED;
         model.ready_at[e] = now;
@@ -350,12 +390,17 @@ module tb_rmw;
       end
     end
 
+    // The release after a write's buffer read comes first, and a skipped
+    // scrub's slot only in a cycle without one
     if (rmw_free.valid) begin
-      if (model.slot_pending.size() == 0 || model.slot_pending[0] != rmw_free.slot) begin
-        model.error($sformatf("unexpected rmw_free of slot %0d", rmw_free.slot));
-      end else begin
+      if (model.slot_pending.size() != 0 && model.slot_pending[0] == rmw_free.slot) begin
         void'(model.slot_pending.pop_front());
         model.slot_busy[rmw_free.slot] = 1'b0;
+      end else if (model.skip_slot.exists(rmw_free.slot)) begin
+        model.skip_slot.delete(rmw_free.slot);
+        model.slot_busy[rmw_free.slot] = 1'b0;
+      end else begin
+        model.error($sformatf("unexpected rmw_free of slot %0d", rmw_free.slot));
       end
     end
 
@@ -456,8 +501,13 @@ module tb_rmw;
                   model.poisoned
                   ));
     end
-    $display("tb_rmw: seed %0d, %0d writes, %0d merges, %0d poisoned, %0d errors", seed,
-             model.writes, model.rmws, model.poisoned, model.errors);
+    if (model.scrubs == 0 || model.skips == 0) begin
+      model.error($sformatf("no scrub write-back (%0d) or no skip (%0d)", model.scrubs, model.skips
+                  ));
+    end
+    $display(
+        "tb_rmw: seed %0d, %0d writes, %0d merges, %0d poisoned, %0d scrub write-backs, %0d skips, %0d errors",
+        seed, model.writes, model.rmws, model.poisoned, model.scrubs, model.skips, model.errors);
     if (model.errors != 0) begin
       $display("FAIL tb_rmw");
       $fatal(1);

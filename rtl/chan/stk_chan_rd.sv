@@ -13,6 +13,7 @@ module stk_chan_rd #(
     input  logic                                           rst_ni,
     input  logic                                           rd_return_valid_i,
     input  tag_t                                           rd_return_tag_i,
+    input  logic                                           record_hit_i,
     input  stk_pkg::stk_phy_rdata_t                        phy_rdata_i,
     input  stk_pkg::stk_lane_mask_t                        erasure_mask_i,
     input  logic                                           erasure_load_i,
@@ -37,6 +38,7 @@ module stk_chan_rd #(
   typedef struct packed {
     tag_t tag;
     logic missing;
+    logic record;
   } dec_tag_t;
 
   // ---- Input register --------------------------------------------------------
@@ -45,6 +47,7 @@ module stk_chan_rd #(
 
   logic      due_q;
   tag_t      due_tag_q;
+  logic      record_q;
   logic      rdata_valid_q;
   stk_word_t rdata_q;
 
@@ -52,10 +55,12 @@ module stk_chan_rd #(
     if (!rst_ni) begin
       due_q         <= 1'b0;
       due_tag_q     <= '0;
+      record_q      <= 1'b0;
       rdata_valid_q <= 1'b0;
     end else begin
       due_q         <= rd_return_valid_i;
       due_tag_q     <= rd_return_tag_i;
+      record_q      <= rd_return_valid_i && record_hit_i;
       rdata_valid_q <= phy_rdata_i.valid;
     end
   end
@@ -75,6 +80,7 @@ module stk_chan_rd #(
 
   assign dec_tag_in.tag     = due_tag_q;
   assign dec_tag_in.missing = !rdata_valid_q;
+  assign dec_tag_in.record  = record_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -111,13 +117,28 @@ module stk_chan_rd #(
       .tag_o         (dec_tag)
   );
 
+  // ---- Poison record ---------------------------------------------------------
+  // A line held by the record is poison whatever the decoder found, which
+  // covers a poisoned line decoded with eight erased lanes.
+
+  stk_ecc_status_t line_status;
+
+  always_comb begin
+    line_status = dec_status;
+    if (dec_tag.record) begin
+      line_status.ecc_class = ECC_POISON;
+      line_status.errors    = '0;
+      line_status.outside   = 1'b0;
+    end
+  end
+
   // ---- Steering --------------------------------------------------------------
 
   logic line_bad;
 
   assign line_bad = dec_tag.missing
-                  || (dec_status.ecc_class == ECC_UNCORRECTABLE)
-                  || (dec_status.ecc_class == ECC_POISON);
+                  || (line_status.ecc_class == ECC_UNCORRECTABLE)
+                  || (line_status.ecc_class == ECC_POISON);
 
   assign rsp_push_valid_o = dec_valid && !dec_tag.tag.rmw;
   assign rsp_push_port_o = PORT_IDX_W'(dec_tag.tag.port);
@@ -132,7 +153,7 @@ module stk_chan_rd #(
   always_comb begin
     fill_o.valid   = dec_valid && dec_tag.tag.rmw;
     fill_o.slot    = dec_tag.tag.rmw_slot;
-    fill_o.status  = dec_status;
+    fill_o.status  = line_status;
     fill_o.missing = dec_tag.missing;
     fill_o.data    = dec_data;
   end
@@ -141,10 +162,10 @@ module stk_chan_rd #(
 
   always_comb begin
     ecc_evt_o.valid   = dec_valid;
-    ecc_evt_o.status  = dec_status;
+    ecc_evt_o.status  = line_status;
     ecc_evt_o.missing = dec_tag.missing;
     ecc_evt_o.scrub   = dec_tag.tag.scrub;
-    ecc_evt_o.record  = 1'b0;
+    ecc_evt_o.record  = dec_tag.record;
     ecc_evt_o.loc     = dec_tag.tag.loc;
   end
 
@@ -182,6 +203,9 @@ module stk_chan_rd #(
                    rsp_push_valid_o |-> (32'(dec_tag.tag.port) < CFG.num_ports));
   a_flight_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(in_flight_q) <= DEC_LATENCY + 2);
+  a_record_is_poison :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (dec_valid && dec_tag.record) |-> line_bad);
 `endif
 
 endmodule
