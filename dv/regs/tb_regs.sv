@@ -9,6 +9,11 @@ module tb_regs;
   import tb_regs_pkg::*;
 
   localparam time CLOCK_PERIOD = 2778ps;
+`ifdef TB_NAT
+  localparam stk_cfg_t CFG = STK_CFG_NAT;
+`else
+  localparam stk_cfg_t CFG = STK_CFG_AXI;
+`endif
 
   logic clk;
 
@@ -20,37 +25,52 @@ module tb_regs;
   stk_regs_if regs_if (.clk_i(clk));
 
   stk_regs #(
-      .CFG(STK_CFG_AXI)
+      .CFG(CFG)
   ) u_dut (
-      .clk_i           (clk),
-      .rst_ni          (regs_if.rst_ni),
-      .apb_req_i       (regs_if.apb_req),
-      .apb_rsp_o       (regs_if.apb_rsp),
-      .irq_o           (regs_if.irq),
-      .timing_shadow_o (regs_if.timing_shadow),
-      .timing_commit_o (regs_if.timing_commit),
-      .timing_pending_i(regs_if.timing_pending),
-      .chan_ctrl_o     (regs_if.chan_ctrl),
-      .init_start_o    (regs_if.init_start),
-      .init_table_o    (regs_if.init_table),
-      .init_len_o      (regs_if.init_len),
-      .train_timeout_o (regs_if.train_timeout),
-      .init_busy_i     (regs_if.init_busy),
-      .init_done_i     (regs_if.init_done),
-      .init_fail_i     (regs_if.init_fail),
-      .map_cfg_o       (regs_if.map_cfg),
-      .tenant_cfg_o    (regs_if.tenant_cfg),
-      .port_cfg_o      (regs_if.port_cfg),
-      .map_conflict_o  (regs_if.map_conflict),
-      .idle_i          (regs_if.idle),
-      .qos_cfg_o       (regs_if.qos_cfg),
-      .erasure_mask_o  (regs_if.erasure_mask),
-      .erasure_load_o  (regs_if.erasure_load),
-      .erasure_busy_i  (regs_if.erasure_busy),
-      .erasure_full_i  (regs_if.erasure_full),
-      .ecc_evt_i       (regs_if.ecc_evt),
-      .phy_missing_i   (regs_if.phy_missing),
-      .phy_spurious_i  (regs_if.phy_spurious)
+      .clk_i             (clk),
+      .rst_ni            (regs_if.rst_ni),
+      .apb_req_i         (regs_if.apb_req),
+      .apb_rsp_o         (regs_if.apb_rsp),
+      .irq_o             (regs_if.irq),
+      .timing_shadow_o   (regs_if.timing_shadow),
+      .timing_commit_o   (regs_if.timing_commit),
+      .timing_pending_i  (regs_if.timing_pending),
+      .chan_ctrl_o       (regs_if.chan_ctrl),
+      .init_start_o      (regs_if.init_start),
+      .init_table_o      (regs_if.init_table),
+      .init_len_o        (regs_if.init_len),
+      .train_timeout_o   (regs_if.train_timeout),
+      .init_busy_i       (regs_if.init_busy),
+      .init_done_i       (regs_if.init_done),
+      .init_fail_i       (regs_if.init_fail),
+      .map_cfg_o         (regs_if.map_cfg),
+      .tenant_cfg_o      (regs_if.tenant_cfg),
+      .port_cfg_o        (regs_if.port_cfg),
+      .map_conflict_o    (regs_if.map_conflict),
+      .idle_i            (regs_if.idle),
+      .qos_cfg_o         (regs_if.qos_cfg),
+      .erasure_mask_o    (regs_if.erasure_mask),
+      .erasure_load_o    (regs_if.erasure_load),
+      .erasure_busy_i    (regs_if.erasure_busy),
+      .erasure_full_i    (regs_if.erasure_full),
+      .ecc_evt_i         (regs_if.ecc_evt),
+      .phy_missing_i     (regs_if.phy_missing),
+      .phy_spurious_i    (regs_if.phy_spurious),
+      .power_cfg_o       (regs_if.power_cfg),
+      .power_state_i     (regs_if.power_state),
+      .ref_overrun_i     (regs_if.ref_overrun),
+      .scrub_cfg_o       (regs_if.scrub_cfg),
+      .scrub_pass_i      (regs_if.scrub_pass),
+      .elog_head_i       (regs_if.elog_head),
+      .elog_count_i      (regs_if.elog_count),
+      .elog_drops_i      (regs_if.elog_drops),
+      .elog_overflow_i   (regs_if.elog_overflow),
+      .elog_pop_o        (regs_if.elog_pop),
+      .elog_drops_clear_o(regs_if.elog_drops_clear),
+      .record_complete_i (regs_if.record_complete),
+      .record_overflow_i (regs_if.record_overflow),
+      .bw_evt_i          (regs_if.bw_evt),
+      .lat_sample_i      (regs_if.lat_sample)
   );
 
   // ---- Counter saturation ----------------------------------------------------
@@ -82,6 +102,47 @@ module tb_regs;
     test.write_ok(16'h01C, 32'hFFFF_FFFF);
   endtask
 
+  // ---- Tenant counter saturation ---------------------------------------------
+  // One histogram bin and one line counter are preset near their limits by
+  // force, and the reference model is given the same values.
+
+  task automatic test_count_saturation(regs_test test);
+    @(negedge clk);
+    force u_dut.u_cnt.hist_live_q[3][9] = 32'hFFFF_FFFD;
+    force u_dut.u_cnt.rd_live_q[6] = 48'hFFFF_FFFF_FFFD;
+    force u_dut.u_cnt.wr_live_q[6] = 48'h0000_FFFF_FFFF;
+    test.counters.hist_live[3][9] = 64'hFFFF_FFFD;
+    test.counters.rd_live[6] = 64'hFFFF_FFFF_FFFD;
+    test.counters.wr_live[6] = 64'h0000_FFFF_FFFF;
+    @(posedge clk);
+    release u_dut.u_cnt.hist_live_q[3][9];
+    release u_dut.u_cnt.rd_live_q[6];
+    release u_dut.u_cnt.wr_live_q[6];
+    repeat (3) begin
+      @(negedge clk);
+      for (int p = 0; p < CFG.num_ports; p++) begin
+        regs_if.lat_sample[p] <= '{valid: 1'b1, tenant: 3'd3, cycles: 16'd90};
+      end
+      for (int c = 0; c < CFG.num_channels; c++) begin
+        regs_if.bw_evt[c] <= '{valid: 1'b1, write: c[0], tenant: 3'd6};
+      end
+    end
+    @(negedge clk);
+    for (int p = 0; p < CFG.num_ports; p++) regs_if.lat_sample[p] <= '0;
+    for (int c = 0; c < CFG.num_channels; c++) regs_if.bw_evt[c] <= '0;
+    repeat (2) @(negedge clk);
+    test.write_ok(16'hA80, 32'h1);
+    test.read_expect(16'hB00 + 16'h0C0 + 16'h024, 32'hFFFF_FFFF, "HIST[3][9] saturated");
+    test.read_expect(16'hA60, 32'hFFFF_FFFF, "RD_LINES_LO[6] saturated");
+    test.read_expect(16'hA64, 32'h0000_FFFF, "RD_LINES_HI[6] saturated");
+    test.read_expect(16'hA68, 32'h0000_0005, "WR_LINES_LO[6] carried");
+    test.read_expect(16'hA6C, 32'h0000_0001, "WR_LINES_HI[6] carried");
+    test.check_counters("after saturation");
+    test.write_ok(16'hA80, 32'h3);
+    test.write_ok(16'hA80, 32'h3);
+    test.check_counters("after saturation clean-up");
+  endtask
+
   // ---- Sequence ---------------------------------------------------------------
 
   initial begin
@@ -94,6 +155,7 @@ module tb_regs;
     test.run(table_path);
     if (test.errors == 0) begin
       test_saturation(test);
+      test_count_saturation(test);
       test.read_all("after saturation test", 0);
     end
     if (test.errors == 0 && test.checks > 0) begin

@@ -58,6 +58,35 @@ package tb_regs_pkg;
       idle_bus();
     endtask
 
+    // A write and a read with no idle cycle between them, so the read's setup
+    // phase is the cycle right after the write's access phase.
+    task automatic write_read(input addr_t write_addr, input data_t wdata, input addr_t read_addr,
+                              output data_t rdata, output bit write_err, output bit read_err);
+      @(posedge vif.clk_i);
+      vif.apb_req.psel    <= 1'b1;
+      vif.apb_req.penable <= 1'b0;
+      vif.apb_req.pwrite  <= 1'b1;
+      vif.apb_req.paddr   <= write_addr;
+      vif.apb_req.pwdata  <= wdata;
+      vif.apb_req.pstrb   <= 4'hF;
+      @(posedge vif.clk_i);
+      vif.apb_req.penable <= 1'b1;
+      @(negedge vif.clk_i);
+      write_err = vif.apb_rsp.pslverr || !vif.apb_rsp.pready;
+      @(posedge vif.clk_i);
+      vif.apb_req.penable <= 1'b0;
+      vif.apb_req.pwrite  <= 1'b0;
+      vif.apb_req.paddr   <= read_addr;
+      vif.apb_req.pwdata  <= '0;
+      @(posedge vif.clk_i);
+      vif.apb_req.penable <= 1'b1;
+      @(negedge vif.clk_i);
+      rdata    = vif.apb_rsp.prdata;
+      read_err = vif.apb_rsp.pslverr || !vif.apb_rsp.pready;
+      @(posedge vif.clk_i);
+      idle_bus();
+    endtask
+
     task automatic write(input addr_t addr, input data_t wdata, output bit err);
       data_t rdata;
       bit    ready;
@@ -287,11 +316,101 @@ package tb_regs_pkg;
                 share = 1;
             end
           end
-          if (share && tenants[a].row_base < tenants[b].row_base + rows(tenants[b], selects) && tenants[b].row_base < tenants[a].row_base + rows(tenants[a], selects))
+          if (share && tenants[a].row_base < tenants[b].row_base + rows(
+                  tenants[b], selects
+              ) && tenants[b].row_base < tenants[a].row_base + rows(
+                  tenants[a], selects
+              ))
             return 1;
         end
       end
       return 0;
+    endfunction
+  endclass
+
+  // ==========================================================================
+  // Tenant counter reference
+  // ==========================================================================
+  // Follows the register description cycle by cycle: a CNT_CTRL write copies
+  // the live counts as they stand before the events of its own cycle, CLEAR
+  // zeroes them, and then the events of that cycle are added. A sample is
+  // binned with the edges in force before a HIST_EDGE write of its cycle.
+
+  localparam int unsigned HIST_BINS = 16;
+  localparam longint unsigned LINES_MAX = 64'hFFFF_FFFF_FFFF;
+
+  class counter_model;
+    longint unsigned rd_live             [  NUM_TENANTS];
+    longint unsigned wr_live             [  NUM_TENANTS];
+    longint unsigned rd_snap             [  NUM_TENANTS];
+    longint unsigned wr_snap             [  NUM_TENANTS];
+    longint unsigned hist_live           [  NUM_TENANTS] [HIST_BINS];
+    longint unsigned hist_snap           [  NUM_TENANTS] [HIST_BINS];
+    int unsigned     edges               [HIST_BINS - 1];
+    longint unsigned samples_since_clear;
+    longint unsigned samples_total;
+    longint unsigned events_total;
+
+    function new();
+      reset();
+    endfunction
+
+    function void reset();
+      foreach (rd_live[t]) begin
+        rd_live[t] = 0;
+        wr_live[t] = 0;
+        rd_snap[t] = 0;
+        wr_snap[t] = 0;
+        foreach (hist_live[t][b]) begin
+          hist_live[t][b] = 0;
+          hist_snap[t][b] = 0;
+        end
+      end
+      foreach (edges[i]) edges[i] = 24 + 8 * i;
+      samples_since_clear = 0;
+    endfunction
+
+    function int unsigned bin_of(int unsigned cycles);
+      foreach (edges[i]) if (cycles <= edges[i]) return i;
+      return HIST_BINS - 1;
+    endfunction
+
+    static function longint unsigned add_sat(longint unsigned value, int unsigned inc,
+                                             longint unsigned limit);
+      return (value + inc > limit) ? limit : value + inc;
+    endfunction
+
+    // One clock edge as seen at the register block's inputs
+    function void step(bit snapshot, bit clear, stk_bw_evt_t bw[], stk_lat_sample_t lat[],
+                       int edge_index, int unsigned edge_value);
+      if (snapshot) begin
+        rd_snap   = rd_live;
+        wr_snap   = wr_live;
+        hist_snap = hist_live;
+        if (clear) begin
+          foreach (rd_live[t]) begin
+            rd_live[t] = 0;
+            wr_live[t] = 0;
+            foreach (hist_live[t][b]) hist_live[t][b] = 0;
+          end
+          samples_since_clear = 0;
+        end
+      end
+      foreach (bw[c]) begin
+        if (!bw[c].valid) continue;
+        events_total++;
+        if (bw[c].write) wr_live[bw[c].tenant] = add_sat(wr_live[bw[c].tenant], 1, LINES_MAX);
+        else rd_live[bw[c].tenant] = add_sat(rd_live[bw[c].tenant], 1, LINES_MAX);
+      end
+      foreach (lat[p]) begin
+        int unsigned b;
+        if (!lat[p].valid) continue;
+        b = bin_of(lat[p].cycles);
+        hist_live[lat[p].tenant][b] = add_sat(hist_live[lat[p].tenant][b], 1, 64'hFFFF_FFFF);
+        samples_since_clear++;
+        samples_total++;
+      end
+      if (edge_index >= 0) edges[edge_index] = edge_value;
     endfunction
   endclass
 
@@ -313,11 +432,19 @@ package tb_regs_pkg;
     localparam addr_t PHY_ERROR = 16'h01C;
     localparam addr_t COMMIT = 16'h00C;
     localparam addr_t CTRL = 16'h008;
+    localparam addr_t CNT_CTRL = 16'hA80;
+    localparam addr_t HIST_EDGE = 16'hA84;
+    localparam addr_t HIST = 16'hB00;
+    localparam addr_t LINES = 16'hA00;
+
+    counter_model counters;
+    bit           traffic_on;
 
     function new(virtual stk_regs_if vif);
       this.vif = vif;
       apb      = new(vif);
       table_   = new();
+      counters = new();
     endfunction
 
     // ---- Checking helpers ---------------------------------------------------
@@ -353,6 +480,22 @@ package tb_regs_pkg;
       check(!err, $sformatf("read of 0x%03h %s gave PSLVERR", addr, what));
       check(data == value, $sformatf(
             "read of 0x%03h %s: 0x%08h, expected 0x%08h", addr, what, data, value));
+    endtask
+
+    task automatic write_read_expect(addr_t write_addr, data_t wdata, addr_t read_addr,
+                                     data_t value, string what);
+      data_t data;
+      bit    write_err;
+      bit    read_err;
+      apb.write_read(write_addr, wdata, read_addr, data, write_err, read_err);
+      check(!write_err && !read_err, $sformatf("back-to-back write and read %s refused", what));
+      check(data == value, $sformatf(
+            "read of 0x%03h right after a write %s: 0x%08h, expected 0x%08h",
+            read_addr,
+            what,
+            data,
+            value
+            ));
     endtask
 
     task automatic read_value(addr_t addr, output data_t data);
@@ -391,6 +534,17 @@ package tb_regs_pkg;
       vif.phy_missing    <= '0;
       vif.phy_spurious   <= '0;
       for (int c = 0; c < vif.NUM_CH; c++) vif.ecc_evt[c] <= '0;
+      for (int c = 0; c < vif.NUM_CH; c++) vif.power_state[c] <= POWER_ACTIVE;
+      vif.ref_overrun     <= '0;
+      vif.scrub_pass      <= '0;
+      vif.elog_head       <= '0;
+      vif.elog_count      <= '0;
+      vif.elog_drops      <= '0;
+      vif.elog_overflow   <= 1'b0;
+      vif.record_complete <= '0;
+      vif.record_overflow <= '0;
+      for (int c = 0; c < vif.NUM_CH; c++) vif.bw_evt[c] <= '0;
+      for (int p = 0; p < vif.NUM_PORTS; p++) vif.lat_sample[p] <= '0;
     endtask
 
     task automatic reset_dut();
@@ -411,8 +565,9 @@ package tb_regs_pkg;
         int unsigned offset;
         int unsigned stride;
         int unsigned reset;
-        reg_entry    entry = table_.entries[i];
-        int          found = stk_header_lookup(entry.name, offset, stride, reset);
+        reg_entry entry = table_.entries[i];
+        string name = (entry.name == "CONFIG" && vif.NUM_PORTS != 4) ? "CONFIG_NAT" : entry.name;
+        int found = stk_header_lookup(name, offset, stride, reset);
         check(found == 1, $sformatf("header has no %s", entry.name));
         if (found == 1) begin
           check(offset == entry.offset && stride == entry.stride && reset == entry.reset, $sformatf(
@@ -699,6 +854,643 @@ package tb_regs_pkg;
       end
     endtask
 
+
+    // ---- Full QoS page and commit -------------------------------------------
+
+    static function data_t junk(data_t field_mask);
+      return data_t'($urandom) & ~field_mask;
+    endfunction
+
+    task automatic test_qos_full();
+      stk_qos_cfg_t expect_cfg;
+      stk_qos_cfg_t old_cfg;
+      int unsigned  access_cycle;
+      int unsigned  cycle;
+      int unsigned  switch_cycle;
+      bit           mixed;
+
+      for (int round = 0; round < 3; round++) begin
+        old_cfg    = vif.qos_cfg;
+        expect_cfg = old_cfg;
+        for (int t = 0; t < NUM_TENANTS; t++) begin
+          int unsigned quantum = $urandom_range(255, 1);
+          int unsigned rate = $urandom_range(4095, 0);
+          int unsigned depth = $urandom_range(4095, 1);
+          bit          wc = $urandom_range(1, 0);
+          bit          lc = $urandom_range(1, 0);
+          int unsigned cap = $urandom_range(64, 1);
+          int unsigned rd_slots = $urandom_range(128, 1);
+          int unsigned wr_lines = $urandom_range(64, 1);
+          write_ok(16'h700 + addr_t'(4 * t), data_t'(quantum) | junk(32'hFF));
+          write_ok(16'h720 + addr_t'(4 * t), data_t'(rate) | junk(32'hFFF));
+          write_ok(16'h740 + addr_t'(4 * t), data_t'(depth) | junk(32'hFFF));
+          write_ok(16'h760 + addr_t'(4 * t), data_t'(wc | lc << 1 | cap << 8) | junk(32'h7F03));
+          write_ok(16'h7A0 + addr_t'(4 * t), data_t'(rd_slots | wr_lines << 16) | junk(32'h007F_00FF
+                   ));
+          expect_cfg.quantum[t]         = quantum;
+          expect_cfg.token_rate[t]      = rate;
+          expect_cfg.token_depth[t]     = depth;
+          expect_cfg.work_conserving[t] = wc;
+          expect_cfg.latency_class[t]   = lc;
+          expect_cfg.entry_cap[t]       = cap;
+          expect_cfg.rd_slot_cap[t]     = rd_slots;
+          expect_cfg.wr_line_cap[t]     = wr_lines;
+          read_expect(16'h700 + addr_t'(4 * t), quantum, "QUANTUM shadow");
+          read_expect(16'h720 + addr_t'(4 * t), rate, "TOKEN_RATE shadow");
+          read_expect(16'h740 + addr_t'(4 * t), depth, "TOKEN_DEPTH shadow");
+          read_expect(16'h760 + addr_t'(4 * t), data_t'(wc | lc << 1 | cap << 8), "TENANT_QOS");
+          read_expect(16'h7A0 + addr_t'(4 * t), data_t'(rd_slots | wr_lines << 16), "PORT_CAP");
+        end
+        begin
+          int unsigned starve = $urandom_range(65535, 0);
+          int unsigned reserve = $urandom_range(32, 0);
+          int unsigned age_lc = $urandom_range(4095, 1);
+          int unsigned age_rd = $urandom_range(4095, 1);
+          int unsigned age_wr = $urandom_range(4095, 1);
+          int unsigned high = $urandom_range(64, 1);
+          int unsigned low = $urandom_range(high - 1, 0);
+          int unsigned min_batch = $urandom_range(64, 1);
+          int unsigned lc_wait = $urandom_range(4095, 1);
+          int unsigned pass_max = $urandom_range(15, 0);
+          write_ok(16'h780, data_t'(starve) | junk(32'hFFFF));
+          write_ok(16'h784, data_t'(reserve) | junk(32'h7F));
+          write_ok(16'h788, data_t'(age_lc) | junk(32'hFFF));
+          write_ok(16'h78C, data_t'(age_rd) | junk(32'hFFF));
+          write_ok(16'h790, data_t'(age_wr) | junk(32'hFFF));
+          write_ok(16'h794, data_t'(high | low << 8 | min_batch << 16) | junk(32'h007F_7F7F));
+          write_ok(16'h798, data_t'(lc_wait | pass_max << 16) | junk(32'h000F_0FFF));
+          expect_cfg.starve_cap         = starve;
+          expect_cfg.lc_reserve         = reserve;
+          expect_cfg.sched.age_cap_lc   = age_lc;
+          expect_cfg.sched.age_cap_rd   = age_rd;
+          expect_cfg.sched.age_cap_wr   = age_wr;
+          expect_cfg.sched.wr_high      = high;
+          expect_cfg.sched.wr_low       = low;
+          expect_cfg.sched.wr_min_batch = min_batch;
+          expect_cfg.sched.lc_wait      = lc_wait;
+          expect_cfg.sched.lc_pass_max  = pass_max;
+          read_expect(16'h794, data_t'(high | low << 8 | min_batch << 16), "WR_BATCH shadow");
+          read_expect(16'h798, data_t'(lc_wait | pass_max << 16), "LC_POLICY shadow");
+          read_expect(16'h780, starve, "STARVE_CAP shadow");
+          read_expect(16'h784, reserve, "LC_RESERVE shadow");
+        end
+
+        // Illegal writes leave the shadow as it was
+        write_err(16'h794, 32'h0010_1010);
+        write_err(16'h7A4, 32'h0040_0000);
+        write_err(16'h764, 32'h0000_4100);
+        check(vif.qos_cfg == old_cfg, "QoS output changed by shadow writes");
+
+        // The whole page is applied in the cycle after the COMMIT write
+        access_cycle = 0;
+        switch_cycle = 0;
+        mixed = 0;
+        cycle = 0;
+        fork
+          write_ok(COMMIT, 32'h2);
+          repeat (8) begin
+            @(negedge vif.clk_i);
+            cycle++;
+            if (vif.apb_req.psel && vif.apb_req.penable) access_cycle = cycle;
+            if (vif.qos_cfg == expect_cfg && switch_cycle == 0) switch_cycle = cycle;
+            if (vif.qos_cfg != expect_cfg && vif.qos_cfg != old_cfg) mixed = 1;
+          end
+        join
+        check(!mixed, "QoS output seen half committed");
+        check(access_cycle != 0 && switch_cycle == access_cycle + 1, $sformatf(
+              "COMMIT.QOS in cycle %0d applied in cycle %0d", access_cycle, switch_cycle));
+        check(vif.qos_cfg == expect_cfg, "QoS output after COMMIT.QOS");
+      end
+
+      // Restore the reset values
+      for (int t = 0; t < NUM_TENANTS; t++) begin
+        write_ok(16'h700 + addr_t'(4 * t), 32'd1);
+        write_ok(16'h720 + addr_t'(4 * t), 32'd1024);
+        write_ok(16'h740 + addr_t'(4 * t), 32'd256);
+        write_ok(16'h760 + addr_t'(4 * t), 32'h4001);
+        write_ok(16'h7A0 + addr_t'(4 * t), 32'h0040_0080);
+      end
+      write_ok(16'h780, 32'd1024);
+      write_ok(16'h784, 32'd0);
+      write_ok(16'h788, 32'd64);
+      write_ok(16'h78C, 32'd512);
+      write_ok(16'h790, 32'd1024);
+      write_ok(16'h794, 32'h0008_0820);
+      write_ok(16'h798, 32'h0004_0020);
+      write_ok(COMMIT, 32'h2);
+      cycles(1);
+      check(vif.qos_cfg == STK_QOS_CFG_RESET, "QoS output after restore");
+      read_all("after QoS test", 0);
+    endtask
+
+    // ---- Power and scrub control --------------------------------------------
+
+    task automatic test_power_scrub();
+      write_ok(16'h900, 32'hFFFF_FFF5);
+      write_ok(16'h904, 32'hABCD_0123);
+      write_ok(16'h908, 32'h0012_3456);
+      write_ok(16'h920, 32'h1);
+      write_ok(16'h924, 32'hFF00_004D);
+      write_ok(16'h928, 32'h07D0_000A);
+      @(negedge vif.clk_i);
+      check(
+          vif.power_cfg.pd_enable && !vif.power_cfg.sr_enable && vif.power_cfg.sr_request &&
+                vif.power_cfg.pd_idle == 16'h0123 && vif.power_cfg.sr_idle == 24'h12_3456,
+          $sformatf("power_cfg_o = %p", vif.power_cfg));
+      check(
+          vif.scrub_cfg.enable && vif.scrub_cfg.interval == 24'd77 &&
+                vif.scrub_cfg.row_first == 15'd10 && vif.scrub_cfg.row_last == 15'd2000,
+          $sformatf("scrub_cfg_o = %p", vif.scrub_cfg));
+      write_err(16'h928, 32'h0009_000A);
+      write_ok(16'h928, 32'h000A_000A);
+      read_expect(16'h928, 32'h000A_000A, "SCRUB_RANGE with FIRST equal to LAST");
+      read_expect(16'h900, 32'h5, "POWER_CTRL");
+      write_ok(16'h900, 32'h2);
+      @(negedge vif.clk_i);
+      check(!vif.power_cfg.pd_enable && vif.power_cfg.sr_enable && !vif.power_cfg.sr_request,
+            "POWER_CTRL.SR_EN alone");
+
+      // Power state per channel
+      vif.power_state[0] <= POWER_DOWN;
+      vif.power_state[1] <= POWER_SELF;
+      vif.power_state[2] <= POWER_ACTIVE;
+      vif.power_state[3] <= POWER_DOWN;
+      read_expect(16'h90C, 32'h0000_0029, "POWER_STATUS");
+      for (int c = 0; c < 4; c++) vif.power_state[c] <= POWER_ACTIVE;
+      read_expect(16'h90C, 32'h0, "POWER_STATUS all active");
+
+      // Scrub pass pulses, several in one cycle
+      for (int k = 0; k < 4; k++) begin
+        @(negedge vif.clk_i);
+        for (int c = 0; c < 4; c++) vif.scrub_pass[c] <= (c >= k);
+      end
+      @(negedge vif.clk_i);
+      vif.scrub_pass <= '0;
+      for (int c = 0; c < 4; c++) begin
+        read_expect(16'h930 + addr_t'(4 * c), data_t'(c + 1), $sformatf("SCRUB_PASSES[%0d]", c));
+      end
+      read_expect(IRQ_STATUS, 32'h100, "SCRUB_PASS interrupt");
+      write_ok(IRQ_STATUS, 32'h100);
+
+      // Restore
+      write_ok(16'h900, 32'h0);
+      write_ok(16'h904, 32'd64);
+      write_ok(16'h908, 32'd65536);
+      write_ok(16'h920, 32'h0);
+      write_ok(16'h924, 32'd4096);
+      write_ok(16'h928, 32'h7FFF_0000);
+      @(negedge vif.clk_i);
+      check(vif.power_cfg == stk_regs_pkg::POWER_CFG_RESET, "power_cfg_o after restore");
+      check(vif.scrub_cfg == stk_regs_pkg::SCRUB_CFG_RESET, "scrub_cfg_o after restore");
+      for (int c = 0; c < 4; c++) expected[16'h930+addr_t'(4*c)] = data_t'(c + 1);
+      read_all("after power and scrub test", 0);
+    endtask
+
+    // ---- Error log and poison record ----------------------------------------
+
+    task automatic count_pulses(int unsigned window, output int unsigned pops,
+                                output int unsigned clears);
+      pops   = 0;
+      clears = 0;
+      repeat (window) begin
+        @(negedge vif.clk_i);
+        pops += vif.elog_pop;
+        clears += vif.elog_drops_clear;
+      end
+    endtask
+
+    task automatic test_elog_poison();
+      stk_elog_entry_t head;
+      int unsigned     pops;
+      int unsigned     clears;
+
+      head                = '0;
+      head.channel        = 2'd3;
+      head.loc.row        = 15'h5A5A;
+      head.loc.column     = 4'hC;
+      head.loc.bank       = 2'd2;
+      head.loc.bank_group = 2'd1;
+      head.ecc_class      = ECC_UNCORRECTABLE;
+      head.missing        = 1'b1;
+      head.scrub          = 1'b0;
+      head.record         = 1'b1;
+      head.errors         = 4'd5;
+      head.erasures       = 4'd7;
+      vif.elog_head <= head;
+
+      // Nothing reads through while the log is empty
+      read_expect(16'h940, 32'h0, "ELOG_STATUS empty");
+      read_expect(16'h944, 32'h0, "ELOG_ADDR empty");
+      read_expect(16'h948, 32'h0, "ELOG_INFO empty");
+      fork
+        write_ok(16'h94C, 32'h1);
+        count_pulses(6, pops, clears);
+      join
+      check(pops == 0, "pop of an empty log");
+
+      vif.elog_count <= 6'd32;
+      read_expect(16'h940, 32'h0000_0120, "ELOG_STATUS full");
+      read_expect(16'h944, {6'd0, 2'd3, 1'b0, 2'd1, 2'd2, 4'hC, 15'h5A5A}, "ELOG_ADDR");
+      read_expect(16'h948, {16'd0, 4'd7, 4'd5, 3'd0, 1'b1, 1'b0, 1'b1, 2'd2}, "ELOG_INFO");
+      head.missing   = 1'b0;
+      head.scrub     = 1'b1;
+      head.record    = 1'b0;
+      head.ecc_class = ECC_CORRECTED;
+      vif.elog_head <= head;
+      read_expect(16'h948, {16'd0, 4'd7, 4'd5, 3'd0, 1'b0, 1'b1, 1'b0, 2'd1}, "ELOG_INFO scrub");
+
+      fork
+        write_ok(16'h94C, 32'h1);
+        count_pulses(6, pops, clears);
+      join
+      check(pops == 1 && clears == 0, $sformatf("%0d pops for one ELOG_POP", pops));
+      fork
+        write_ok(16'h94C, 32'hFFFF_FFFE);
+        count_pulses(6, pops, clears);
+      join
+      check(pops == 0, "ELOG_POP without bit 0 popped");
+      vif.elog_count <= 6'd0;
+
+      // Drops read through and any write clears them
+      vif.elog_drops <= 32'd77;
+      read_expect(16'h950, 32'd77, "ELOG_DROPS");
+      fork
+        write_ok(16'h950, 32'h0);
+        count_pulses(6, pops, clears);
+      join
+      check(clears == 1 && pops == 0, $sformatf("%0d clears for one ELOG_DROPS write", clears));
+      read_expect(16'h950, 32'd0, "ELOG_DROPS after a write");
+
+      // Log overflow interrupt
+      @(negedge vif.clk_i);
+      vif.elog_overflow <= 1'b1;
+      @(negedge vif.clk_i);
+      vif.elog_overflow <= 1'b0;
+      read_expect(IRQ_STATUS, 32'h4, "LOG_OVERFLOW interrupt");
+      write_ok(IRQ_STATUS, 32'h4);
+
+      // Poison record status, overflow sticky until reset
+      vif.record_complete <= 4'b0101;
+      vif.record_overflow <= 4'b0010;
+      read_expect(16'h960, 32'h0000_0025, "POISON_STATUS");
+      read_expect(IRQ_STATUS, 32'h8, "RECORD_OVERFLOW interrupt");
+      write_ok(IRQ_STATUS, 32'h8);
+      read_expect(IRQ_STATUS, 32'h0, "a held overflow level does not set the bit again");
+      vif.record_overflow <= 4'b0000;
+      vif.record_complete <= 4'b0000;
+      read_expect(16'h960, 32'h0000_0020, "RECORD_OVERFLOW sticky");
+      write_ok(16'h964, 32'h0000_0003);
+      read_expect(16'h964, 32'h0000_0001, "POISON_CTRL keeps no CLEAN bit of an overflowed channel");
+      read_expect(16'h960, 32'h0000_0021, "POISON_STATUS with CLEAN and an overflow");
+      write_ok(16'h964, 32'h0000_0000);
+      vif.record_overflow <= 4'b1000;
+      read_expect(IRQ_STATUS, 32'h8, "RECORD_OVERFLOW on a second channel");
+      vif.record_overflow <= 4'b0000;
+      write_ok(IRQ_STATUS, 32'h8);
+      expected[16'h960] = 32'h0000_00A0;
+
+      // Refresh overrun on its rising edge
+      write_ok(IRQ_ENABLE, 32'h80);
+      vif.ref_overrun <= 4'b0100;
+      @(negedge vif.clk_i);
+      @(negedge vif.clk_i);
+      check(vif.irq, "irq_o for REFRESH_OVERRUN");
+      write_ok(IRQ_STATUS, 32'h80);
+      read_expect(IRQ_STATUS, 32'h0, "a held overrun level does not set the bit again");
+      check(!vif.irq, "irq_o after REFRESH_OVERRUN cleared");
+      vif.ref_overrun <= 4'b0000;
+      write_ok(IRQ_ENABLE, 32'h0);
+      vif.elog_head <= '0;
+      read_all("after error log test", 0);
+    endtask
+
+    // ---- Eight-lane erasure commit ------------------------------------------
+
+    task automatic test_erasure_record();
+      int unsigned loads[4];
+
+      vif.record_complete <= 4'b1101;
+      write_ok(16'h810, 32'h0000_00FF);
+      fork
+        write_err(COMMIT, 32'h20);
+        count_loads(8, loads);
+      join
+      check(loads[1] == 0 && vif.erasure_mask[1] == '0,
+            "eight-lane commit accepted without a complete record");
+      write_ok(16'h800, 32'h0000_00FF);
+      write_err(COMMIT, 32'h30);
+      check(vif.erasure_mask[0] == '0, "refused commit of two channels loaded channel 0");
+      write_ok(16'h810, 32'h0000_007F);
+      fork
+        write_ok(COMMIT, 32'h20);
+        count_loads(8, loads);
+      join
+      check(loads[1] == 1 && vif.erasure_mask[1] == 72'h7F, "seven-lane commit");
+      write_ok(16'h818, 32'h0000_0080);
+      write_err(COMMIT, 32'h20);
+      check(vif.erasure_mask[1] == 72'h7F, "eight lanes over two words accepted");
+      vif.record_complete <= 4'b0010;
+      fork
+        write_ok(COMMIT, 32'h20);
+        count_loads(8, loads);
+      join
+      check(loads[1] == 1 && vif.erasure_mask[1] == {8'h80, 64'h7F},
+            "eight-lane commit with a complete record");
+
+      // POISON_CTRL.CLEAN stands in for a complete pass
+      vif.record_complete <= 4'b0000;
+      write_ok(16'h800, 32'h0000_00FF);
+      write_err(COMMIT, 32'h10);
+      write_ok(16'h964, 32'h0000_0001);
+      read_expect(16'h964, 32'h0000_0001, "POISON_CTRL");
+      read_expect(16'h960, 32'h0000_0001, "POISON_STATUS with CLEAN");
+      fork
+        write_ok(COMMIT, 32'h10);
+        count_loads(8, loads);
+      join
+      check(loads[0] == 1 && vif.erasure_mask[0] == 72'hFF, "eight-lane commit with CLEAN set");
+      write_ok(16'h964, 32'h0000_0000);
+      read_expect(16'h960, 32'h0000_0000, "POISON_STATUS after CLEAN cleared");
+
+      // Restore
+      for (int c = 0; c < 4; c++) begin
+        for (int w = 0; w < 3; w++) write_ok(16'h800 + addr_t'(16 * c + 4 * w), 32'h0);
+      end
+      write_ok(COMMIT, 32'hF0);
+      cycles(2);
+      vif.record_complete <= '0;
+      read_all("after eight-lane erasure test", 0);
+    endtask
+
+    // ---- Tenant counters ------------------------------------------------------
+
+    task automatic monitor();
+      forever begin
+        stk_bw_evt_t     bw         [];
+        stk_lat_sample_t lat        [];
+        bit              snapshot;
+        bit              clear;
+        int              edge_index;
+        int unsigned     edge_value;
+        @(posedge vif.clk_i);
+        if (!vif.rst_ni) begin
+          counters.reset();
+          continue;
+        end
+        bw  = new[vif.NUM_CH];
+        lat = new[vif.NUM_PORTS];
+        foreach (bw[c]) bw[c] = vif.bw_evt[c];
+        foreach (lat[p]) lat[p] = vif.lat_sample[p];
+        snapshot   = 0;
+        clear      = 0;
+        edge_index = -1;
+        edge_value = 0;
+        if (vif.apb_req.psel && vif.apb_req.penable && vif.apb_req.pwrite) begin
+          if (vif.apb_req.paddr == CNT_CTRL) begin
+            snapshot = vif.apb_req.pwdata[0];
+            clear    = vif.apb_req.pwdata[0] && vif.apb_req.pwdata[1];
+          end
+          if (vif.apb_req.paddr >= HIST_EDGE && vif.apb_req.paddr < HIST_EDGE + 60 &&
+              vif.apb_req.paddr[1:0] == 2'b00) begin
+            edge_index = (vif.apb_req.paddr - HIST_EDGE) / 4;
+            edge_value = vif.apb_req.pwdata[15:0];
+          end
+        end
+        counters.step(snapshot, clear, bw, lat, edge_index, edge_value);
+      end
+    endtask
+
+    task automatic elog_drops_model();
+      forever begin
+        @(posedge vif.clk_i);
+        if (vif.rst_ni && vif.elog_drops_clear) vif.elog_drops <= '0;
+      end
+    endtask
+
+    task automatic check_counters(string what);
+      for (int t = 0; t < NUM_TENANTS; t++) begin
+        addr_t base = LINES + addr_t'(16 * t);
+        read_expect(base + 0, data_t'(counters.rd_snap[t]), $sformatf("RD_LINES_LO[%0d] %s", t, what
+                    ));
+        read_expect(base + 4, data_t'(counters.rd_snap[t] >> 32), $sformatf(
+                    "RD_LINES_HI[%0d] %s", t, what));
+        read_expect(base + 8, data_t'(counters.wr_snap[t]), $sformatf("WR_LINES_LO[%0d] %s", t, what
+                    ));
+        read_expect(base + 12, data_t'(counters.wr_snap[t] >> 32), $sformatf(
+                    "WR_LINES_HI[%0d] %s", t, what));
+        for (int b = 0; b < HIST_BINS; b++) begin
+          read_expect(HIST + addr_t'(64 * t + 4 * b), data_t'(counters.hist_snap[t][b]), $sformatf(
+                      "HIST[%0d][%0d] %s", t, b, what));
+        end
+      end
+    endtask
+
+    function longint unsigned hist_snap_total();
+      longint unsigned total = 0;
+      foreach (counters.hist_snap[t, b]) total += counters.hist_snap[t][b];
+      return total;
+    endfunction
+
+    task automatic idle_traffic();
+      @(negedge vif.clk_i);
+      for (int c = 0; c < vif.NUM_CH; c++) vif.bw_evt[c] <= '0;
+      for (int p = 0; p < vif.NUM_PORTS; p++) vif.lat_sample[p] <= '0;
+    endtask
+
+    task automatic test_counters_directed();
+      data_t           value;
+      longint unsigned driven;
+
+      // Every port returns a read of tenant 5 into bin 3 in every cycle
+      for (int k = 0; k < 10; k++) begin
+        @(negedge vif.clk_i);
+        for (int p = 0; p < vif.NUM_PORTS; p++) begin
+          vif.lat_sample[p] <= '{valid: 1'b1, tenant: 3'd5, cycles: 16'd45};
+        end
+      end
+      // Every channel admits a line of tenant 2 in every cycle
+      for (int k = 0; k < 7; k++) begin
+        @(negedge vif.clk_i);
+        for (int p = 0; p < vif.NUM_PORTS; p++) vif.lat_sample[p] <= '0;
+        for (int c = 0; c < vif.NUM_CH; c++)
+        vif.bw_evt[c] <= '{valid: 1'b1, write: k[0], tenant: 3'd2};
+      end
+      idle_traffic();
+      cycles(2);
+
+      // Reads return the snapshot, which is still empty
+      read_expect(HIST + 16'h140 + 16'hC, 32'h0, "HIST[5][3] before a snapshot");
+      read_expect(LINES + 16'h20, 32'h0, "RD_LINES_LO[2] before a snapshot");
+      write_read_expect(CNT_CTRL, 32'h1, HIST + 16'h140 + 16'hC, data_t'(10 * vif.NUM_PORTS),
+                        "HIST[5][3] burst");
+      read_expect(LINES + 16'h20, data_t'(4 * vif.NUM_CH), "RD_LINES_LO[2] four a cycle");
+      read_expect(LINES + 16'h28, data_t'(3 * vif.NUM_CH), "WR_LINES_LO[2] four a cycle");
+      check_counters("after bursts");
+
+      // Bins at both ends and on the edges themselves
+      @(negedge vif.clk_i);
+      for (int p = 0; p < vif.NUM_PORTS; p++) begin
+        int unsigned cycles_value[8] = '{0, 24, 25, 136, 137, 16'hFFFF, 32, 33};
+        vif.lat_sample[p] <= '{valid: 1'b1, tenant: 3'(p), cycles: 16'(cycles_value[p])};
+      end
+      idle_traffic();
+      cycles(2);
+      write_ok(CNT_CTRL, 32'h1);
+      check_counters("after edge samples");
+
+      // Snapshot with clear while events arrive in the cycle of the write
+      fork
+        write_ok(CNT_CTRL, 32'h3);
+        begin
+          do @(negedge vif.clk_i); while (!(vif.apb_req.psel && vif.apb_req.penable));
+          for (int p = 0; p < vif.NUM_PORTS; p++) begin
+            vif.lat_sample[p] <= '{valid: 1'b1, tenant: 3'd7, cycles: 16'd200};
+          end
+          for (int c = 0; c < vif.NUM_CH; c++)
+          vif.bw_evt[c] <= '{valid: 1'b1, write: 1'b1, tenant: 3'd7};
+          @(negedge vif.clk_i);
+          for (int p = 0; p < vif.NUM_PORTS; p++) vif.lat_sample[p] <= '0;
+          for (int c = 0; c < vif.NUM_CH; c++) vif.bw_evt[c] <= '0;
+        end
+      join
+      check(counters.hist_snap[7][15] == 0 && counters.hist_live[7][15] == vif.NUM_PORTS,
+            "reference model: events of the clear cycle not in the new interval");
+      check_counters("after snapshot and clear");
+      write_read_expect(CNT_CTRL, 32'h1, LINES + 16'h78, data_t'(vif.NUM_CH),
+                        "WR_LINES_LO[7] after the clear");
+      read_expect(HIST + 16'h1C0 + 16'h3C, data_t'(vif.NUM_PORTS), "HIST[7][15] after the clear");
+      read_expect(LINES + 16'h78, data_t'(vif.NUM_CH), "WR_LINES_LO[7] after the clear");
+      check_counters("after the interval following a clear");
+
+      // CLEAR alone does nothing
+      write_ok(CNT_CTRL, 32'h2);
+      write_ok(CNT_CTRL, 32'h1);
+      read_expect(LINES + 16'h78, data_t'(vif.NUM_CH), "WR_LINES_LO[7] after CLEAR alone");
+
+      // Every sample counted: totals equal the samples driven
+      write_ok(CNT_CTRL, 32'h3);
+      write_ok(CNT_CTRL, 32'h3);
+      driven = 0;
+      for (int k = 0; k < 200; k++) begin
+        @(negedge vif.clk_i);
+        for (int p = 0; p < vif.NUM_PORTS; p++) begin
+          bit valid = ($urandom_range(3, 0) != 0);
+          vif.lat_sample[p] <= '{
+              valid: valid,
+              tenant: 3'($urandom),
+              cycles: 16'($urandom_range(160, 0))
+          };
+          driven += valid;
+        end
+      end
+      idle_traffic();
+      cycles(2);
+      write_ok(CNT_CTRL, 32'h1);
+      check(hist_snap_total() == driven, $sformatf(
+            "reference model: %0d samples binned, %0d driven", hist_snap_total(), driven));
+      begin
+        longint unsigned total = 0;
+        for (int t = 0; t < NUM_TENANTS; t++) begin
+          for (int b = 0; b < HIST_BINS; b++) begin
+            read_value(HIST + addr_t'(64 * t + 4 * b), value);
+            total += value;
+          end
+        end
+        check(total == driven, $sformatf("histogram total %0d, %0d samples driven", total, driven));
+      end
+      write_ok(CNT_CTRL, 32'h3);
+      write_ok(CNT_CTRL, 32'h3);
+      check_counters("after clearing");
+    endtask
+
+    // Random events on every input while software snapshots, clears and moves
+    // the edges.
+    task automatic drive_random_traffic(int unsigned load);
+      while (traffic_on) begin
+        @(negedge vif.clk_i);
+        for (int c = 0; c < vif.NUM_CH; c++) begin
+          vif.bw_evt[c] <= '{
+              valid: ($urandom_range(99, 0) < load),
+              write: $urandom_range(1, 0),
+              tenant: ($urandom_range(3, 0) == 0) ? 3'd1 : 3'($urandom)
+          };
+        end
+        for (int p = 0; p < vif.NUM_PORTS; p++) begin
+          vif.lat_sample[p] <= '{
+              valid: ($urandom_range(99, 0) < load),
+              tenant: ($urandom_range(3, 0) == 0) ? 3'd1 : 3'($urandom),
+              cycles: ($urandom_range(9, 0) == 0) ? 16'($urandom) : 16'($urandom_range(200, 0))
+          };
+        end
+      end
+      idle_traffic();
+    endtask
+
+    task automatic test_counters_random(int unsigned rounds);
+      traffic_on = 1;
+      fork
+        drive_random_traffic(70);
+        begin
+          for (int unsigned round = 0; round < rounds; round++) begin
+            int unsigned choice = $urandom_range(9, 0);
+            if (choice < 3) begin
+              int unsigned t = $urandom_range(NUM_TENANTS - 1, 0);
+              int unsigned b = $urandom_range(HIST_BINS - 1, 0);
+              data_t       value;
+              bit          write_err;
+              bit          read_err;
+              apb.write_read(CNT_CTRL, 32'h1, HIST + addr_t'(64 * t + 4 * b), value, write_err,
+                             read_err);
+              check(!write_err && !read_err && value == data_t'(counters.hist_snap[t][b]),
+                    $sformatf(
+                    "HIST[%0d][%0d] right after a snapshot under traffic: 0x%08h, expected 0x%08h",
+                    t,
+                    b,
+                    value,
+                    counters.hist_snap[t][b]
+                    ));
+            end else if (choice < 6) begin
+              write_ok(CNT_CTRL, 32'h3);
+            end else if (choice < 7) begin
+              write_ok(CNT_CTRL, 32'h2);
+            end else if (choice < 9) begin
+              int unsigned index = $urandom_range(14, 0);
+              data_t value = ($urandom_range(
+                  3, 0
+              ) == 0) ? data_t'($urandom) : data_t'($urandom_range(
+                  200, 0
+              ));
+              write_read_expect(HIST_EDGE + addr_t'(4 * index), value,
+                                HIST_EDGE + addr_t'(4 * index), value & 32'hFFFF, "HIST_EDGE");
+            end else begin
+              int unsigned t = $urandom_range(NUM_TENANTS - 1, 0);
+              int unsigned b = $urandom_range(HIST_BINS - 1, 0);
+              read_expect(HIST + addr_t'(64 * t + 4 * b), data_t'(counters.hist_snap[t][b]),
+                          $sformatf("HIST[%0d][%0d] under traffic", t, b));
+            end
+            // The model is checked whole now and then, under traffic
+            if (round % 16 == 15) check_counters($sformatf("random round %0d", round));
+          end
+          traffic_on = 0;
+        end
+      join
+      cycles(3);
+      write_ok(CNT_CTRL, 32'h1);
+      check_counters("after random traffic");
+      check(counters.samples_total > 1000 && counters.events_total > 1000, $sformatf(
+            "random counter test drove %0d samples and %0d events",
+            counters.samples_total,
+            counters.events_total
+            ));
+
+      // Restore edges and clear
+      for (int i = 0; i < 15; i++) write_ok(HIST_EDGE + addr_t'(4 * i), data_t'(24 + 8 * i));
+      write_ok(CNT_CTRL, 32'h3);
+      write_ok(CNT_CTRL, 32'h3);
+      check_counters("after random test clean-up");
+      read_all("after counter tests", 0);
+    endtask
+
     // ---- Erasure masks ------------------------------------------------------
 
     task automatic count_loads(int unsigned window, output int unsigned loads[4]);
@@ -713,6 +1505,9 @@ package tb_regs_pkg;
       int unsigned loads   [4];
       data_t       status;
       int unsigned commits;
+
+      // Every channel's poison record complete, so eight lanes are legal
+      vif.record_complete <= '1;
 
       // Nine lanes in one word, then spread over three words
       write_ok(16'h810, 32'h0000_01FF);
@@ -1226,6 +2021,17 @@ package tb_regs_pkg;
         errors++;
         return;
       end
+      if (vif.NUM_PORTS != 4) begin
+        reg_entry config_entry = table_.find("CONFIG");
+        reg_entry port_entry = table_.find("PORT_CFG");
+        config_entry.reset    = data_t'(vif.NUM_PORTS | vif.NUM_CH << 4 | NUM_TENANTS << 8);
+        config_entry.readback = config_entry.reset;
+        port_entry.count      = vif.NUM_PORTS;
+      end
+      fork
+        monitor();
+        elog_drops_model();
+      join_none
       reset_dut();
       test_header();
       test_reset_values();
@@ -1236,7 +2042,13 @@ package tb_regs_pkg;
       test_outputs();
       test_timing_commit();
       test_qos_commit();
+      test_qos_full();
       test_erasure();
+      test_erasure_record();
+      test_power_scrub();
+      test_elog_poison();
+      test_counters_directed();
+      test_counters_random(400);
       test_events();
       test_init_start();
       test_conflict_directed();

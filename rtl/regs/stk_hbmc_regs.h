@@ -70,6 +70,15 @@
 #define STK_IRQ_INIT_FAIL_MASK          0x00000020u
 #define STK_IRQ_ERASURE_FULL_SHIFT      6u
 #define STK_IRQ_ERASURE_FULL_MASK       0x00000040u
+#define STK_IRQ_LOG_OVERFLOW_SHIFT      2u
+#define STK_IRQ_LOG_OVERFLOW_MASK       0x00000004u
+#define STK_IRQ_RECORD_OVERFLOW_SHIFT   3u
+#define STK_IRQ_RECORD_OVERFLOW_MASK    0x00000008u
+#define STK_IRQ_REFRESH_OVERRUN_SHIFT   7u
+#define STK_IRQ_REFRESH_OVERRUN_MASK    0x00000080u
+#define STK_IRQ_SCRUB_PASS_SHIFT        8u
+#define STK_IRQ_SCRUB_PASS_MASK         0x00000100u
+#define STK_IRQ_ALL_MASK                0x000001FFu
 
 #define STK_PHY_ERROR_OFFSET            0x01Cu
 #define STK_PHY_ERROR_RESET             0x00000000u
@@ -276,6 +285,77 @@
 #define STK_QUANTUM_MASK                0x000000FFu
 #define STK_QUANTUM_MIN                 1u
 
+#define STK_TOKEN_RATE_OFFSET(t)        (0x720u + 4u * (unsigned)(t))
+#define STK_TOKEN_RATE_RESET            0x00000400u
+#define STK_TOKEN_RATE_SHIFT            0u
+#define STK_TOKEN_RATE_MASK             0x00000FFFu
+
+#define STK_TOKEN_DEPTH_OFFSET(t)       (0x740u + 4u * (unsigned)(t))
+#define STK_TOKEN_DEPTH_RESET           0x00000100u
+#define STK_TOKEN_DEPTH_SHIFT           0u
+#define STK_TOKEN_DEPTH_MASK            0x00000FFFu
+#define STK_TOKEN_DEPTH_MIN             1u
+
+#define STK_TENANT_QOS_OFFSET(t)        (0x760u + 4u * (unsigned)(t))
+#define STK_TENANT_QOS_RESET            0x00004001u
+#define STK_TENANT_QOS_WORK_CONSERVING_SHIFT 0u
+#define STK_TENANT_QOS_WORK_CONSERVING_MASK 0x00000001u
+#define STK_TENANT_QOS_LATENCY_CLASS_SHIFT 1u
+#define STK_TENANT_QOS_LATENCY_CLASS_MASK 0x00000002u
+#define STK_TENANT_QOS_ENTRY_CAP_SHIFT  8u
+#define STK_TENANT_QOS_ENTRY_CAP_MASK   0x00007F00u
+#define STK_TENANT_QOS_ENTRY_CAP_MIN    1u
+#define STK_TENANT_QOS_ENTRY_CAP_MAX    64u
+
+#define STK_STARVE_CAP_OFFSET           0x780u
+#define STK_STARVE_CAP_RESET            0x00000400u
+#define STK_STARVE_CAP_SHIFT            0u
+#define STK_STARVE_CAP_MASK             0x0000FFFFu
+
+#define STK_LC_RESERVE_OFFSET           0x784u
+#define STK_LC_RESERVE_RESET            0x00000000u
+#define STK_LC_RESERVE_SHIFT            0u
+#define STK_LC_RESERVE_MASK             0x0000007Fu
+#define STK_LC_RESERVE_MAX              32u
+
+/* AGE_CAP_LC, AGE_CAP_RD and AGE_CAP_WR share one layout */
+#define STK_AGE_CAP_LC_OFFSET           0x788u
+#define STK_AGE_CAP_LC_RESET            0x00000040u
+#define STK_AGE_CAP_RD_OFFSET           0x78Cu
+#define STK_AGE_CAP_RD_RESET            0x00000200u
+#define STK_AGE_CAP_WR_OFFSET           0x790u
+#define STK_AGE_CAP_WR_RESET            0x00000400u
+#define STK_AGE_CAP_SHIFT               0u
+#define STK_AGE_CAP_MASK                0x00000FFFu
+#define STK_AGE_CAP_MIN                 1u
+
+#define STK_WR_BATCH_OFFSET             0x794u
+#define STK_WR_BATCH_RESET              0x00080820u
+#define STK_WR_BATCH_HIGH_SHIFT         0u
+#define STK_WR_BATCH_HIGH_MASK          0x0000007Fu
+#define STK_WR_BATCH_LOW_SHIFT          8u
+#define STK_WR_BATCH_LOW_MASK           0x00007F00u
+#define STK_WR_BATCH_MIN_BATCH_SHIFT    16u
+#define STK_WR_BATCH_MIN_BATCH_MASK     0x007F0000u
+#define STK_WR_BATCH_MAX                64u
+
+#define STK_LC_POLICY_OFFSET            0x798u
+#define STK_LC_POLICY_RESET             0x00040020u
+#define STK_LC_POLICY_LC_WAIT_SHIFT     0u
+#define STK_LC_POLICY_LC_WAIT_MASK      0x00000FFFu
+#define STK_LC_POLICY_LC_WAIT_MIN       1u
+#define STK_LC_POLICY_LC_PASS_MAX_SHIFT 16u
+#define STK_LC_POLICY_LC_PASS_MAX_MASK  0x000F0000u
+
+#define STK_PORT_CAP_OFFSET(t)          (0x7A0u + 4u * (unsigned)(t))
+#define STK_PORT_CAP_RESET              0x00400080u
+#define STK_PORT_CAP_RD_SLOTS_SHIFT     0u
+#define STK_PORT_CAP_RD_SLOTS_MASK      0x000000FFu
+#define STK_PORT_CAP_RD_SLOTS_MAX       128u
+#define STK_PORT_CAP_WR_LINES_SHIFT     16u
+#define STK_PORT_CAP_WR_LINES_MASK      0x007F0000u
+#define STK_PORT_CAP_WR_LINES_MAX       64u
+
 /* ---- ECC registers (channel c) ------------------------------------------- */
 
 #define STK_ERASURE_MASK0_OFFSET(c)     (0x800u + 0x10u * (unsigned)(c))
@@ -291,5 +371,145 @@
 #define STK_CNT_PHY_ERROR_OFFSET(c)     (0x88Cu + 0x10u * (unsigned)(c))
 #define STK_CNT_RESET                   0x00000000u
 #define STK_CNT_MAX                     0xFFFFFFFFu
+
+/* ---- Power and scrub registers ------------------------------------------- */
+
+#define STK_POWER_CTRL_OFFSET           0x900u
+#define STK_POWER_CTRL_RESET            0x00000000u
+#define STK_POWER_CTRL_PD_EN_SHIFT      0u
+#define STK_POWER_CTRL_PD_EN_MASK       0x00000001u
+#define STK_POWER_CTRL_SR_EN_SHIFT      1u
+#define STK_POWER_CTRL_SR_EN_MASK       0x00000002u
+#define STK_POWER_CTRL_SR_REQ_SHIFT     2u
+#define STK_POWER_CTRL_SR_REQ_MASK      0x00000004u
+
+#define STK_PD_IDLE_OFFSET              0x904u
+#define STK_PD_IDLE_RESET               0x00000040u
+#define STK_PD_IDLE_MASK                0x0000FFFFu
+#define STK_PD_IDLE_MIN                 1u
+
+#define STK_SR_IDLE_OFFSET              0x908u
+#define STK_SR_IDLE_RESET               0x00010000u
+#define STK_SR_IDLE_MASK                0x00FFFFFFu
+#define STK_SR_IDLE_MIN                 1u
+
+#define STK_POWER_STATUS_OFFSET         0x90Cu
+#define STK_POWER_STATUS_RESET          0x00000000u
+#define STK_POWER_STATUS_PD_SHIFT       0u
+#define STK_POWER_STATUS_PD_MASK        0x0000000Fu
+#define STK_POWER_STATUS_SR_SHIFT       4u
+#define STK_POWER_STATUS_SR_MASK        0x000000F0u
+
+#define STK_SCRUB_CTRL_OFFSET           0x920u
+#define STK_SCRUB_CTRL_RESET            0x00000000u
+#define STK_SCRUB_CTRL_ENABLE_SHIFT     0u
+#define STK_SCRUB_CTRL_ENABLE_MASK      0x00000001u
+
+#define STK_SCRUB_INTERVAL_OFFSET       0x924u
+#define STK_SCRUB_INTERVAL_RESET        0x00001000u
+#define STK_SCRUB_INTERVAL_MASK         0x00FFFFFFu
+#define STK_SCRUB_INTERVAL_MIN          1u
+
+#define STK_SCRUB_RANGE_OFFSET          0x928u
+#define STK_SCRUB_RANGE_RESET           0x7FFF0000u
+#define STK_SCRUB_RANGE_ROW_FIRST_SHIFT 0u
+#define STK_SCRUB_RANGE_ROW_FIRST_MASK  0x00007FFFu
+#define STK_SCRUB_RANGE_ROW_LAST_SHIFT  16u
+#define STK_SCRUB_RANGE_ROW_LAST_MASK   0x7FFF0000u
+
+#define STK_SCRUB_PASSES_OFFSET(c)      (0x930u + 4u * (unsigned)(c))
+#define STK_SCRUB_PASSES_RESET          0x00000000u
+
+/* ---- Error log and poison record (RO unless noted) ------------------------ */
+
+#define STK_ELOG_DEPTH                  32u
+
+#define STK_ELOG_STATUS_OFFSET          0x940u
+#define STK_ELOG_STATUS_RESET           0x00000000u
+#define STK_ELOG_STATUS_COUNT_SHIFT     0u
+#define STK_ELOG_STATUS_COUNT_MASK      0x0000003Fu
+#define STK_ELOG_STATUS_HEAD_VALID_SHIFT 8u
+#define STK_ELOG_STATUS_HEAD_VALID_MASK 0x00000100u
+
+#define STK_ELOG_ADDR_OFFSET            0x944u
+#define STK_ELOG_ADDR_RESET             0x00000000u
+#define STK_ELOG_ADDR_ROW_SHIFT         0u
+#define STK_ELOG_ADDR_ROW_MASK          0x00007FFFu
+#define STK_ELOG_ADDR_COLUMN_SHIFT      15u
+#define STK_ELOG_ADDR_COLUMN_MASK       0x00078000u
+#define STK_ELOG_ADDR_BANK_SHIFT        19u
+#define STK_ELOG_ADDR_BANK_MASK         0x00180000u
+#define STK_ELOG_ADDR_BANK_GROUP_SHIFT  21u
+#define STK_ELOG_ADDR_BANK_GROUP_MASK   0x00600000u
+#define STK_ELOG_ADDR_CHANNEL_SHIFT     24u
+#define STK_ELOG_ADDR_CHANNEL_MASK      0x03000000u
+
+#define STK_ELOG_INFO_OFFSET            0x948u
+#define STK_ELOG_INFO_RESET             0x00000000u
+#define STK_ELOG_INFO_CLASS_SHIFT       0u
+#define STK_ELOG_INFO_CLASS_MASK        0x00000003u
+#define STK_ELOG_INFO_CLASS_CLEAN       0u
+#define STK_ELOG_INFO_CLASS_CORRECTED   1u
+#define STK_ELOG_INFO_CLASS_UNCORRECTABLE 2u
+#define STK_ELOG_INFO_CLASS_POISON      3u
+#define STK_ELOG_INFO_MISSING_SHIFT     2u
+#define STK_ELOG_INFO_MISSING_MASK      0x00000004u
+#define STK_ELOG_INFO_SCRUB_SHIFT       3u
+#define STK_ELOG_INFO_SCRUB_MASK        0x00000008u
+#define STK_ELOG_INFO_RECORD_SHIFT      4u
+#define STK_ELOG_INFO_RECORD_MASK       0x00000010u
+#define STK_ELOG_INFO_ERRORS_SHIFT      8u
+#define STK_ELOG_INFO_ERRORS_MASK       0x00000F00u
+#define STK_ELOG_INFO_ERASURES_SHIFT    12u
+#define STK_ELOG_INFO_ERASURES_MASK     0x0000F000u
+
+/* WO: write 1 removes the head entry */
+#define STK_ELOG_POP_OFFSET             0x94Cu
+#define STK_ELOG_POP_RESET              0x00000000u
+#define STK_ELOG_POP_MASK               0x00000001u
+
+/* RW: any write clears */
+#define STK_ELOG_DROPS_OFFSET           0x950u
+#define STK_ELOG_DROPS_RESET            0x00000000u
+
+#define STK_POISON_STATUS_OFFSET        0x960u
+#define STK_POISON_STATUS_RESET         0x00000000u
+#define STK_POISON_STATUS_RECORD_COMPLETE_SHIFT 0u
+#define STK_POISON_STATUS_RECORD_COMPLETE_MASK 0x0000000Fu
+#define STK_POISON_STATUS_RECORD_OVERFLOW_SHIFT 4u
+#define STK_POISON_STATUS_RECORD_OVERFLOW_MASK 0x000000F0u
+
+/* RW: software states no line from before the last reset is read again */
+#define STK_POISON_CTRL_OFFSET          0x964u
+#define STK_POISON_CTRL_RESET           0x00000000u
+#define STK_POISON_CTRL_CLEAN_SHIFT     0u
+#define STK_POISON_CTRL_CLEAN_MASK      0x0000000Fu
+
+/* ---- Tenant counters and latency histograms (tenant t, bin b) ------------- */
+
+#define STK_RD_LINES_LO_OFFSET(t)       (0xA00u + 0x10u * (unsigned)(t))
+#define STK_RD_LINES_HI_OFFSET(t)       (0xA04u + 0x10u * (unsigned)(t))
+#define STK_WR_LINES_LO_OFFSET(t)       (0xA08u + 0x10u * (unsigned)(t))
+#define STK_WR_LINES_HI_OFFSET(t)       (0xA0Cu + 0x10u * (unsigned)(t))
+#define STK_LINES_RESET                 0x00000000u
+#define STK_LINES_HI_MASK               0x0000FFFFu
+#define STK_LINES_BITS                  48u
+
+#define STK_CNT_CTRL_OFFSET             0xA80u
+#define STK_CNT_CTRL_RESET              0x00000000u
+#define STK_CNT_CTRL_SNAPSHOT_SHIFT     0u
+#define STK_CNT_CTRL_SNAPSHOT_MASK      0x00000001u
+#define STK_CNT_CTRL_CLEAR_SHIFT        1u
+#define STK_CNT_CTRL_CLEAR_MASK         0x00000002u
+
+#define STK_HIST_EDGE_COUNT             15u
+#define STK_HIST_EDGE_OFFSET(i)         (0xA84u + 4u * (unsigned)(i))
+#define STK_HIST_EDGE_RESET(i)          (24u + 8u * (unsigned)(i))
+#define STK_HIST_EDGE_MASK              0x0000FFFFu
+
+#define STK_HIST_BINS                   16u
+#define STK_HIST_OFFSET(t, b)           (0xB00u + 0x40u * (unsigned)(t) + 4u * (unsigned)(b))
+#define STK_HIST_RESET                  0x00000000u
+#define STK_HIST_MAX                    0xFFFFFFFFu
 
 #endif

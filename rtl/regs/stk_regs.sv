@@ -6,35 +6,50 @@
 module stk_regs #(
     parameter stk_pkg::stk_cfg_t CFG = stk_pkg::STK_CFG_AXI
 ) (
-    input  logic                                            clk_i,
-    input  logic                                            rst_ni,
-    input  stk_pkg::stk_apb_req_t                           apb_req_i,
-    output stk_pkg::stk_apb_rsp_t                           apb_rsp_o,
-    output logic                                            irq_o,
-    output stk_pkg::stk_timing_t                            timing_shadow_o,
-    output logic                                            timing_commit_o,
-    input  logic                     [CFG.num_channels-1:0] timing_pending_i,
-    output stk_pkg::stk_chan_ctrl_t                         chan_ctrl_o,
-    output logic                                            init_start_o,
-    output stk_pkg::stk_init_entry_t                        init_table_o    [CFG.init_table_depth],
-    output logic                     [                 5:0] init_len_o,
-    output logic                     [                31:0] train_timeout_o,
-    input  logic                                            init_busy_i,
-    input  logic                                            init_done_i,
-    input  logic                                            init_fail_i,
-    output stk_pkg::stk_map_cfg_t                           map_cfg_o,
-    output stk_pkg::stk_tenant_cfg_t                        tenant_cfg_o    [stk_pkg::NUM_TENANTS],
-    output stk_pkg::stk_port_cfg_t                          port_cfg_o      [       CFG.num_ports],
-    output logic                                            map_conflict_o,
-    input  logic                                            idle_i,
-    output stk_pkg::stk_qos_cfg_t                           qos_cfg_o,
-    output stk_pkg::stk_lane_mask_t                         erasure_mask_o  [    CFG.num_channels],
-    output logic                     [CFG.num_channels-1:0] erasure_load_o,
-    input  logic                     [CFG.num_channels-1:0] erasure_busy_i,
-    input  logic                     [CFG.num_channels-1:0] erasure_full_i,
-    input  stk_pkg::stk_ecc_evt_t                           ecc_evt_i       [    CFG.num_channels],
-    input  logic                     [CFG.num_channels-1:0] phy_missing_i,
-    input  logic                     [CFG.num_channels-1:0] phy_spurious_i
+    input logic clk_i,
+    input logic rst_ni,
+    input stk_pkg::stk_apb_req_t apb_req_i,
+    output stk_pkg::stk_apb_rsp_t apb_rsp_o,
+    output logic irq_o,
+    output stk_pkg::stk_timing_t timing_shadow_o,
+    output logic timing_commit_o,
+    input logic [CFG.num_channels-1:0] timing_pending_i,
+    output stk_pkg::stk_chan_ctrl_t chan_ctrl_o,
+    output logic init_start_o,
+    output stk_pkg::stk_init_entry_t init_table_o[CFG.init_table_depth],
+    output logic [5:0] init_len_o,
+    output logic [31:0] train_timeout_o,
+    input logic init_busy_i,
+    input logic init_done_i,
+    input logic init_fail_i,
+    output stk_pkg::stk_map_cfg_t map_cfg_o,
+    output stk_pkg::stk_tenant_cfg_t tenant_cfg_o[stk_pkg::NUM_TENANTS],
+    output stk_pkg::stk_port_cfg_t port_cfg_o[CFG.num_ports],
+    output logic map_conflict_o,
+    input logic idle_i,
+    output stk_pkg::stk_qos_cfg_t qos_cfg_o,
+    output stk_pkg::stk_lane_mask_t erasure_mask_o[CFG.num_channels],
+    output logic [CFG.num_channels-1:0] erasure_load_o,
+    input logic [CFG.num_channels-1:0] erasure_busy_i,
+    input logic [CFG.num_channels-1:0] erasure_full_i,
+    input stk_pkg::stk_ecc_evt_t ecc_evt_i[CFG.num_channels],
+    input logic [CFG.num_channels-1:0] phy_missing_i,
+    input logic [CFG.num_channels-1:0] phy_spurious_i,
+    output stk_pkg::stk_power_cfg_t power_cfg_o,
+    input stk_pkg::stk_power_state_e power_state_i[CFG.num_channels],
+    input logic [CFG.num_channels-1:0] ref_overrun_i,
+    output stk_pkg::stk_scrub_cfg_t scrub_cfg_o,
+    input logic [CFG.num_channels-1:0] scrub_pass_i,
+    input stk_pkg::stk_elog_entry_t elog_head_i,
+    input logic [5:0] elog_count_i,
+    input logic [31:0] elog_drops_i,
+    input logic elog_overflow_i,
+    output logic elog_pop_o,
+    output logic elog_drops_clear_o,
+    input logic [CFG.num_channels-1:0] record_complete_i,
+    input logic [CFG.num_channels-1:0] record_overflow_i,
+    input stk_pkg::stk_bw_evt_t bw_evt_i[CFG.num_channels],
+    input stk_pkg::stk_lat_sample_t lat_sample_i[CFG.num_ports]
 );
 
   import stk_pkg::*;
@@ -45,7 +60,6 @@ module stk_regs #(
   localparam int unsigned INIT_DEPTH = CFG.init_table_depth;
   localparam int unsigned INIT_IDX_W = stk_clog2(INIT_DEPTH);
   localparam int unsigned CH_IDX_W = stk_clog2(NUM_CH);
-  localparam int unsigned TENANT_IDX_W = stk_clog2(NUM_TENANTS);
 
   localparam logic [APB_DATA_W-1:0] CONFIG_VALUE = {
     20'd0, 4'(CFG.num_tenants), 4'(CFG.num_channels), 4'(CFG.num_ports)
@@ -87,6 +101,13 @@ module stk_regs #(
   logic sel_qos;
   logic sel_mask;
   logic sel_counter;
+  logic sel_power;
+  logic sel_count;
+  logic qos_hit;
+  logic power_hit;
+  logic power_read_only;
+  logic count_hit;
+  logic count_read_only;
   logic mapped;
 
   always_comb begin
@@ -100,15 +121,17 @@ module stk_regs #(
     sel_map = (page == PAGE_MAP) && (word <= WORD_MAP_CTRL);
     sel_tenant = (page == PAGE_TENANT) && (apb_req_i.paddr[2+:TENANT_REG_W] <= TREG_WIN_CTRL);
     sel_port = (page == PAGE_PORT) && (32'(word) < NUM_PORTS);
-    sel_qos = (page == PAGE_QOS) && (32'(word) < NUM_TENANTS);
+    sel_qos = (page == PAGE_QOS) && qos_hit;
     sel_mask = (page == PAGE_ECC) && !apb_req_i.paddr[ECC_COUNTER_BIT] &&
         (32'(apb_req_i.paddr[ECC_COUNTER_BIT-1:4]) < NUM_CH) &&
         (32'(ecc_reg) < NUM_MASK_WORDS);
     sel_counter = (page == PAGE_ECC) && apb_req_i.paddr[ECC_COUNTER_BIT] &&
         (32'(apb_req_i.paddr[ECC_COUNTER_BIT-1:4]) < NUM_CH);
+    sel_power = (page == PAGE_POWER) && power_hit;
+    sel_count = count_hit;
     mapped = in_range && (sel_global || sel_timing || sel_chan_ctrl || sel_init ||
                           sel_init_entry || sel_map || sel_tenant || sel_port || sel_qos ||
-                          sel_mask || sel_counter);
+                          sel_mask || sel_counter || sel_power || sel_count);
   end
 
   // ---- Access rules ----------------------------------------------------------
@@ -117,31 +140,31 @@ module stk_regs #(
   logic              static_reg;
   logic              map_reg;
   logic              value_ok;
+  logic              timing_value_ok;
   logic              map_value_ok;
+  logic              qos_value_ok;
+  logic              power_value_ok;
   logic              write_error;
   logic              write_en;
   logic [NUM_CH-1:0] erasure_over;
+  logic [NUM_CH-1:0] erasure_eight;
+  logic [NUM_CH-1:0] erasure_refused;
+  logic [NUM_CH-1:0] record_complete;
 
-  assign read_only = sel_global &&
-      ((word == WORD_ID) || (word == WORD_CONFIG) || (word == WORD_STATUS));
+  assign read_only = (sel_global &&
+                      ((word == WORD_ID) || (word == WORD_CONFIG) || (word == WORD_STATUS))) ||
+      (sel_power && power_read_only) || (sel_count && count_read_only);
   assign static_reg = (sel_chan_ctrl && (word != WORD_IDLE_CLOSE)) || sel_init || sel_init_entry;
   assign map_reg = sel_map || sel_tenant || sel_port;
 
+  // An 8-lane mask leaves no redundancy to recognize poison, so it is refused
+  // while the channel's poison record is not known to hold every such line.
+  assign erasure_refused = erasure_over | (erasure_eight & ~record_complete);
+
   always_comb begin
     value_ok = 1'b1;
-    if (sel_timing) begin
-      for (int unsigned i = 0; i < NUM_TIMING; i++) begin
-        if (32'(word) == i) begin
-          value_ok = (wdata[15:0] & TIMING_MASK[i]) != '0;
-        end
-      end
-    end
-    if (sel_chan_ctrl && (word == WORD_LATENCY)) begin
-      value_ok = (32'(wdata[4:0]) >= RL_MIN) && (32'(wdata[12:8]) >= WL_MIN);
-    end
-    if (sel_chan_ctrl && (word == WORD_REFRESH)) begin
-      value_ok = (32'(wdata[7:4]) >= POSTPONE_MIN) && (32'(wdata[7:4]) <= POSTPONE_MAX) &&
-          (32'(wdata[11:8]) <= PULLIN_MAX);
+    if (sel_timing || sel_chan_ctrl) begin
+      value_ok = timing_value_ok;
     end
     if (sel_init && (word == WORD_INIT_LEN)) begin
       value_ok = 32'(wdata[INIT_LEN_W-1:0]) <= INIT_DEPTH;
@@ -150,12 +173,15 @@ module stk_regs #(
       value_ok = map_value_ok;
     end
     if (sel_qos) begin
-      value_ok = wdata[QUANTUM_W-1:0] != '0;
+      value_ok = qos_value_ok;
+    end
+    if (sel_power) begin
+      value_ok = power_value_ok;
     end
     // A timing commit during init is refused, because the drain cannot hold
     // the mode-register sequence.
     if (sel_global && (word == WORD_COMMIT)) begin
-      value_ok = ((wdata[COMMIT_ERASURE+:NUM_CH] & erasure_over) == '0) &&
+      value_ok = ((wdata[COMMIT_ERASURE+:NUM_CH] & erasure_refused) == '0) &&
           !(wdata[COMMIT_TIMING] && init_busy_i);
     end
   end
@@ -194,121 +220,23 @@ module stk_regs #(
   assign init_start_o    = init_start_q;
   assign timing_commit_o = timing_commit_q;
 
-  // ---- Timing shadow ---------------------------------------------------------
-  // Channels copy timing_shadow_o at their safe point, so it carries the value
-  // of the last commit and later writes wait for the next one.
-
-  stk_timing_t timing_shadow_q;
-  stk_timing_t timing_committed_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      timing_shadow_q <= STK_TIMING_REF;
-    end else if (write_en && sel_timing) begin
-      case (word)
-        WORD_T_RCD_RD:  timing_shadow_q.t_rcd_rd <= wdata[7:0];
-        WORD_T_RCD_WR:  timing_shadow_q.t_rcd_wr <= wdata[7:0];
-        WORD_T_RP:      timing_shadow_q.t_rp <= wdata[7:0];
-        WORD_T_RAS:     timing_shadow_q.t_ras <= wdata[7:0];
-        WORD_T_RC:      timing_shadow_q.t_rc <= wdata[7:0];
-        WORD_T_RRD_S:   timing_shadow_q.t_rrd_s <= wdata[7:0];
-        WORD_T_RRD_L:   timing_shadow_q.t_rrd_l <= wdata[7:0];
-        WORD_T_FAW:     timing_shadow_q.t_faw <= wdata[7:0];
-        WORD_T_CCD_S:   timing_shadow_q.t_ccd_s <= wdata[7:0];
-        WORD_T_CCD_L:   timing_shadow_q.t_ccd_l <= wdata[7:0];
-        WORD_T_RD2WR:   timing_shadow_q.t_rd2wr <= wdata[7:0];
-        WORD_T_WR2RD_S: timing_shadow_q.t_wr2rd_s <= wdata[7:0];
-        WORD_T_WR2RD_L: timing_shadow_q.t_wr2rd_l <= wdata[7:0];
-        WORD_T_RD2PRE:  timing_shadow_q.t_rd2pre <= wdata[7:0];
-        WORD_T_WR2PRE:  timing_shadow_q.t_wr2pre <= wdata[7:0];
-        WORD_T_RREFD:   timing_shadow_q.t_rrefd <= wdata[7:0];
-        WORD_T_RFC_AB:  timing_shadow_q.t_rfc_ab <= wdata[11:0];
-        WORD_T_RFC_PB:  timing_shadow_q.t_rfc_pb <= wdata[11:0];
-        WORD_T_REFI:    timing_shadow_q.t_refi <= wdata[15:0];
-        WORD_T_XP:      timing_shadow_q.t_xp <= wdata[7:0];
-        WORD_T_CKE:     timing_shadow_q.t_cke <= wdata[7:0];
-        WORD_T_XS:      timing_shadow_q.t_xs <= wdata[11:0];
-        WORD_T_CKESR:   timing_shadow_q.t_ckesr <= wdata[7:0];
-        WORD_T_MOD:     timing_shadow_q.t_mod <= wdata[7:0];
-        default:        ;
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      timing_committed_q <= STK_TIMING_REF;
-    end else if (commit_write && wdata[COMMIT_TIMING]) begin
-      timing_committed_q <= timing_shadow_q;
-    end
-  end
-
-  assign timing_shadow_o = timing_committed_q;
+  // ---- Timing and channel control -------------------------------------------
 
   logic [APB_DATA_W-1:0] timing_rdata;
 
-  always_comb begin
-    case (word)
-      WORD_T_RCD_RD:   timing_rdata = APB_DATA_W'(timing_shadow_q.t_rcd_rd);
-      WORD_T_RCD_WR:   timing_rdata = APB_DATA_W'(timing_shadow_q.t_rcd_wr);
-      WORD_T_RP:       timing_rdata = APB_DATA_W'(timing_shadow_q.t_rp);
-      WORD_T_RAS:      timing_rdata = APB_DATA_W'(timing_shadow_q.t_ras);
-      WORD_T_RC:       timing_rdata = APB_DATA_W'(timing_shadow_q.t_rc);
-      WORD_T_RRD_S:    timing_rdata = APB_DATA_W'(timing_shadow_q.t_rrd_s);
-      WORD_T_RRD_L:    timing_rdata = APB_DATA_W'(timing_shadow_q.t_rrd_l);
-      WORD_T_FAW:      timing_rdata = APB_DATA_W'(timing_shadow_q.t_faw);
-      WORD_T_CCD_S:    timing_rdata = APB_DATA_W'(timing_shadow_q.t_ccd_s);
-      WORD_T_CCD_L:    timing_rdata = APB_DATA_W'(timing_shadow_q.t_ccd_l);
-      WORD_T_RD2WR:    timing_rdata = APB_DATA_W'(timing_shadow_q.t_rd2wr);
-      WORD_T_WR2RD_S:  timing_rdata = APB_DATA_W'(timing_shadow_q.t_wr2rd_s);
-      WORD_T_WR2RD_L:  timing_rdata = APB_DATA_W'(timing_shadow_q.t_wr2rd_l);
-      WORD_T_RD2PRE:   timing_rdata = APB_DATA_W'(timing_shadow_q.t_rd2pre);
-      WORD_T_WR2PRE:   timing_rdata = APB_DATA_W'(timing_shadow_q.t_wr2pre);
-      WORD_T_RREFD:    timing_rdata = APB_DATA_W'(timing_shadow_q.t_rrefd);
-      WORD_T_RFC_AB:   timing_rdata = APB_DATA_W'(timing_shadow_q.t_rfc_ab);
-      WORD_T_RFC_PB:   timing_rdata = APB_DATA_W'(timing_shadow_q.t_rfc_pb);
-      WORD_T_REFI:     timing_rdata = APB_DATA_W'(timing_shadow_q.t_refi);
-      WORD_T_XP:       timing_rdata = APB_DATA_W'(timing_shadow_q.t_xp);
-      WORD_T_CKE:      timing_rdata = APB_DATA_W'(timing_shadow_q.t_cke);
-      WORD_T_XS:       timing_rdata = APB_DATA_W'(timing_shadow_q.t_xs);
-      WORD_T_CKESR:    timing_rdata = APB_DATA_W'(timing_shadow_q.t_ckesr);
-      WORD_T_MOD:      timing_rdata = APB_DATA_W'(timing_shadow_q.t_mod);
-      WORD_LATENCY:    timing_rdata = APB_DATA_W'({3'd0, chan_ctrl_o.wl, 3'd0, chan_ctrl_o.rl});
-      WORD_REFRESH: begin
-        timing_rdata = APB_DATA_W'({
-          chan_ctrl_o.ref_pullin_max, chan_ctrl_o.ref_postpone_max, 3'd0, chan_ctrl_o.ref_mode
-        });
-      end
-      WORD_IDLE_CLOSE: timing_rdata = APB_DATA_W'(chan_ctrl_o.idle_close);
-      default:         timing_rdata = '0;
-    endcase
-  end
-
-  // ---- Channel control -------------------------------------------------------
-
-  stk_chan_ctrl_t chan_ctrl_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      chan_ctrl_q <= CHAN_CTRL_RESET;
-    end else if (write_en && sel_chan_ctrl) begin
-      case (word)
-        WORD_LATENCY: begin
-          chan_ctrl_q.rl <= wdata[4:0];
-          chan_ctrl_q.wl <= wdata[12:8];
-        end
-        WORD_REFRESH: begin
-          chan_ctrl_q.ref_mode         <= stk_ref_mode_e'(wdata[0]);
-          chan_ctrl_q.ref_postpone_max <= wdata[7:4];
-          chan_ctrl_q.ref_pullin_max   <= wdata[11:8];
-        end
-        WORD_IDLE_CLOSE: chan_ctrl_q.idle_close <= wdata[7:0];
-        default:         ;
-      endcase
-    end
-  end
-
-  assign chan_ctrl_o = chan_ctrl_q;
+  stk_regs_timing u_timing (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .timing_write_i(write_en && sel_timing),
+      .ctrl_write_i  (write_en && sel_chan_ctrl),
+      .word_i        (word),
+      .wdata_i       (wdata),
+      .commit_i      (commit_write && wdata[COMMIT_TIMING]),
+      .value_ok_o    (timing_value_ok),
+      .rdata_o       (timing_rdata),
+      .timing_o      (timing_shadow_o),
+      .chan_ctrl_o   (chan_ctrl_o)
+  );
 
   // ---- Init ------------------------------------------------------------------
 
@@ -389,34 +317,70 @@ module stk_regs #(
 
   // ---- QoS -------------------------------------------------------------------
 
-  logic [ NUM_TENANTS-1:0][QUANTUM_W-1:0] quantum_shadow_q;
-  logic [ NUM_TENANTS-1:0][QUANTUM_W-1:0] quantum_active_q;
-  logic [TENANT_IDX_W-1:0]                qos_idx;
+  logic [APB_DATA_W-1:0] qos_rdata;
 
-  assign qos_idx = apb_req_i.paddr[2+:TENANT_IDX_W];
+  stk_regs_qos u_qos (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .write_i   (write_en && sel_qos),
+      .word_i    (word),
+      .wdata_i   (wdata),
+      .commit_i  (commit_write && wdata[COMMIT_QOS]),
+      .hit_o     (qos_hit),
+      .value_ok_o(qos_value_ok),
+      .rdata_o   (qos_rdata),
+      .qos_cfg_o (qos_cfg_o)
+  );
 
-  for (genvar t = 0; t < NUM_TENANTS; t++) begin : g_quantum
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        quantum_shadow_q[t] <= QUANTUM_W'(1);
-      end else if (write_en && sel_qos && (32'(qos_idx) == t)) begin
-        quantum_shadow_q[t] <= wdata[QUANTUM_W-1:0];
-      end
-    end
-  end
+  // ---- Power, scrub, error log and poison record --------------------------------
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      quantum_active_q <= {NUM_TENANTS{QUANTUM_W'(1)}};
-    end else if (commit_write && wdata[COMMIT_QOS]) begin
-      quantum_active_q <= quantum_shadow_q;
-    end
-  end
+  logic [APB_DATA_W-1:0] power_rdata;
 
-  always_comb begin
-    qos_cfg_o         = STK_QOS_CFG_RESET;
-    qos_cfg_o.quantum = quantum_active_q;
-  end
+  stk_regs_err #(
+      .NUM_CH(NUM_CH)
+  ) u_err (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .write_i           (write_en && sel_power),
+      .word_i            (word),
+      .wdata_i           (wdata),
+      .hit_o             (power_hit),
+      .read_only_o       (power_read_only),
+      .value_ok_o        (power_value_ok),
+      .rdata_o           (power_rdata),
+      .power_cfg_o       (power_cfg_o),
+      .power_state_i     (power_state_i),
+      .scrub_cfg_o       (scrub_cfg_o),
+      .scrub_pass_i      (scrub_pass_i),
+      .elog_head_i       (elog_head_i),
+      .elog_count_i      (elog_count_i),
+      .elog_drops_i      (elog_drops_i),
+      .elog_pop_o        (elog_pop_o),
+      .elog_drops_clear_o(elog_drops_clear_o),
+      .record_complete_i (record_complete_i),
+      .record_overflow_i (record_overflow_i),
+      .record_complete_o (record_complete)
+  );
+
+  // ---- Tenant counters and histograms -----------------------------------------
+
+  logic [APB_DATA_W-1:0] tenant_count_rdata;
+
+  stk_regs_cnt #(
+      .NUM_CH   (NUM_CH),
+      .NUM_PORTS(NUM_PORTS)
+  ) u_cnt (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .addr_i      (offset),
+      .write_i     (write_en && sel_count),
+      .wdata_i     (wdata),
+      .hit_o       (count_hit),
+      .read_only_o (count_read_only),
+      .rdata_o     (tenant_count_rdata),
+      .bw_evt_i    (bw_evt_i),
+      .lat_sample_i(lat_sample_i)
+  );
 
   // ---- ECC -------------------------------------------------------------------
 
@@ -434,6 +398,7 @@ module stk_regs #(
         .wdata_i        (wdata),
         .commit_i       (commit_write && wdata[COMMIT_ERASURE+c]),
         .over_limit_o   (erasure_over[c]),
+        .eight_lanes_o  (erasure_eight[c]),
         .mask_rdata_o   (mask_rdata[c]),
         .count_rdata_o  (count_rdata[c]),
         .mask_o         (erasure_mask_o[c]),
@@ -453,6 +418,8 @@ module stk_regs #(
   logic [         IRQ_W-1:0] irq_event;
   logic                      init_fail_q;
   logic [        NUM_CH-1:0] erasure_full_q;
+  logic [        NUM_CH-1:0] record_overflow_q;
+  logic [        NUM_CH-1:0] ref_overrun_q;
   logic [2*MAX_CHANNELS-1:0] phy_error_q;
   logic [2*MAX_CHANNELS-1:0] phy_error_event;
 
@@ -468,9 +435,13 @@ module stk_regs #(
         end
       end
     end
+    irq_event[IRQ_LOG_OVERFLOW] = elog_overflow_i;
+    irq_event[IRQ_RECORD_OVERFLOW] = |(record_overflow_i & ~record_overflow_q);
     irq_event[IRQ_PHY_ERROR] = (|phy_missing_i) || (|phy_spurious_i);
     irq_event[IRQ_INIT_FAIL] = init_fail_i && !init_fail_q;
     irq_event[IRQ_ERASURE_FULL] = |(erasure_full_i & ~erasure_full_q);
+    irq_event[IRQ_REFRESH_OVERRUN] = |(ref_overrun_i & ~ref_overrun_q);
+    irq_event[IRQ_SCRUB_PASS] = |scrub_pass_i;
   end
 
   always_comb begin
@@ -482,11 +453,13 @@ module stk_regs #(
   // A clear and an event in the same cycle leave the bit set
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      irq_status_q   <= '0;
-      irq_enable_q   <= '0;
-      init_fail_q    <= 1'b0;
-      erasure_full_q <= '0;
-      phy_error_q    <= '0;
+      irq_status_q      <= '0;
+      irq_enable_q      <= '0;
+      init_fail_q       <= 1'b0;
+      erasure_full_q    <= '0;
+      record_overflow_q <= '0;
+      ref_overrun_q     <= '0;
+      phy_error_q       <= '0;
     end else begin
       irq_status_q <= ((irq_status_q & ~({IRQ_W{irq_status_write}} & wdata[IRQ_W-1:0])) |
                        irq_event) & IRQ_MASK;
@@ -495,6 +468,8 @@ module stk_regs #(
       end
       init_fail_q <= init_fail_i;
       erasure_full_q <= erasure_full_i;
+      record_overflow_q <= record_overflow_i;
+      ref_overrun_q <= ref_overrun_i;
       phy_error_q    <= (phy_error_q & ~({2 * MAX_CHANNELS{phy_error_write}} &
                                          wdata[2*MAX_CHANNELS-1:0])) | phy_error_event;
     end
@@ -549,8 +524,12 @@ module stk_regs #(
       PAGE_MAP:    rdata = map_rdata;
       PAGE_TENANT: rdata = map_rdata;
       PAGE_PORT:   rdata = map_rdata;
-      PAGE_QOS:    rdata = APB_DATA_W'(quantum_shadow_q[qos_idx]);
+      PAGE_QOS:    rdata = qos_rdata;
       PAGE_ECC:    rdata = ecc_rdata;
+      PAGE_POWER:  rdata = power_rdata;
+      PAGE_COUNT:  rdata = tenant_count_rdata;
+      PAGE_HIST0:  rdata = tenant_count_rdata;
+      PAGE_HIST1:  rdata = tenant_count_rdata;
       default:     rdata = '0;
     endcase
   end
@@ -585,15 +564,21 @@ module stk_regs #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    (write_access && sel_global && word == WORD_COMMIT && write_error) |=>
                    !timing_commit_o && $stable(
-      quantum_active_q
+      qos_cfg_o
   ));
   a_irq_level :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    irq_o == ((irq_status_q & irq_enable_q) != '0));
-  for (genvar t = 0; t < NUM_TENANTS; t++) begin : g_quantum_check
-    a_quantum_legal :
+  a_paddr_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (apb_req_i.psel && !apb_req_i.penable) |=> $stable(
+      apb_req_i.paddr
+  ));
+  for (genvar c = 0; c < NUM_CH; c++) begin : g_erasure_check
+    a_eight_lanes_need_record :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     quantum_active_q[t] != '0 && quantum_shadow_q[t] != '0);
+                     (commit_write && wdata[COMMIT_ERASURE+c]) |->
+                     !erasure_over[c] && (!erasure_eight[c] || record_complete[c]));
   end
   a_map_write_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (write_en && map_reg) |-> idle_i);

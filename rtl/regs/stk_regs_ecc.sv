@@ -12,6 +12,7 @@ module stk_regs_ecc (
     input  logic                    [    stk_pkg::APB_DATA_W-1:0] wdata_i,
     input  logic                                                  commit_i,
     output logic                                                  over_limit_o,
+    output logic                                                  eight_lanes_o,
     output logic                    [    stk_pkg::APB_DATA_W-1:0] mask_rdata_o,
     output logic                    [    stk_pkg::APB_DATA_W-1:0] count_rdata_o,
     output stk_pkg::stk_lane_mask_t                               mask_o,
@@ -53,6 +54,7 @@ module stk_regs_ecc (
   // exact in every cycle and the count stays off the PSLVERR path.
   logic [LANE_COUNT_W-1:0] lane_count;
   logic                    over_limit_q;
+  logic                    eight_lanes_q;
 
   // Balanced adder tree, stored as a heap
   function automatic logic [LANE_COUNT_W-1:0] count_lanes(input stk_lane_mask_t mask);
@@ -70,15 +72,18 @@ module stk_regs_ecc (
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      shadow_q     <= '0;
-      over_limit_q <= 1'b0;
+      shadow_q      <= '0;
+      over_limit_q  <= 1'b0;
+      eight_lanes_q <= 1'b0;
     end else begin
-      shadow_q     <= shadow_d;
-      over_limit_q <= (32'(lane_count) > MAX_ERASURES);
+      shadow_q      <= shadow_d;
+      over_limit_q  <= (32'(lane_count) > MAX_ERASURES);
+      eight_lanes_q <= (32'(lane_count) == MAX_ERASURES);
     end
   end
 
-  assign over_limit_o = over_limit_q;
+  assign over_limit_o  = over_limit_q;
+  assign eight_lanes_o = eight_lanes_q;
 
   // ---- Commit ----------------------------------------------------------------
   // A commit made while the decoder is still switching masks waits in

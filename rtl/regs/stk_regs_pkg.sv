@@ -26,7 +26,11 @@ package stk_regs_pkg;
     PAGE_TENANT = 4'h4,
     PAGE_PORT   = 4'h6,
     PAGE_QOS    = 4'h7,
-    PAGE_ECC    = 4'h8
+    PAGE_ECC    = 4'h8,
+    PAGE_POWER  = 4'h9,
+    PAGE_COUNT  = 4'hA,
+    PAGE_HIST0  = 4'hB,
+    PAGE_HIST1  = 4'hC
   } stk_reg_page_e;
 
   // ---- Global page -----------------------------------------------------------
@@ -59,13 +63,17 @@ package stk_regs_pkg;
   localparam int unsigned STATUS_MAP_CONFLICT = 12;
   localparam int unsigned STATUS_IDLE = 13;
 
-  localparam int unsigned IRQ_W = 7;
+  localparam int unsigned IRQ_W = 9;
   localparam int unsigned IRQ_UNCORRECTABLE = 0;
   localparam int unsigned IRQ_POISON = 1;
+  localparam int unsigned IRQ_LOG_OVERFLOW = 2;
+  localparam int unsigned IRQ_RECORD_OVERFLOW = 3;
   localparam int unsigned IRQ_PHY_ERROR = 4;
   localparam int unsigned IRQ_INIT_FAIL = 5;
   localparam int unsigned IRQ_ERASURE_FULL = 6;
-  localparam logic [IRQ_W-1:0] IRQ_MASK = 7'b111_0011;
+  localparam int unsigned IRQ_REFRESH_OVERRUN = 7;
+  localparam int unsigned IRQ_SCRUB_PASS = 8;
+  localparam logic [IRQ_W-1:0] IRQ_MASK = 9'h1FF;
 
   localparam int unsigned PHY_ERROR_MISSING = 0;
   localparam int unsigned PHY_ERROR_SPURIOUS = 4;
@@ -210,6 +218,111 @@ package stk_regs_pkg;
     CNT_POISON        = 2'd2,
     CNT_PHY_ERROR     = 2'd3
   } stk_counter_e;
+
+  // ---- QoS page --------------------------------------------------------------
+  // Word bits 5:3 select the group and bits 2:0 the tenant or the scalar.
+
+  localparam int unsigned QOS_GROUP_W = 3;
+
+  typedef enum logic [QOS_GROUP_W-1:0] {
+    QOS_QUANTUM     = 3'd0,
+    QOS_TOKEN_RATE  = 3'd1,
+    QOS_TOKEN_DEPTH = 3'd2,
+    QOS_TENANT      = 3'd3,
+    QOS_SCALAR      = 3'd4,
+    QOS_PORT_CAP    = 3'd5
+  } stk_qos_group_e;
+
+  typedef enum logic [2:0] {
+    QOS_STARVE_CAP = 3'd0,
+    QOS_LC_RESERVE = 3'd1,
+    QOS_AGE_CAP_LC = 3'd2,
+    QOS_AGE_CAP_RD = 3'd3,
+    QOS_AGE_CAP_WR = 3'd4,
+    QOS_WR_BATCH   = 3'd5,
+    QOS_LC_POLICY  = 3'd6
+  } stk_qos_scalar_e;
+
+  localparam int unsigned TENANT_QOS_WC = 0;
+  localparam int unsigned TENANT_QOS_LC = 1;
+  localparam int unsigned TENANT_QOS_CAP = 8;
+  localparam int unsigned WR_BATCH_HIGH = 0;
+  localparam int unsigned WR_BATCH_LOW = 8;
+  localparam int unsigned WR_BATCH_MIN = 16;
+  localparam int unsigned LC_POLICY_PASS = 16;
+  localparam int unsigned PORT_CAP_WR = 16;
+
+  localparam int unsigned QUEUE_ENTRIES = 64;
+  localparam int unsigned LC_RESERVE_MAX = 32;
+  localparam int unsigned RD_SLOTS_MAX = 128;
+  localparam int unsigned WR_LINES_MAX = 64;
+
+  // ---- Power and scrub page --------------------------------------------------
+
+  typedef enum logic [REG_WORD_W-1:0] {
+    WORD_POWER_CTRL     = 6'd0,
+    WORD_PD_IDLE        = 6'd1,
+    WORD_SR_IDLE        = 6'd2,
+    WORD_POWER_STATUS   = 6'd3,
+    WORD_SCRUB_CTRL     = 6'd8,
+    WORD_SCRUB_INTERVAL = 6'd9,
+    WORD_SCRUB_RANGE    = 6'd10,
+    WORD_SCRUB_PASSES   = 6'd12,
+    WORD_ELOG_STATUS    = 6'd16,
+    WORD_ELOG_ADDR      = 6'd17,
+    WORD_ELOG_INFO      = 6'd18,
+    WORD_ELOG_POP       = 6'd19,
+    WORD_ELOG_DROPS     = 6'd20,
+    WORD_POISON_STATUS  = 6'd24,
+    WORD_POISON_CTRL    = 6'd25
+  } stk_power_word_e;
+
+  localparam int unsigned POWER_PD_EN = 0;
+  localparam int unsigned POWER_SR_EN = 1;
+  localparam int unsigned POWER_SR_REQ = 2;
+  localparam int unsigned PD_IDLE_W = 16;
+  localparam int unsigned SR_IDLE_W = 24;
+  localparam int unsigned SCRUB_INTERVAL_W = 24;
+  localparam int unsigned SCRUB_LAST = 16;
+  localparam int unsigned ELOG_COUNT_W = 6;
+  localparam int unsigned ELOG_DEPTH = 32;
+  localparam int unsigned ELOG_HEAD_VALID = 8;
+
+  localparam stk_power_cfg_t POWER_CFG_RESET = '{
+      pd_enable  : 1'b0,
+      pd_idle    : 16'd64,
+      sr_enable  : 1'b0,
+      sr_idle    : 24'd65536,
+      sr_request : 1'b0
+  };
+
+  localparam stk_scrub_cfg_t SCRUB_CFG_RESET = '{
+      enable    : 1'b0,
+      interval  : 24'd4096,
+      row_first : 15'd0,
+      row_last  : 15'h7FFF
+  };
+
+  // ---- Tenant counter pages --------------------------------------------------
+  // Words 0 to 31 of the counter page hold four words per tenant. Histogram
+  // bin b of tenant t is at 0xB00 + 0x40 t + 4 b, over two pages.
+
+  localparam logic [REG_WORD_W-1:0] WORD_CNT_CTRL = 6'd32;
+  localparam logic [REG_WORD_W-1:0] WORD_HIST_EDGE = 6'd33;
+  localparam int unsigned CNT_CTRL_SNAPSHOT = 0;
+  localparam int unsigned CNT_CTRL_CLEAR = 1;
+  localparam int unsigned LINE_COUNT_W = 48;
+  localparam int unsigned HIST_BINS = 16;
+  localparam int unsigned HIST_BIN_W = 4;
+  localparam int unsigned HIST_COUNT_W = 32;
+  localparam int unsigned HIST_EDGE_W = 16;
+
+  typedef enum logic [1:0] {
+    LINES_RD_LO = 2'd0,
+    LINES_RD_HI = 2'd1,
+    LINES_WR_LO = 2'd2,
+    LINES_WR_HI = 2'd3
+  } stk_lines_word_e;
 
   /* verilator lint_on UNUSEDPARAM */
 
