@@ -16,20 +16,34 @@ PRE, PREA, REFAB, REFPB, RD, RDA, WR and WRA of the channel. A row picker and a
 column picker run in every cycle, so one row command and one column command can
 issue together. Age is kept in an age matrix, and every entry keeps registered
 bank, row-hit, dependency and phase state, so neither picker compares addresses.
-Read tags leave through a FIFO that is popped exactly RL cycles after the RD.
+Both pickers rank their candidates by priority levels before age: age caps, the
+latency class and the read/write batch direction (section 8). Read tags leave
+through a FIFO that is popped exactly ``rl_i`` cycles after the RD.
 
 .. code-block:: text
 
     enq_req_i ──> entry fields ──> enqueue stage ──> dep_q, hit_q
                                    (compare, bypass)      │
-    ready_now_i ──> column picker (age select) ──> col_cmd_o, wr_issue_o
+    ready_now_i ──> column picker (rank select) ──> col_cmd_o, wr_issue_o
                           │                                └──> tag FIFO ──> rd_return_*
     ready_next_i ──> row picker (age select) ──> command register ──> row_cmd_o
 
-The modules are ``stk_sched`` (queue, enqueue stage, column picker, credits),
-``stk_sched_age`` (age matrix and oldest-first selects), ``stk_sched_row``
-(row command register, refresh, idle close) and ``stk_sched_rdret`` (read-return
-FIFO on a delay line of the issue strobe).
+The modules are listed below.
+
+===================== ==========================================================
+Module                Contents
+===================== ==========================================================
+``stk_sched``         Entry state, enqueue stage, dependency and row-hit
+                      updates, picked-entry fields, credits, occupancy outputs
+``stk_sched_cand``    Column and row candidate vectors and their priority levels
+``stk_sched_pick``    Column select by level and then age
+``stk_sched_age``     Age matrix and the oldest-first selects of the row picker
+                      and the bank reservation
+``stk_sched_row``     Row command register, refresh, idle close
+``stk_sched_policy``  Entry ages, batch direction, activate window
+``stk_sched_resv``    Bank reservation for the oldest age-capped entry
+``stk_sched_rdret``   Read-return FIFO on a delay line of the issue strobe
+===================== ==========================================================
 
 2 Ports
 =======
@@ -56,17 +70,26 @@ Port                      Dir  Meaning
 ``row_cmd_o``             out  Issued row command, with its slot.
 ``col_cmd_o``             out  Issued column command, with its slot.
 ``idle_close_i``          in   IDLE_CLOSE register, 0 disables the timeout.
-``rl_i``                  in   RL in controller cycles (2 to 31).
+``rl_i``                  in   Read-return delay in controller cycles, 1 to 33
+                               (RL + 2 in the channel, section 10).
+``sched_cfg_i``           in   Committed scheduler policy (``stk_sched_cfg_t``),
+                               may change in any cycle.
+``t_faw_i``               in   Active T_FAW in DRAM clocks (section 8.3).
 ``rsp_credit_return_i``   in   One line left the channel response buffer.
 ``rmw_free_i``            in   ``stk_rmw`` released an RMW old-data slot.
 ``wbuf_free_i``           in   ``stk_rmw`` read an entry's write data.
 ``wr_issue_o``            out  Entry and old-data slot of the WR or WRA issued
                                in this cycle.
-``rmw_done_i``            in   The old line of an RMW entry is in the RMW buffer.
+``rmw_done_i``            in   The old line of an RMW entry is in the RMW buffer,
+                               or with ``skip`` a scrub retires without a write.
 ``rd_return_valid_o``     out  A read line is due from the PHY in this cycle.
 ``rd_return_tag_o``       out  Tag of that line.
 ``idle_o``                out  No entry is allocated and no read is in flight.
 ``busy_o``                out  At least one entry waits for its final command.
+``bank_pending_o[b]``     out  Some entry waits for its final command in bank b
+                               (registered, one cycle behind).
+``tenant_count_o[t]``     out  Entries held by tenant t (registered, section 11).
+``free_count_o``          out  Free entries (registered, section 11).
 ========================= ==== =================================================
 
 3 Queue
@@ -83,11 +106,15 @@ Field           Meaning
 alloc           Storage and write-buffer line are in use
 pend            The final command has not issued
 settled         Dependency vector and row-hit bit have been computed
-kind            Read, write or RMW (a write with ``partial`` set)
+kind            Read, write or RMW (a write with ``partial`` set, scrubs included)
 phase           READ (waits for its RD), WAIT (RMW waits for its old line) or
                 WRITE (waits for its WR)
 bank, row, col  Line address
 port, slot      Host port and response slot, copied into the read tag
+tenant          Tenant of the request, counted in ``tenant_count_o``
+lc              Latency class (``req.lc``, set by admission)
+scrub           Scrub entry, copied into the read tag
+age             Cycles since enqueue, saturating at 4,095 (section 8.1)
 rmw_slot        Old-data slot taken by the RMW read
 hit             The bank is open on the entry's row
 dep             One bit per entry that must issue its final command first
@@ -102,8 +129,9 @@ an RMW is its WR or WRA. An RMW issues its RD first and then moves to WAIT.
 ``enq_ready_o`` and ``enq_entry_o`` are registered and name the lowest free
 entry. In the first cycle after reset they are 1 and 0. A read entry is freed
 when its RD issues. A write or RMW entry is freed when ``wbuf_free_i`` names it,
-because its write-buffer line is in use until then. An entry freed at the end
-of cycle N is offered from cycle N + 2.
+because its write-buffer line is in use until then. A skipped scrub is freed
+at its ``rmw_done_i`` (section 9). An entry freed at the end of cycle N is
+offered from cycle N + 2.
 
 4 Enqueue and same-address order
 ================================
@@ -126,7 +154,10 @@ the compare, and one whose final command issued earlier is no longer pending.
 So a release in the cycle of the compare, or in the enqueue cycle, never leaves
 a stale bit. A release clears the entry's bit in every dependency vector in the
 same cycle. Because an RMW's final command is its WR, an RMW holds its
-dependents until its write has issued.
+dependents until its write has issued. A scrub that is skipped releases its
+dependents in the cycle of its ``rmw_done_i``, as a final command would. The
+priority levels of section 8 only reorder entries that are free of
+dependencies, so this rule holds whatever the policy registers hold.
 
 An entry with any dependency bit set issues no command, and the row picker
 opens no row for it. A dependency names only older entries of the same line,
@@ -163,16 +194,32 @@ In each cycle, an entry is a column candidate when all of the following hold:
 
 * it is pending and settled, its dependency vector is clear and its hit bit is
   set,
-* its bank is not skipped (section 6.2),
+* its bank is not skipped (section 6.2) and the bank reservation does not
+  block it (section 8.4),
 * for phase READ, ``ready_now_i[bank].rd.ok`` is set and a credit is free (a
   response credit for a read, an old-data slot for an RMW),
 * for phase WRITE, ``ready_now_i[bank].wr.ok`` is set,
 * ``enable_i`` is high and ``hold_i`` is low.
 
-The oldest candidate issues, at the slot given by ``ready_now_i``. The picker
-adds no gap of its own, so column commands can issue in consecutive cycles. Age caps, write batching and the latency class will add priority
-levels ahead of age. Until then nothing bounds the wait of an entry whose row
-is kept closed by younger row hits.
+The candidate of the highest level issues, the oldest one within the level, at
+the slot given by ``ready_now_i``. The levels are listed below, highest first.
+Every column candidate hits its open row, so the row-hit level of the
+architecture is implied.
+
+===== ===================================================================
+Level Entries
+===== ===================================================================
+3     Age-capped entries (section 8.1)
+2     Latency-class plain reads
+1     Entries whose next command is in the batch direction (section 8.2)
+0     All other candidates
+===== ===================================================================
+
+The level of an entry is formed from registered state only, and
+``stk_sched_pick`` ranks every pair of entries by level and then by the age
+matrix, so the select that follows the readiness inputs has the depth of a
+plain oldest-first select. The picker adds no gap of its own, so column
+commands can issue in consecutive cycles.
 
 6.2 Skipped banks
 -----------------
@@ -238,10 +285,14 @@ The row picker chooses, in this order:
    command from its second urgent cycle on (section 6.2).
 2. A refresh that is not urgent, in the same way, but only while the banks it
    covers hold no pending entry.
-3. For the oldest pending, settled and dependency-free entry that does not hit
-   and is not waiting for its old line, an ACT when its bank is closed, or a
-   PRE when its bank is open on a row that no issuable entry hits (section
-   7.3). Entries whose command is not ready in the next cycle are passed over.
+3. For a pending, settled and dependency-free entry that does not hit and is
+   not waiting for its old line, an ACT when its bank is closed, or a PRE when
+   its bank is open on a row that no issuable entry hits (section 7.3). Among
+   such entries the latency class goes first, then age-capped entries, then
+   the oldest. Entries whose command is not ready in the next cycle, entries
+   that the bank reservation blocks (section 8.4) and, while the activate
+   window is held (section 8.3), ACTs of entries outside the latency class are
+   passed over.
 4. A PRE of an open bank that no pending entry has hit for ``idle_close_i``
    cycles (lowest bank first). An ``idle_close_i`` of 0 disables this.
 
@@ -254,8 +305,8 @@ commands are not issued here.
 
 A pending, settled entry that hits the open row keeps that row open against
 older entries of the bank only while it can issue. It can issue when its
-dependency vector is clear and, for an RMW in phase READ, an old-data slot is
-free. A hit in phase WAIT or WRITE keeps the row. The rule is needed because an
+dependency vector is clear, the bank reservation does not block it and, for an
+RMW in phase READ, an old-data slot is free. A hit in phase WAIT or WRITE keeps the row. The rule is needed because an
 RMW that holds the last old-data slot and needs another row of the bank would
 otherwise wait forever for an RMW read on the open row, which in turn waits for
 that slot. Entries that depend on such a read hit the same row, so they must
@@ -277,7 +328,142 @@ still issue an RDA or WRA to the bank (section 6.2), and the PRE is then
 dropped. Otherwise the row picker never chooses a PRE for a bank with an
 issuable hit, and the column picker skips the bank of a registered PRE.
 
-8 Writes and read-modify-write
+8 Policies
+==========
+
+8.1 Ages and age caps
+---------------------
+
+Each entry counts the cycles since its enqueue in a 12-bit counter that
+saturates at 4,095. Its cap is selected from ``sched_cfg_i`` as listed below.
+The compare is registered, so an entry enqueued in cycle N with cap C is
+age-capped from cycle N + C + 2, and a new cap takes effect one cycle after
+``sched_cfg_i`` changes.
+
+================================ ===================
+Entry                            Cap
+================================ ===================
+Latency class (``lc`` set)       AGE_CAP_LC
+Other plain reads                AGE_CAP_RD
+Other writes, RMWs and scrubs    AGE_CAP_WR
+================================ ===================
+
+8.2 Read/write batching
+-----------------------
+
+A registered direction bit selects read mode or write mode, and the column
+picker gives the entries of that direction level 1 (section 6.1). It is a
+priority level and not a filter, so a command of the other direction still
+issues when no command of the batch direction can. Reads are the pending plain
+reads, and writes are the pending writes, RMWs and scrubs, whatever their
+phase. Both counts are registered from the entry state of the previous cycle,
+and a batch counter counts the WR and WRA commands issued since write mode was
+entered, saturating at 127. The rules are listed below, evaluated in every
+cycle in this order.
+
+================================= ====================================================
+Condition                         Next direction
+================================= ====================================================
+A latency-class read is pending   Read mode. Write mode is neither kept nor entered.
+with an age of LC_WAIT or more
+Read mode, and writes reach       Write mode, and the batch counter restarts at 0
+WR_BATCH.HIGH, or no read and at
+least one write is pending, or an
+age-capped write is pending
+Write mode, and no write is       Read mode
+pending, or writes are at or
+below WR_BATCH.LOW and the batch
+counter has reached MIN_BATCH
+================================= ====================================================
+
+A column command issued in cycle N is seen by the counts in cycle N + 2, so the
+direction it causes holds from cycle N + 3. The latency-class condition is also
+registered, so it acts one cycle after the read's age reaches LC_WAIT.
+
+8.3 Activate held for the latency class
+---------------------------------------
+
+While a latency-class entry waits for an activate (it is pending, settled and
+free of dependencies, it does not hit and it is not waiting for its old line),
+the row picker chooses no ACT for any other entry when three ACTs already lie in
+the four-activate window of the ACT being chosen. The fourth ACT of the window
+is so kept free for the latency class. The window is counted in controller
+cycles. A command chosen in cycle N issues in cycle N + 1 at the earliest, and
+an ACT issued k cycles earlier can fall within T_FAW of it while 4k − 3 < T_FAW,
+so the window holds the registered row command when it is an ACT (counted
+whether or not it issues) and the ACTs issued in the last W − 1 cycles, with
+W = floor((T_FAW + 2) / 4) taken from ``t_faw_i``. The count can only be larger
+than the DRAM's own, so the rule never lets a fourth ACT through.
+
+8.4 Bank reservation and bounded wait
+-------------------------------------
+
+When no reservation is in force, the oldest pending age-capped entry (r) is
+registered as reserved, and the reservation holds from the next cycle until r
+issues its final command or is skipped. Entries older than r are never blocked.
+Entries younger than r are blocked as listed below.
+
+====================================================== ===========================
+Command of a younger entry                             Blocked
+====================================================== ===========================
+Column command to the bank of r                        Always
+ACT or PRE for the bank of r                           Always
+ACT to any other bank                                  While r needs an ACT (it
+                                                       does not hit and is not
+                                                       waiting for its old line)
+RMW or scrub read to any bank                          While r is an RMW read
+====================================================== ===========================
+
+Two kinds of younger entries pass. A latency-class entry passes until
+LC_PASS_MAX of its commands that would otherwise have been blocked have issued
+during the reservation. An RMW entry in phase WRITE passes while r is an RMW
+read and no old-data slot is free, so that the slots it holds are freed. A
+blocked row hit does not keep its row open (section 7.3), so a stream of row
+hits cannot keep restarting the read-to-precharge wait of the bank. Column
+level 3 and row priority after the latency class then take r through its PRE,
+ACT and column command.
+
+The bound is built from the terms below, all in controller cycles.
+
+====== ===========================================================================
+Term   Value
+====== ===========================================================================
+C      Age cap of the entry (section 8.1), C_max the largest of the three caps
+P      LC_PASS_MAX
+G      ceil(max(T_RAS, T_RD2PRE, T_WR2PRE) / 4), column command or ACT to a legal PRE
+R      ceil(T_RP / 4)
+D      ceil(max(T_RCD_RD, T_RCD_WR) / 4)
+F      floor((T_FAW + 2) / 4), the activate window of section 8.3
+M      For an RMW or scrub, ``rl_i`` plus the cycles from the read return to
+       ``rmw_done_i``, plus 1. For other entries 0.
+Q      Queue depth (64)
+S      (P + 1)(G + 1) + R + D + F + M + 3, the service time of a reservation
+====== ===========================================================================
+
+A reservation of an entry with no older entry in its bank ends within S cycles
+of its start: up to P + 1 column commands restart the wait for the PRE, and the
+PRE, the ACT and the column command then follow with their own spacing and the
+one-cycle lookahead of the row picker. Older entries of the bank are not
+blocked and are served inside the reservation, each within S, and each entry
+is served in this way once. An entry is reserved at the latest after every
+reservation that started before it has ended, so every entry issues its final
+command within
+
+    W = C_max + 3 + Q · S
+
+cycles of its enqueue. The oldest pending entry, when it is reserved at its own
+cap, issues within C + 3 + S. The bound assumes that ``hold_i`` is low, that
+response credits return while plain reads wait for them, and that no refresh
+is urgent. Each cycle of ``hold_i`` adds one cycle, and each refresh adds
+ceil(T_RFC / 4) + S. At the reference timing set with the reset policy
+(C_max = 1,024, P = 4, G = 12, R = 5, D = 5, F = 6, M = 0) S is 84 cycles for a
+plain access.
+
+The bound is derived from the rules of this section. The form C + 3 + S is
+checked by the ``bounded`` phase of ``test-sched``, and W at four entries by the
+``live`` task of ``formal-sched`` (section 13). It is not proved at 64 entries.
+
+9 Writes and read-modify-write
 ==============================
 
 A WR or WRA is reported on ``wr_issue_o`` in the same cycle, with the entry and,
@@ -285,26 +471,84 @@ for an RMW, its old-data slot. An RMW issues its RD with a tag that has ``rmw``
 set and carries the entry and slot. After ``rmw_done_i`` names the entry it is
 in phase WRITE from the next cycle and issues its write like any write.
 
-9 Read return
-=============
+A scrub is an RMW entry with ``scrub`` set, and its read tag carries ``scrub``.
+When ``rmw_done_i`` names it with ``skip`` set, the entry retires in that cycle
+without a write: it stops being pending, its storage is freed and its
+dependents are released. ``stk_rmw`` sends no ``wbuf_free_i`` for a skipped
+entry and frees its old-data slot with ``rmw_free_i``. A skip is legal only for
+a scrub entry that waits for its old line. Because the scrub read carries no
+auto-precharge, its row stays open after a skip until the idle timeout closes
+it.
 
-Every RD and RDA pushes its tag into a 32-place FIFO, and the issue strobe
-enters a 31-stage delay line. ``rd_return_valid_o`` is the strobe delayed by
-``rl_i`` cycles, so it is high exactly RL cycles after the RD, and it pops the
-FIFO. The PHY's read-valid is never used. At one read per cycle and RL = 31 the
-FIFO holds at most 31 tags.
+10 Read return
+==============
 
-10 Timing
+Every RD and RDA pushes its tag into a 34-place FIFO, and the issue strobe
+enters a 33-stage delay line. ``rd_return_valid_o`` is the strobe delayed by
+``rl_i`` cycles and pops the FIFO. In the channel ``rl_i`` is RL + 2, because
+the command output and the read-data input are each registered once at the
+channel boundary, so it covers RL from 1 to 31. The PHY's read-valid is never
+used. At one read per cycle the FIFO holds at most 33 tags. Every tag carries
+``loc`` (bank group, bank, row and column of the entry) and ``scrub``.
+
+11 Occupancy outputs
+====================
+
+The outputs below are registered. They are computed from the allocated entries
+of the previous cycle plus the enqueue of that cycle, so a count can trail a
+release by one cycle but never trails an enqueue, and a check made with them
+never admits more than it should.
+
+====================== =======================================================
+Output                 Value in cycle N + 1
+====================== =======================================================
+``tenant_count_o[t]``  Entries allocated to tenant t in cycle N, plus 1 if the
+                       enqueue of cycle N is of tenant t
+``free_count_o``       Queue depth minus the entries allocated in cycle N,
+                       minus 1 for an enqueue in cycle N
+``bank_pending_o[b]``  Some entry of bank b waited for its final command in
+                       cycle N
+====================== =======================================================
+
+12 Timing
 =========
 
-The column loop (``ready_now_i``, candidate vector, age select, one-hot field
-select, ``col_cmd_o`` and the state updates) is one cycle. Its inputs besides
+The column loop (``ready_now_i``, candidate vector, select, one-hot field
+select, ``col_cmd_o`` and the state updates) is one cycle, so column commands
+to different banks can issue in consecutive cycles. Its inputs besides
 ``ready_now_i`` are registered, and the per-entry readiness is a 16-way select
-by the registered bank. The row picker works wholly from registered state, and
-so does the urgent-refresh mask of the column picker (section 6.2). The
-dependency compare has its own stage (section 4.1).
+by the registered bank. The steps taken to keep the policies off this loop are
+listed below.
 
-10.1 Synthesis
+============================== ===================================================
+Step                           Effect
+============================== ===================================================
+Registered age-capped bits     The 64 age compares end in flops (section 8.1)
+Registered direction and       The batch rules run on counts of the previous
+counts                         cycle (section 8.2)
+Levels from registered state   The column level of every entry is known before
+                               readiness arrives
+Rank matrix                    ``stk_sched_pick`` ranks every pair by level and
+                               age from registered state, so the select after
+                               the request vector is one AND-OR level as deep
+                               as a plain oldest-first select
+Registered pass limit          The LC_PASS_MAX compare of the reservation ends
+                               in a flop
+Registered window count        The activate window counts the registered row
+                               command, not the one that issues, so the row
+                               choice does not see ``ready_now_i``
+============================== ===================================================
+
+The row picker works from registered state and ``ready_next_i``, and so does
+the urgent-refresh mask of the column picker (section 6.2). The dependency
+compare has its own stage (section 4.1). The row select still applies its
+priority levels by masking the request vector, so at 64 entries the path from
+``ready_next_i`` through the row candidates and the row select to the row
+command register is the next one to shorten, for example with the rank matrix
+that the column select uses. The select is not split into group winners and a
+final pick.
+
+12.1 Synthesis
 --------------
 
 The scheduler is synthesized together with ``stk_bank``, which computes
@@ -314,76 +558,145 @@ channel. The synthesis harness ``dv/sched/syn/stk_sched_syn.sv`` connects the
 two, with the queue depth as a parameter, and ``dv/sched/syn/stk_sched_syn_small.sv``
 sets it to 16 entries. The harness is not part of the product. Both are listed
 in ``dv/sched/syn/stk_sched_syn.f``. The runs use the shared ASAP7 set-up at
-360 MHz (2,780 ps), in which every port keeps 30 percent of the period.
+360 MHz (2,780 ps), in which every port keeps 30 percent of the period. Port
+paths of the harness therefore have 40 percent of the period, less than the
+channel gives them, where ``enable_i``, ``ref_req_i`` and ``sched_cfg_i`` come
+from registers.
 
 The runs are listed below. Slack is before placement, setup at WC and hold at
-BC.
+BC. Each ran on a copy of the tree taken when it started.
 
-===================== ======= ========== ============ ========== ========== =========
-Top                   Entries Cells      Area (um^2)  Setup (ps) Reg to reg Hold (ps)
-===================== ======= ========== ============ ========== ========== =========
-stk_sched_syn         64      stopped    \-           \-         \-         \-
-stk_sched_syn_small   16      50,941     6,114        +130.0     +1,293.3   +32.3
-===================== ======= ========== ============ ========== ========== =========
+======================= ======= ========== ============ ========== ========== =========
+Top                     Entries Cells      Area (um^2)  Setup (ps) Reg to reg Hold (ps)
+======================= ======= ========== ============ ========== ========== =========
+stk_sched_syn (before)  64      130,958    15,816       −568.2     +17.3      +32.1
+stk_sched_syn (window)  64      175,060    21,099       −728.1     −728.1     +32.1
+stk_sched_syn           64      174,714    21,093       −140.6     +266.9     +32.1
+stk_sched_syn_small     16      49,276     6,179        +144.9     +235.7     +32.1
+======================= ======= ========== ============ ========== ========== =========
 
-The 16-entry run took 17 minutes of synthesis on a shared host, almost all of
-it in ABC technology mapping. The 64-entry run was stopped by its 50-minute
-limit after 46 minutes in ABC, which had been given 153,175 generic gates
-against 73,740 for the 16-entry run. It ran on the RTL before the urgent-refresh
-mask was registered, so it must be repeated, and timing closure at the shipped
-depth of 64 is not measured.
+The row marked before is the scheduler before the policies of section 8, on
+the same harness, for comparison. Its worst path runs from ``stk_bank`` to
+``col_cmd_o`` (a port path), and its worst register-to-register path has
++17.3 ps. The row marked window is this design with one difference: the
+activate window of section 8.3 was then counted in the cycle of the row choice
+by a chain of 63 saturating steps. That chain, from the active T_FAW register of
+``stk_bank`` through the count and the row candidates to the row command
+register, failed at −728.1 ps, and the count now has its own registered stage
+of groups of eight.
+
+At 64 entries the design as it stands fails only on a port-to-port path of the
+harness, from ``enable_i`` through the column picker to ``col_cmd_o``
+(−140.6 ps), which has 40 percent of the period. In the channel ``enable_i``
+comes from a register and ``col_cmd_o`` goes to a register, so this path is
+not the one the channel sees, but no run of the channel itself has been made.
+Every register-to-register path meets timing. The worst of them (+266.9 ps)
+starts at the phase register of an entry and ends at the row command register
+through the row candidates and the row select. The worst path into the
+scheduler from ``ref_req_i`` has +127.9 ps.
 
 At 16 entries the worst paths run from ``enable_i`` through the column picker
-to ``wr_issue_o`` and ``col_cmd_o`` (+130.0 ps). They are port-to-port paths
-of the harness, whose budget of 40 percent of the period is tighter than the
-channel gives them. The worst register-to-register path starts at
-``last_col_valid`` of ``stk_bank`` and ends at its ``auto_wait_q`` (+1,293.3 ps).
-An earlier 16-entry run failed at -80.8 ps from ``ref_req_i`` to ``col_cmd_o``,
-through the urgent-refresh mask of the column picker, which is why that mask is
-now registered.
+to ``col_cmd_o`` and ``wr_issue_o`` (+144.9 ps), port-to-port paths of the
+harness. The worst register-to-register path starts at a spacing register of
+``stk_bank`` and ends at the row command register through ``ready_next_i``
+and the row select (+235.7 ps). A 16-entry run of an earlier form of this
+design, which masked the column request vector by level before the age select
+and counted the issuing ACT in the activate window, failed at −428.1 ps from
+``ref_req_i`` to the row command register and at −418.1 ps from
+``sched_cfg_i`` to ``col_cmd_o``. That is why the levels are ranked from
+registered state and the pass limit and the window count are registered.
 
-The command is ``make synth SYN_TOP=stk_sched_syn_small SYN_F=dv/sched/syn/stk_sched_syn.f``
-(``SYN_TOP=stk_sched_syn`` for 64 entries).
+The commands are ``make synth SYN_TOP=stk_sched_syn_small SYN_F=dv/sched/syn/stk_sched_syn.f BUILD=build/sched``
+and, for 64 entries, ``make synth SYN_TOP=stk_sched_syn SYN_F=dv/sched/syn/stk_sched_syn.f BUILD=build/sched SYNTH_HIERARCHICAL=1``.
 
-11 Verification
+13 Verification
 ===============
 
-The checks and results are listed below.
+The checks are listed below. ``make test-sched`` runs seed 1 (``SCHED_SEED``
+selects another), and ``make formal-sched`` runs the three SymbiYosys tasks.
 
 =============== ===========================================================================
 Target          What it checks
 =============== ===========================================================================
 test-sched      Class-based Verilator testbench at 64 entries with a bank model (random
                 readiness, bank state from the issued commands), a refresh model, an
-                RMW and write-buffer model and an independent same-address order
-                reference. It checks the order of final commands, every request completed
-                exactly once, RMW read before write, tags at exactly RL, credits and
+                RMW and write-buffer model, an independent same-address order
+                reference and a policy model. It checks the order of final commands,
+                every request completed exactly once, RMW read before write, tags at
+                exactly ``rl_i`` with their entry, ``loc`` and ``scrub``, credits and
                 slots never exceeded, auto-precharge (section 6.3), R6 blocking, skipped
                 banks, readiness and slots, hold and enable, reset in mid-traffic with an
                 enqueue in the first cycle after it, a 5,000-cycle age bound and a
-                2,000-cycle progress watchdog. A directed phase queues 64 row hits and
-                checks 64 column commands in 64 consecutive cycles (measured: 64 in 64).
-                The directed phase ``rmwslot`` queues 16 RMWs to row A of one bank and one
-                RMW to row C, raises an urgent refresh of the bank once the 16 reads hold
-                every old-data slot, and requires all 17 to complete (section 7.3). It
-                also reports how many registered row commands were dropped because their
-                bank changed state (measured: 2 with seed 1, section 7.4).
-formal-sched    SymbiYosys at 4 entries, 2 response credits and 2 old-data slots, with
-                bank state, readiness, refresh, hold and enable free. abc pdr proves,
-                without a depth bound, that no column command issues while an older
-                same-line entry it depends on has not issued its final command, that
-                every command belongs to a pending entry in the right phase and
-                addresses its line, that a held entry is never offered, and that every
-                pending entry stays queued with its address, and that a PRE issues only
-                to an open bank and an ACT or REFPB only to a closed one. Requests are
-                limited to two banks, two rows and two columns. A cover task reaches
-                reads, writes and RMW writes that waited on a dependency, a full queue
-                and a registered PRE dropped because its bank closed.
+                2,000-cycle progress watchdog. Requests carry random tenants, 10 percent
+                latency class, and 30 percent of RMWs are scrubs, half of them skipped.
+                The policy model steps the batch direction (section 8.2), the age-capped
+                set and the occupancy outputs (section 11) from the entry events and
+                compares them with the design in every cycle of every phase.
+formal-sched    SymbiYosys at 4 entries, 2 response credits and 2 old-data slots.
+                Task ``prove``: bank state, readiness, refresh, hold, enable and
+                ``sched_cfg_i`` free in every cycle. abc pdr proves, without a depth
+                bound, that no column command issues while an older same-line entry it
+                depends on has not issued its final command or been skipped, that every
+                command belongs to a pending entry in the right phase and addresses its
+                line, that a held entry is never offered, that every pending entry stays
+                queued with its address, and that a PRE issues only to an open bank and
+                an ACT or REFPB only to a closed one. Requests are limited to two banks,
+                two rows and two columns, with the latency class and scrubs free.
+                Task ``live``: every command always ready, bank state from the issued
+                commands, no refresh or hold, credits back in the next cycle, old lines
+                and write-buffer frees within 2 cycles, caps of 2, 4 and 6 cycles,
+                LC_PASS_MAX 1 and T_FAW 8. abc pdr is asked to prove that every entry
+                issues its final command within the bound of section 8.4 (57 cycles).
+                It has not decided: the run stopped at its 30-minute limit in frame 55
+                with no counterexample, so the bound is not proved and the task fails.
+                Task ``cover`` reaches reads, writes and RMW writes that waited on a
+                dependency, a full queue and a registered PRE dropped because its bank
+                closed.
 =============== ===========================================================================
 
-The formal properties also run in simulation as concurrent assertions of
-``stk_sched`` (dependency completeness, no issue with a dependency, no issue of
-an entry that is not pending, free entry offered, hit bits exact, PRE to an
-open bank and ACT or REFPB to a closed one). Bounded
-starvation is not proved or tested, because it needs the age caps, which are
-not yet built.
+The directed phases of ``test-sched`` are listed below. Every expected value
+comes from the testbench's own model of the rules in this datasheet.
+
+=========== =================================================================================
+Phase       Stimulus and check
+=========== =================================================================================
+stream      64 row hits queued while issue is disabled give 64 column commands in 64
+            consecutive cycles
+rmwslot     The old-data slot deadlock of section 7.3 under urgent refresh; all 17 RMWs
+            complete
+colprio     Writes, reads and latency-class reads to one open row. Every column command
+            must be the model's choice by level and age (section 6.1).
+colaged     The same after the writes pass an age cap of 20 cycles, so level 3 is used
+rowprio     Misses to five closed banks (plain, age-capped write, two latency-class,
+            plain). The ACT order must follow the row priority of section 7.2.
+rowstrm     Misses to eight closed banks give eight ACTs in eight consecutive cycles
+lcact       A latency-class miss whose ACT is refused for 60 cycles and twelve other
+            misses. No other ACT may take the fourth place of a window (section 8.3),
+            and the window must reach three ACTs while the miss waits.
+bounded     A write to row 10 of a bank behind a stream of reads to row 3, one in three
+            of the latency class, with PRE legal only 4 quiet cycles after a column
+            command. The write must issue within C + 3 + S (section 8.4), no younger
+            column command except latency-class passes may reach the bank once the
+            reservation holds, and at most LC_PASS_MAX pass. A concurrent assertion in
+            ``tb_sched`` checks the running wait against the bound.
+idlescrb    A skipped scrub leaves its row open. The PRE of the idle timeout must issue
+            exactly IDLE_CLOSE + 2 cycles after the skip.
+batch       Random traffic at WR_BATCH 6, 2, 4. Write mode must be entered by the high
+            watermark and by an empty read queue, left at the low watermark, and held by
+            the minimum batch, all as the policy model predicts.
+lcwait      Random traffic at WR_BATCH 4, 1, 16 and LC_WAIT 10 with 5 percent latency
+            class. The latency-class turnaround must occur.
+aging       Random traffic to two banks with caps of 16, 40 and 60 cycles, LC_PASS_MAX 1
+            and a PRE gap of 3 cycles, so reservations are frequent
+=========== =================================================================================
+
+Mutants m14 (idle-close count) and m30 (bank mask of the registered row
+command) were applied to copies of ``stk_sched_row.sv``. ``idlescrb`` fails on
+m14, and ``rowstrm`` and ``lcact`` fail on m30.
+
+The concurrent assertions of the scheduler cover the same properties in
+simulation: dependency completeness, no issue with a dependency, no issue of an
+entry that is not pending, free entry offered, hit bits exact, PRE to an open
+bank and ACT or REFPB to a closed one, column level 3 served first, no command
+of an entry the reservation blocks, skips only for scrubs, and a one-hot
+reserved entry that is never itself blocked.

@@ -50,6 +50,9 @@ package stk_sched_tb_pkg;
     int     slot;
     int     entry;
     int     rmw_slot;
+    bit     lc;
+    bit     scrub;
+    int     tenant;
     state_e state;
     longint enq_cycle;
 
@@ -70,6 +73,7 @@ package stk_sched_tb_pkg;
     int     entry;
     bit     rmw;
     int     slot;
+    bit     skip;
   endclass
 
   // ==========================================================================
@@ -95,6 +99,17 @@ package stk_sched_tb_pkg;
     int    rl;
     int    idle_close;
     int    reset_at;
+    int    lc_pct;
+    int    scrub_pct;
+    int    pre_gap;
+    stk_sched_cfg_t sched;
+
+    function new();
+      lc_pct    = 0;
+      scrub_pct = 0;
+      pre_gap   = 0;
+      sched     = STK_SCHED_CFG_RESET;
+    endfunction
   endclass
 
   // ==========================================================================
@@ -111,6 +126,10 @@ package stk_sched_tb_pkg;
     stk_bank_ready_t now       [NUM_BANKS];
     stk_chan_ready_t chan_now;
     int              ready_pct;
+    int              pre_gap;
+    longint          cycle;
+    longint          col_at    [NUM_BANKS];
+    bit              act_block [NUM_BANKS];
 
     function new(tb_log log);
       this.log  = log;
@@ -120,8 +139,10 @@ package stk_sched_tb_pkg;
 
     function void reset();
       for (int b = 0; b < NUM_BANKS; b++) begin
-        open[b] = 1'b0;
-        row[b]  = 0;
+        open[b]      = 1'b0;
+        row[b]       = 0;
+        col_at[b]    = -1000;
+        act_block[b] = 1'b0;
       end
     endfunction
 
@@ -164,6 +185,22 @@ package stk_sched_tb_pkg;
         now[b]                   = random_bank();
         vif.ready_now_i[b]       = now[b];
         vif.ready_next_i[b]      = random_bank();
+        // A stand-in for read-to-precharge: PRE waits pre_gap cycles after
+        // the last column command of the bank.
+        if (pre_gap > 0) begin
+          if (cycle - col_at[b] <= longint'(pre_gap)) begin
+            now[b].pre.ok = 1'b0;
+            vif.ready_now_i[b].pre.ok = 1'b0;
+          end
+          if (cycle + 1 - col_at[b] <= longint'(pre_gap)) begin
+            vif.ready_next_i[b].pre.ok = 1'b0;
+          end
+        end
+        if (act_block[b]) begin
+          now[b].act.ok = 1'b0;
+          vif.ready_now_i[b].act.ok = 1'b0;
+          vif.ready_next_i[b].act.ok = 1'b0;
+        end
       end
       chan_now        = random_chan();
       vif.chan_now_i  = chan_now;
@@ -278,10 +315,11 @@ package stk_sched_tb_pkg;
       free_q.push_back(e);
     endfunction
 
-    function void add_done(longint due, int entry);
+    function void add_done(longint due, int entry, bit skip);
       timed_evt e = new();
       e.due   = due;
       e.entry = entry;
+      e.skip  = skip;
       done_q.push_back(e);
     endfunction
 
@@ -312,7 +350,8 @@ package stk_sched_tb_pkg;
       vif.rmw_done_i          = '0;
       vif.rsp_credit_return_i = credit_now;
       if (free_now != null) begin
-        vif.wbuf_free_i.valid = 1'b1;
+        // entry -1 frees only the old-data slot of a skipped scrub
+        vif.wbuf_free_i.valid = (free_now.entry >= 0);
         vif.wbuf_free_i.entry = ENTRY_W'(free_now.entry);
         vif.rmw_free_i.valid  = free_now.rmw;
         vif.rmw_free_i.slot   = RMW_SLOT_W'(free_now.slot);
@@ -320,6 +359,7 @@ package stk_sched_tb_pkg;
       if (done_now != null) begin
         vif.rmw_done_i.valid = 1'b1;
         vif.rmw_done_i.entry = ENTRY_W'(done_now.entry);
+        vif.rmw_done_i.skip  = done_now.skip;
       end
     endfunction
 
@@ -551,6 +591,28 @@ package stk_sched_tb_pkg;
 
     function sched_req on_return(stk_rd_tag_t tag);
       return_exp exp = returns.pop_front();
+      begin
+        int bank = exp.line >> 19;
+        int row = (exp.line >> 4) & 32'h7fff;
+        int column = exp.line & 32'hf;
+        if (int'({tag.loc.bank_group, tag.loc.bank}) != bank || int'(tag.loc.row) != row ||
+            int'(tag.loc.column) != column) begin
+          log.fail($sformatf(
+                   "return tag loc %0d/%0d/%0d, read was to %0d/%0d/%0d",
+                   {
+                     tag.loc.bank_group, tag.loc.bank
+                   },
+                   tag.loc.row,
+                   tag.loc.column,
+                   bank,
+                   row,
+                   column
+                   ));
+        end
+        if (tag.scrub != (exp.rmw_req != null && exp.rmw_req.scrub)) begin
+          log.fail($sformatf("return tag scrub=%0d does not match the request", tag.scrub));
+        end
+      end
       if (exp.rmw_req != null) begin
         sched_req r = exp.rmw_req;
         if (!tag.rmw || int'(tag.entry) != r.entry) begin
@@ -599,17 +661,30 @@ package stk_sched_tb_pkg;
       return null;
     endfunction
 
-    function void on_rmw_done(int entry);
+    function void on_rmw_done(int entry, bit skip);
       sched_req r = occupant[entry];
       if (r == null || r.kind != K_RMW || r.state != S_RMW_READ) begin
         log.fail($sformatf("model sent rmw_done for entry %0d not waiting for it", entry));
         return;
       end
       r.state = S_RMW_MERGED;
+      // A skipped scrub retires here with no write
+      if (skip) begin
+        remove(r);
+        r.state = S_DONE;
+        occupant[entry] = null;
+        completed++;
+      end
     endfunction
 
     function void on_free(timed_evt e);
-      sched_req r = occupant[e.entry];
+      sched_req r;
+      if (e.entry < 0) begin
+        rmw_slot_busy[e.slot] = 1'b0;
+        rmw_in_flight--;
+        return;
+      end
+      r = occupant[e.entry];
       if (r == null || r.state != S_WRITTEN) begin
         log.fail($sformatf("model freed entry %0d with no written request", e.entry));
         return;
@@ -625,6 +700,200 @@ package stk_sched_tb_pkg;
   endclass
 
   // ==========================================================================
+  // Policy model
+  // ==========================================================================
+  // Follows the entries by index and steps the batch direction register, the
+  // age-capped set, the latency-class turnaround and the exported counts one
+  // cycle at a time from the rules of the datasheet. Its registered values
+  // are compared with the design in every cycle.
+
+  class policy_model;
+    tb_log          log;
+    stk_sched_cfg_t cfg;
+    int             depth;
+    bit             pend         [];
+    bit             alloc        [];
+    bit             is_read      [];
+    bit             lc           [];
+    int             tenant       [];
+    int             bank         [];
+    longint         enq          [];
+    bit             aged_q       [];
+    bit             mode_q;
+    int             batch_q;
+    int             rd_q;
+    int             wr_q;
+    bit             lc_force_q;
+    int             exp_tenant   [NUM_TENANTS];
+    int             exp_free;
+    bit             exp_bank     [NUM_BANKS  ];
+    int             rd_entries   [$          ];
+    // events seen
+    int             enter_high;
+    int             enter_noread;
+    int             enter_aged;
+    int             leave_low;
+    int             leave_empty;
+    int             batch_held;
+    int             lc_turns;
+
+    function new(tb_log log, int depth);
+      this.log   = log;
+      this.depth = depth;
+      pend       = new[depth];
+      alloc      = new[depth];
+      is_read    = new[depth];
+      lc         = new[depth];
+      tenant     = new[depth];
+      bank       = new[depth];
+      enq        = new[depth];
+      aged_q     = new[depth];
+      cfg        = STK_SCHED_CFG_RESET;
+      reset();
+    endfunction
+
+    function void reset();
+      foreach (pend[e]) begin
+        pend[e]   = 1'b0;
+        alloc[e]  = 1'b0;
+        aged_q[e] = 1'b0;
+      end
+      mode_q     = 1'b0;
+      batch_q    = 0;
+      rd_q       = 0;
+      wr_q       = 0;
+      lc_force_q = 1'b0;
+      exp_free   = depth;
+      foreach (exp_tenant[t]) exp_tenant[t] = 0;
+      foreach (exp_bank[b]) exp_bank[b] = 1'b0;
+      rd_entries.delete();
+      enter_high   = 0;
+      enter_noread = 0;
+      enter_aged   = 0;
+      leave_low    = 0;
+      leave_empty  = 0;
+      batch_held   = 0;
+      lc_turns     = 0;
+    endfunction
+
+    function int age(int e, longint cycle);
+      longint a = cycle - enq[e] - 1;
+      return (a > 4095) ? 4095 : int'(a);
+    endfunction
+
+    function int cap(int e);
+      return lc[e] ? int'(cfg.age_cap_lc) : (is_read[e] ? int'(cfg.age_cap_rd) :
+                                                         int'(cfg.age_cap_wr));
+    endfunction
+
+    // Oldest pending age-capped entry, or -1
+    function int oldest_aged();
+      int best = -1;
+      foreach (pend[e]) begin
+        if (pend[e] && aged_q[e] && (best < 0 || enq[e] < enq[best])) best = e;
+      end
+      return best;
+    endfunction
+
+    function void compare(virtual stk_sched_tb_if vif);
+      if (vif.probe_write_mode !== mode_q) begin
+        log.fail($sformatf("batch direction %0d, model expects %0d", vif.probe_write_mode, mode_q));
+      end
+      if (32'(vif.free_count_o) != exp_free) begin
+        log.fail($sformatf("free_count_o %0d, model expects %0d", vif.free_count_o, exp_free));
+      end
+      foreach (exp_tenant[t]) begin
+        if (32'(vif.tenant_count_o[t]) != exp_tenant[t]) begin
+          log.fail(
+              $sformatf(
+              "tenant_count_o[%0d] %0d, model expects %0d", t, vif.tenant_count_o[t], exp_tenant[t]
+              ));
+        end
+      end
+      foreach (exp_bank[b]) begin
+        if (vif.bank_pending_o[b] !== exp_bank[b]) begin
+          log.fail(
+              $sformatf(
+              "bank_pending_o[%0d] %0d, model expects %0d", b, vif.bank_pending_o[b], exp_bank[b]));
+        end
+      end
+    endfunction
+
+    // One clock edge. finals retire pending entries, frees release storage,
+    // skips do both, and enq_entry (or -1) is this cycle's enqueue.
+    function void step(longint cycle, bit wr_fire, int finals[$], int frees[$], int enq_entry,
+                       sched_req enq_req);
+      bit enter;
+      bit leave;
+      bit next_mode;
+      bit write_aged = 1'b0;
+      bit lc_late = 1'b0;
+      int rd = 0;
+      int wr = 0;
+      foreach (pend[e]) begin
+        if (pend[e] && aged_q[e] && !is_read[e]) write_aged = 1'b1;
+      end
+      enter = (wr_q >= int'(cfg.wr_high)) || (rd_q == 0 && wr_q != 0) || write_aged;
+      leave = (wr_q == 0) || (wr_q <= int'(cfg.wr_low) && batch_q >= int'(cfg.wr_min_batch));
+      if (lc_force_q) next_mode = 1'b0;
+      else if (!mode_q && enter) next_mode = 1'b1;
+      else if (mode_q && leave) next_mode = 1'b0;
+      else next_mode = mode_q;
+      if (!mode_q && next_mode) begin
+        if (wr_q >= int'(cfg.wr_high)) enter_high++;
+        else if (rd_q == 0) enter_noread++;
+        else enter_aged++;
+      end
+      if (mode_q && !next_mode && !lc_force_q) begin
+        if (wr_q == 0) leave_empty++;
+        else leave_low++;
+      end
+      if (mode_q && lc_force_q) lc_turns++;
+      if (mode_q && !lc_force_q && wr_q != 0 && wr_q <= int'(cfg.wr_low) &&
+          batch_q < int'(cfg.wr_min_batch)) begin
+        batch_held++;
+      end
+
+      // registered values for the next cycle, from this cycle's state
+      exp_free = depth - (enq_entry >= 0 ? 1 : 0);
+      foreach (exp_tenant[t]) exp_tenant[t] = 0;
+      foreach (exp_bank[b]) exp_bank[b] = 1'b0;
+      if (enq_entry >= 0) exp_tenant[enq_req.tenant]++;
+      foreach (pend[e]) begin
+        if (alloc[e]) begin
+          exp_free--;
+          exp_tenant[tenant[e]]++;
+        end
+        if (pend[e]) begin
+          exp_bank[bank[e]] = 1'b1;
+          if (is_read[e]) rd++;
+          else wr++;
+          if (lc[e] && is_read[e] && age(e, cycle) >= int'(cfg.lc_wait)) lc_late = 1'b1;
+        end
+        aged_q[e] = pend[e] && (age(e, cycle) >= cap(e));
+      end
+      batch_q    = !mode_q ? 0 : ((wr_fire && batch_q != 127) ? batch_q + 1 : batch_q);
+      mode_q     = next_mode;
+      rd_q       = rd;
+      wr_q       = wr;
+      lc_force_q = lc_late;
+
+      // this cycle's events
+      foreach (finals[i]) pend[finals[i]] = 1'b0;
+      foreach (frees[i]) alloc[frees[i]] = 1'b0;
+      if (enq_entry >= 0) begin
+        pend[enq_entry]    = 1'b1;
+        alloc[enq_entry]   = 1'b1;
+        is_read[enq_entry] = (enq_req.kind == K_READ);
+        lc[enq_entry]      = enq_req.lc;
+        tenant[enq_entry]  = enq_req.tenant;
+        bank[enq_entry]    = enq_req.bank;
+        enq[enq_entry]     = cycle;
+      end
+    endfunction
+  endclass
+
+  // ==========================================================================
   // Environment
   // ==========================================================================
 
@@ -635,6 +904,7 @@ package stk_sched_tb_pkg;
     ref_model               refresh;
     buffer_model            buffers;
     order_ref               order;
+    policy_model            policy;
     phase_cfg               cfg;
     int                     depth;
     int                     rsp_depth;
@@ -655,6 +925,16 @@ package stk_sched_tb_pkg;
     int                     urgent_first_col;
     bit                     urgent_last       [NUM_BANKS];
     bit                     release_pending;
+    // command logs of the directed phases
+    int                     col_log_entry     [        $];
+    longint                 col_log_cycle     [        $];
+    int                     act_log_bank      [        $];
+    longint                 act_log_cycle     [        $];
+    longint                 pre_log_cycle     [        $];
+    bit                     prio_check;
+    int                     prio_checked;
+    longint                 skip_cycle;
+    bit                     force_skip;
 
     function new(virtual stk_sched_tb_if vif, int unsigned seed, int depth, int rsp_depth,
                  int rmw_depth);
@@ -668,6 +948,7 @@ package stk_sched_tb_pkg;
       refresh   = new(log);
       buffers   = new();
       order     = new(log, depth, rsp_depth, rmw_depth);
+      policy    = new(log, depth);
       age_bound = 5000;
     endfunction
 
@@ -683,6 +964,9 @@ package stk_sched_tb_pkg;
       r.column = $urandom_range(cfg.columns - 1);
       r.port = $urandom_range(MAX_PORTS - 1);
       r.slot = $urandom_range(127);
+      r.tenant = $urandom_range(NUM_TENANTS - 1);
+      r.lc = ($urandom_range(99) < 32'(cfg.lc_pct));
+      r.scrub = (r.kind == K_RMW) && ($urandom_range(99) < 32'(cfg.scrub_pct));
       return r;
     endfunction
 
@@ -691,7 +975,9 @@ package stk_sched_tb_pkg;
       p            = '0;
       p.write      = (r.kind != K_READ);
       p.partial    = (r.kind == K_RMW);
-      p.tenant     = TENANT_W'($urandom_range(NUM_TENANTS - 1));
+      p.tenant     = TENANT_W'(r.tenant);
+      p.lc         = r.lc;
+      p.scrub      = r.scrub;
       p.port       = PORT_W'(r.port);
       p.slot       = RSP_SLOT_W'(r.slot);
       p.bank_group = BG_W'(r.bank >> BA_W);
@@ -740,6 +1026,7 @@ package stk_sched_tb_pkg;
         end
       end
       drive_controls();
+      banks.cycle = log.cycle;
       banks.drive(vif);
       refresh.drive(vif);
       buffers.drive(vif, log.cycle);
@@ -765,10 +1052,16 @@ package stk_sched_tb_pkg;
       int           col_bank = int'({col.bank_group, col.bank});
       bit           col_rd = col.valid && (col.op == COL_RD || col.op == COL_RDA);
       bit           col_ap = col.op == COL_RDA || col.op == COL_WRA;
+      int           finals                                                        [        $];
+      int           frees                                                         [        $];
+      int           enq_entry = -1;
 
       for (int b = 0; b < NUM_BANKS; b++) begin
         urgent_now[b] = refresh.urgent && refresh.affects(b);
       end
+
+      policy.compare(vif);
+      if (prio_check && col.valid) check_col_priority(int'(vif.probe_col_entry));
 
       // ---- Status against the reference ------------------------------------
       if (vif.busy_o != (order.pending_total() > 0)) begin
@@ -796,9 +1089,15 @@ package stk_sched_tb_pkg;
               ));
         end
         if (due && vif.rd_return_valid_o) begin
-          sched_req r = order.on_return(vif.rd_return_tag_o);
+          sched_req r;
+          if (policy.rd_entries.size() == 0 ||
+              policy.rd_entries.pop_front() != int'(vif.rd_return_tag_o.entry)) begin
+            log.fail("return tag entry differs from the entry of its read at issue");
+          end
+          r = order.on_return(vif.rd_return_tag_o);
           if (r != null && r.kind == K_RMW) begin
-            buffers.add_done(log.cycle + longint'($urandom_range(14, 1)), r.entry);
+            buffers.add_done(log.cycle + longint'($urandom_range(14, 1)), r.entry,
+                             r.scrub && (force_skip || ($urandom_range(1) == 0)));
           end else if (r != null) begin
             buffers.rsp_held++;
           end
@@ -814,6 +1113,18 @@ package stk_sched_tb_pkg;
         col_count++;
         if (first_col < 0) first_col = log.cycle;
         last_col = log.cycle;
+        banks.col_at[col_bank] = log.cycle;
+        col_log_entry.push_back(int'(vif.probe_col_entry));
+        col_log_cycle.push_back(log.cycle);
+        if (col_rd) begin
+          policy.rd_entries.push_back(int'(vif.probe_col_entry));
+          if (policy.is_read[vif.probe_col_entry]) begin
+            finals.push_back(int'(vif.probe_col_entry));
+            frees.push_back(int'(vif.probe_col_entry));
+          end
+        end else begin
+          finals.push_back(int'(vif.wr_issue_o.entry));
+        end
         banks.check_slot(col_rd ? "RD" : "WR",
                          col_rd ? banks.now[col_bank].rd : banks.now[col_bank].wr, col.slot);
         if (!banks.open[col_bank]) begin
@@ -846,6 +1157,11 @@ package stk_sched_tb_pkg;
       // ---- Row command ------------------------------------------------------
       if (row.valid) begin
         last_progress = log.cycle;
+        if (row.op == ROW_ACT) begin
+          act_log_bank.push_back(row_bank);
+          act_log_cycle.push_back(log.cycle);
+        end
+        if (row.op == ROW_PRE) pre_log_cycle.push_back(log.cycle);
         case (row.op)
           ROW_ACT: begin
             banks.check_slot("ACT", banks.now[row_bank].act, row.slot);
@@ -893,8 +1209,20 @@ package stk_sched_tb_pkg;
       if (col.valid && col_ap) banks.open[col_bank] = 1'b0;
 
       // ---- Events applied at this edge --------------------------------------
-      if (buffers.free_now != null) order.on_free(buffers.free_now);
-      if (buffers.done_now != null) order.on_rmw_done(buffers.done_now.entry);
+      if (buffers.free_now != null) begin
+        if (buffers.free_now.entry >= 0) frees.push_back(buffers.free_now.entry);
+        order.on_free(buffers.free_now);
+      end
+      if (buffers.done_now != null) begin
+        sched_req r = order.occupant[buffers.done_now.entry];
+        if (buffers.done_now.skip && r != null) begin
+          finals.push_back(buffers.done_now.entry);
+          frees.push_back(buffers.done_now.entry);
+          buffers.add_free(log.cycle + longint'($urandom_range(6, 1)), -1, 1'b1, r.rmw_slot);
+          skip_cycle = log.cycle;
+        end
+        order.on_rmw_done(buffers.done_now.entry, buffers.done_now.skip);
+      end
       if (buffers.credit_now) order.rd_in_flight--;
       buffers.free_now = null;
       buffers.done_now = null;
@@ -906,8 +1234,10 @@ package stk_sched_tb_pkg;
           log.fail($sformatf("enq_entry_o %0d out of range", enq_req.entry));
         end else begin
           order.enqueue(enq_req, log.cycle);
+          enq_entry = enq_req.entry;
         end
       end
+      policy.step(log.cycle, col.valid && !col_rd, finals, frees, enq_entry, enq_req);
 
       // ---- Progress ---------------------------------------------------------
       urgent_last = urgent_now;
@@ -943,7 +1273,16 @@ package stk_sched_tb_pkg;
       refresh.reset();
       buffers.reset();
       order.reset();
-      vif.rl_i         = 5'(cfg.rl);
+      vif.rl_i        = 6'(cfg.rl);
+      vif.sched_cfg_i = cfg.sched;
+      vif.t_faw_i     = 8'd22;
+      policy.reset();
+      policy.cfg = cfg.sched;
+      col_log_entry.delete();
+      col_log_cycle.delete();
+      act_log_bank.delete();
+      act_log_cycle.delete();
+      pre_log_cycle.delete();
       vif.idle_close_i = 8'(cfg.idle_close);
       age_reported     = 1'b0;
       hold_left        = 0;
@@ -954,6 +1293,7 @@ package stk_sched_tb_pkg;
     function void configure(phase_cfg c);
       cfg                  = c;
       banks.ready_pct      = c.ready_pct;
+      banks.pre_gap        = c.pre_gap;
       buffers.drain_pct    = c.drain_pct;
       refresh.per_bank     = c.ref_per_bank;
       refresh.interval     = c.ref_interval;
@@ -1136,6 +1476,377 @@ package stk_sched_tb_pkg;
       end
     endtask
 
+
+    // ==========================================================================
+    // Directed policy phases
+    // ==========================================================================
+
+    // Column priority of the model: age-capped, latency-class read, batch
+    // direction, then age
+    function bit col_better(int a, int b);
+      bit dir_a = policy.mode_q ? !policy.is_read[a] : policy.is_read[a];
+      bit dir_b = policy.mode_q ? !policy.is_read[b] : policy.is_read[b];
+      if (policy.aged_q[a] != policy.aged_q[b]) return policy.aged_q[a];
+      if ((policy.lc[a] && policy.is_read[a]) != (policy.lc[b] && policy.is_read[b])) begin
+        return policy.lc[a] && policy.is_read[a];
+      end
+      if (dir_a != dir_b) return dir_a;
+      return policy.enq[a] < policy.enq[b];
+    endfunction
+
+    // Row priority of the model: latency class, age-capped, then age
+    function bit row_better(int a, int b);
+      if (policy.lc[a] != policy.lc[b]) return policy.lc[a];
+      if (policy.aged_q[a] != policy.aged_q[b]) return policy.aged_q[a];
+      return policy.enq[a] < policy.enq[b];
+    endfunction
+
+    // Every pending entry is a ready row hit in the priority phases
+    function void check_col_priority(int entry);
+      int best = -1;
+      foreach (policy.pend[e]) begin
+        if (policy.pend[e] && (best < 0 || col_better(e, best))) best = e;
+      end
+      prio_checked++;
+      if (best != entry) begin
+        log.fail($sformatf(
+                 "%s: column command for entry %0d, model expects entry %0d", cfg.name, entry, best
+                 ));
+      end
+    endfunction
+
+    function sched_req directed_req(kind_e kind, int bank, int row, int column, bit lc);
+      sched_req r = new();
+      r.kind   = kind;
+      r.bank   = bank;
+      r.row    = row;
+      r.column = column;
+      r.port   = 0;
+      r.slot   = column;
+      r.tenant = bank % NUM_TENANTS;
+      r.lc     = lc;
+      r.scrub  = 1'b0;
+      return r;
+    endfunction
+
+    task automatic directed_setup(string name, stk_sched_cfg_t sched);
+      phase_cfg c = new();
+      c.name             = name;
+      c.cycles           = 0;
+      c.banks            = NUM_BANKS;
+      c.rows             = 1;
+      c.columns          = 16;
+      c.ready_pct        = 100;
+      c.drain_pct        = 100;
+      c.hold_pct         = 0;
+      c.ref_interval     = 0;
+      c.ref_urgent_after = 1000;
+      c.ref_banks        = 1;
+      c.rl               = 8;
+      c.idle_close       = 0;
+      c.sched            = sched;
+      configure(c);
+      apply_reset(2);
+      disable_left = 0;
+    endtask
+
+    // Queued with issue disabled, so every entry settles before the pickers run
+    task automatic enqueue_held(sched_req list[$]);
+      disable_left = 100000;
+      foreach (list[i]) begin
+        cycle(list[i]);
+        if (!enq_now) log.fail($sformatf("%s: queue refused an enqueue", cfg.name));
+      end
+    endtask
+
+    function stk_sched_cfg_t quiet_policy();
+      stk_sched_cfg_t sc = STK_SCHED_CFG_RESET;
+      sc.age_cap_lc = 12'd4095;
+      sc.age_cap_rd = 12'd4095;
+      sc.age_cap_wr = 12'd4095;
+      sc.lc_wait    = 12'd4095;
+      sc.wr_high    = 7'd64;
+      return sc;
+    endfunction
+
+    // ---- Column priority levels ---------------------------------------------
+    // Writes, reads and latency-class reads to one open row. With aged set the
+    // writes pass their age cap before issue starts.
+    task automatic col_priority_phase(bit aged);
+      stk_sched_cfg_t sc = quiet_policy();
+      sched_req       list                [$];
+      if (aged) sc.age_cap_wr = 12'd20;
+      directed_setup(aged ? "colaged" : "colprio", sc);
+      for (int i = 0; i < 9; i++) begin
+        kind_e k = (i % 3 == 0) ? K_WRITE : K_READ;
+        list.push_back(directed_req(k, 0, 3, i, (i % 3 == 2)));
+      end
+      enqueue_held(list);
+      repeat (40) cycle();
+      prio_check   = 1'b1;
+      prio_checked = 0;
+      disable_left = 0;
+      drain(2000);
+      prio_check = 1'b0;
+      if (prio_checked != list.size()) begin
+        log.fail(
+            $sformatf(
+            "%s: %0d column commands checked, expected %0d", cfg.name, prio_checked, list.size()));
+      end
+      $display("phase %-8s %0d column commands in model priority order", cfg.name, prio_checked);
+    endtask
+
+    // ---- Row priority levels ------------------------------------------------
+    task automatic row_priority_phase();
+      stk_sched_cfg_t sc = quiet_policy();
+      sched_req       list                [$];
+      int             expect_bank         [$];
+      int             order_entry         [$];
+      sc.age_cap_wr = 12'd20;
+      directed_setup("rowprio", sc);
+      list.push_back(directed_req(K_READ, 0, 3, 0, 1'b0));
+      list.push_back(directed_req(K_WRITE, 1, 3, 0, 1'b0));
+      list.push_back(directed_req(K_READ, 2, 3, 0, 1'b1));
+      list.push_back(directed_req(K_READ, 3, 3, 0, 1'b0));
+      list.push_back(directed_req(K_WRITE, 4, 3, 0, 1'b1));
+      enqueue_held(list);
+      repeat (40) cycle();
+      foreach (policy.pend[e]) if (policy.pend[e]) order_entry.push_back(e);
+      // selection sort by the model's row priority
+      while (order_entry.size() > 0) begin
+        int best = 0;
+        foreach (order_entry[i]) if (row_better(order_entry[i], order_entry[best])) best = i;
+        expect_bank.push_back(policy.bank[order_entry[best]]);
+        order_entry.delete(best);
+      end
+      disable_left = 0;
+      drain(2000);
+      if (act_log_bank.size() != expect_bank.size()) begin
+        log.fail($sformatf(
+                 "rowprio: %0d ACTs, expected %0d", act_log_bank.size(), expect_bank.size()));
+      end else begin
+        foreach (expect_bank[i]) begin
+          if (act_log_bank[i] != expect_bank[i]) begin
+            log.fail($sformatf(
+                     "rowprio: ACT %0d to bank %0d, model expects bank %0d",
+                     i,
+                     act_log_bank[i],
+                     expect_bank[i]
+                     ));
+          end
+        end
+      end
+      $display("phase %-8s ACT order %p", cfg.name, act_log_bank);
+    endtask
+
+    // ---- Row commands back to back ------------------------------------------
+    // Misses to eight closed banks take eight ACTs in eight cycles, because
+    // the row picker chooses for another bank while a command is registered.
+    task automatic row_stream_phase();
+      sched_req list[$];
+      directed_setup("rowstrm", quiet_policy());
+      for (int i = 0; i < 8; i++) begin
+        list.push_back(directed_req(K_READ, ((i % 4) * 4) + (i / 4), 3, i, 1'b0));
+      end
+      enqueue_held(list);
+      repeat (3) cycle();
+      disable_left = 0;
+      drain(2000);
+      if (act_log_cycle.size() != 8 || act_log_cycle[7] - act_log_cycle[0] != 7) begin
+        log.fail($sformatf(
+                 "rowstrm: %0d ACTs over %0d cycles, expected 8 back to back",
+                 act_log_cycle.size(),
+                 act_log_cycle.size() > 0 ? act_log_cycle[$] - act_log_cycle[0] + 1 : 0
+                 ));
+      end
+      $display("phase %-8s %0d ACTs in %0d cycles", cfg.name, act_log_cycle.size(),
+               act_log_cycle.size() > 0 ? act_log_cycle[$] - act_log_cycle[0] + 1 : 0);
+    endtask
+
+    // ---- Activate held for a latency-class miss -----------------------------
+    // The latency-class read's bank refuses its ACT for a while. Meanwhile a
+    // non-latency-class ACT may not take the fourth place of the window.
+    task automatic lc_act_phase();
+      sched_req list                  [$];
+      int       window = (22 + 2) / 4;
+      int       lc_entry;
+      int       held = 0;
+      bit       lc_open = 1'b0;
+      int       seen = 0;
+      directed_setup("lcact", quiet_policy());
+      list.push_back(directed_req(K_READ, 0, 3, 0, 1'b1));
+      for (int b = 1; b < 13; b++) list.push_back(directed_req(K_READ, b, 3, 0, 1'b0));
+      banks.act_block[0] = 1'b1;
+      enqueue_held(list);
+      lc_entry = list[0].entry;
+      repeat (3) cycle();
+      disable_left = 0;
+      for (int n = 0; n < 80; n++) begin
+        int in_window = 0;
+        if (n == 60) banks.act_block[0] = 1'b0;
+        cycle();
+        foreach (act_log_cycle[i]) begin
+          if (act_log_cycle[i] >= log.cycle - longint'(window) && act_log_cycle[i] < log.cycle)
+            in_window++;
+        end
+        if (act_log_cycle.size() > seen && act_log_cycle[$] == log.cycle) begin
+          if (act_log_bank[$] == 0) begin
+            lc_open = 1'b1;
+          end else if (!lc_open && in_window > 2) begin
+            log.fail(
+                $sformatf(
+                "lcact: ACT with %0d ACTs in the window while a latency-class miss waits", in_window
+                ));
+          end
+        end else if (!lc_open && in_window > 2) begin
+          held++;
+        end
+        seen = act_log_cycle.size();
+      end
+      drain(2000);
+      if (held == 0)
+        log.fail("lcact: no cycle with a full window and a waiting latency-class miss");
+      if (act_log_bank.size() != 13) begin
+        log.fail($sformatf("lcact: %0d ACTs, expected 13", act_log_bank.size()));
+      end
+      $display("phase %-8s %0d cycles with three ACTs in the window, %0d ACTs", cfg.name, held,
+               act_log_bank.size());
+    endtask
+
+    // ---- Bounded wait of an age-capped entry ---------------------------------
+    // A write to row 10 of bank 0 waits behind a stream of reads to row 3, one
+    // in three of the latency class. PRE needs pre_gap quiet cycles, so every
+    // read restarts the wait for it.
+    task automatic bounded_phase();
+      stk_sched_cfg_t sc = quiet_policy();
+      sched_req       victim;
+      longint         active_from;
+      longint         issued = -1;
+      int             passes = 0;
+      int             bound;
+      int             gap = 4;
+      int             col_seen;
+      sc.age_cap_wr  = 12'd30;
+      sc.lc_pass_max = 4'd2;
+      directed_setup("bounded", sc);
+      cfg.pre_gap = gap;
+      banks.pre_gap = gap;
+      // Datasheet bound of the oldest entry, C + 3 + S, with every timing but
+      // the stand-in read-to-precharge gap ready at once
+      bound = int'(sc.age_cap_wr) + 3 + (int'(sc.lc_pass_max) + 1) * (gap + 1) + (22 + 2) / 4 + 3;
+      cycle(directed_req(K_READ, 0, 3, 0, 1'b0));
+      cycle(directed_req(K_READ, 0, 3, 1, 1'b0));
+      victim = directed_req(K_WRITE, 0, 10, 0, 1'b0);
+      cycle(victim);
+      active_from = victim.enq_cycle + longint'(sc.age_cap_wr) + 3;
+      vif.tb_bound_on = 1'b1;
+      vif.tb_bound    = bound;
+      col_seen = col_log_entry.size();
+      for (int n = 0; n < 400 && issued < 0; n++) begin
+        vif.tb_wait = int'(log.cycle - victim.enq_cycle);
+        cycle(directed_req(K_READ, 0, 3, (n + 2) % 16, (n % 3) == 0));
+        while (col_seen < col_log_entry.size()) begin
+          int e = col_log_entry[col_seen];
+          if (e == victim.entry && !policy.is_read[e]) begin
+            issued = col_log_cycle[col_seen];
+          end else if (col_log_cycle[col_seen] >= active_from && policy.enq[e] > victim.enq_cycle) begin
+            if (policy.lc[e]) passes++;
+            else log.fail($sformatf("bounded: younger entry %0d issued to the reserved bank", e));
+          end
+          col_seen++;
+        end
+      end
+      vif.tb_bound_on = 1'b0;
+      drain(4000);
+      if (issued < 0) begin
+        log.fail("bounded: the age-capped write never issued");
+      end else if (issued - victim.enq_cycle > longint'(bound)) begin
+        log.fail($sformatf(
+                 "bounded: write waited %0d cycles, bound %0d", issued - victim.enq_cycle, bound));
+      end
+      if (passes > int'(sc.lc_pass_max)) begin
+        log.fail($sformatf(
+                 "bounded: %0d latency-class passes, LC_PASS_MAX %0d", passes, sc.lc_pass_max));
+      end
+      $display("phase %-8s write waited %0d cycles (bound %0d), %0d latency-class passes",
+               cfg.name, issued - victim.enq_cycle, bound, passes);
+    endtask
+
+    // ---- Idle close after a skipped scrub -----------------------------------
+    // A scrub read leaves its row open and a skip retires it with no write,
+    // so only the idle timer closes the row, IDLE_CLOSE + 2 cycles later.
+    task automatic idle_scrub_phase();
+      sched_req r;
+      bit       found = 1'b0;
+      directed_setup("idlescrb", quiet_policy());
+      cfg.idle_close   = 16;
+      vif.idle_close_i = 8'd16;
+      force_skip       = 1'b1;
+      skip_cycle       = -1;
+      r                = directed_req(K_RMW, 0, 3, 0, 1'b0);
+      r.scrub          = 1'b1;
+      cycle(r);
+      drain(400);
+      repeat (40) cycle();
+      force_skip = 1'b0;
+      foreach (pre_log_cycle[i]) begin
+        if (pre_log_cycle[i] == skip_cycle + 16 + 2) found = 1'b1;
+      end
+      if (skip_cycle < 0 || !found || pre_log_cycle.size() != 1) begin
+        log.fail($sformatf(
+                 "idlescrb: skip at %0d, PREs at %p, expected one at skip + 18",
+                 skip_cycle,
+                 pre_log_cycle
+                 ));
+      end
+      $display("phase %-8s row closed %0d cycles after the skip", cfg.name,
+               pre_log_cycle.size() > 0 ? pre_log_cycle[0] - skip_cycle : -1);
+    endtask
+
+    // ---- Random traffic with policy settings ---------------------------------
+    task automatic policy_phases();
+      phase_cfg c;
+
+      c = make("batch", 8000, 4, 2, 4, 70, 1, 8, 0);
+      c.read_pct = 45;
+      c.rmw_pct = 10;
+      c.lc_pct = 0;
+      c.sched.wr_high = 7'd6;
+      c.sched.wr_low = 7'd2;
+      c.sched.wr_min_batch = 7'd4;
+      random_phase(c);
+      $display(
+          "         entries %0d high, %0d no read, %0d aged; exits %0d low, %0d empty; %0d cycles held by the minimum batch",
+          policy.enter_high, policy.enter_noread, policy.enter_aged, policy.leave_low,
+          policy.leave_empty, policy.batch_held);
+      if (policy.enter_high == 0 || policy.enter_noread == 0 || policy.leave_low == 0 ||
+          policy.batch_held == 0) begin
+        log.fail("batch: a watermark entry, exit or minimum-batch hold was never reached");
+      end
+
+      c = make("lcwait", 8000, 4, 2, 4, 70, 1, 8, 0);
+      c.read_pct = 30;
+      c.lc_pct = 5;
+      c.sched.wr_high = 7'd4;
+      c.sched.wr_low = 7'd1;
+      c.sched.wr_min_batch = 7'd16;
+      c.sched.lc_wait = 12'd10;
+      random_phase(c);
+      $display("         %0d cycles of latency-class turnaround", policy.lc_turns);
+      if (policy.lc_turns == 0) log.fail("lcwait: no latency-class turnaround");
+
+      c = make("aging", 10000, 2, 3, 4, 60, 1, 8, 0);
+      c.lc_pct = 25;
+      c.pre_gap = 3;
+      c.sched.age_cap_lc = 12'd16;
+      c.sched.age_cap_rd = 12'd40;
+      c.sched.age_cap_wr = 12'd60;
+      c.sched.lc_pass_max = 4'd1;
+      c.sched.lc_wait = 12'd8;
+      random_phase(c);
+      $display("         %0d aged entries reached write mode", policy.enter_aged);
+    endtask
+
     function phase_cfg make(string name, int cycles, int banks, int rows, int columns,
                             int ready_pct, bit per_bank, int rl, int reset_at);
       phase_cfg c = new();
@@ -1157,6 +1868,10 @@ package stk_sched_tb_pkg;
       c.rl               = rl;
       c.idle_close       = 16;
       c.reset_at         = reset_at;
+      c.lc_pct           = 10;
+      c.scrub_pct        = 30;
+      c.pre_gap          = 0;
+      c.sched            = STK_SCHED_CFG_RESET;
       return c;
     endfunction
 
@@ -1193,6 +1908,15 @@ package stk_sched_tb_pkg;
       stream_phase();
 
       slot_deadlock_phase();
+
+      col_priority_phase(1'b0);
+      col_priority_phase(1'b1);
+      row_priority_phase();
+      row_stream_phase();
+      lc_act_phase();
+      bounded_phase();
+      idle_scrub_phase();
+      policy_phases();
 
       // An urgent-refresh PRE must have met a settled row hit of its bank.
       // Idle-close and conflict PREs seldom can, because a column command

@@ -39,6 +39,8 @@ module tb_sched;
       .col_cmd_o          (vif.col_cmd_o),
       .idle_close_i       (vif.idle_close_i),
       .rl_i               (vif.rl_i),
+      .sched_cfg_i        (vif.sched_cfg_i),
+      .t_faw_i            (vif.t_faw_i),
       .rsp_credit_return_i(vif.rsp_credit_return_i),
       .rmw_free_i         (vif.rmw_free_i),
       .wbuf_free_i        (vif.wbuf_free_i),
@@ -47,8 +49,19 @@ module tb_sched;
       .rd_return_valid_o  (vif.rd_return_valid_o),
       .rd_return_tag_o    (vif.rd_return_tag_o),
       .idle_o             (vif.idle_o),
-      .busy_o             (vif.busy_o)
+      .busy_o             (vif.busy_o),
+      .bank_pending_o     (vif.bank_pending_o),
+      .tenant_count_o     (vif.tenant_count_o),
+      .free_count_o       (vif.free_count_o)
   );
+
+  assign vif.probe_col_entry  = ENTRY_W'(u_dut.col_index);
+  assign vif.probe_write_mode = u_dut.u_policy.write_mode_q;
+
+  initial vif.tb_bound_on = 1'b0;
+
+  a_bounded_wait :
+  assert property (@(posedge clk) disable iff (!vif.rst_ni) vif.tb_bound_on |-> (vif.tb_wait <= vif.tb_bound));
 
   // ---- Row commands dropped for bank state ------------------------------------
 

@@ -11,7 +11,7 @@ SCHED_SEED  ?= 1
 UNIT_TESTS     += test-sched
 FORMAL_TARGETS += formal-sched
 
-.PHONY: test-sched formal-sched
+.PHONY: test-sched formal-sched formal-sched-live
 
 # ---- Unit testbench ----------------------------------------------------------
 
@@ -29,9 +29,16 @@ test-sched: $(SCHED_BUILD)/Vtb_sched
 
 # ---- Formal ------------------------------------------------------------------
 
+# The bounded-wait task (live) has not been decided within 30 minutes, so it
+# runs only by its own target, outside make formal, and is a known issue.
+SCHED_FORMAL_TASKS ?= prove cover
+
+formal-sched-live:
+	@$(MAKE) --no-print-directory formal-sched SCHED_FORMAL_TASKS=live
+
 formal-sched:
 	@mkdir -p $(SCHED_BUILD)/formal
-	@for task in prove cover; do \
+	@for task in $(SCHED_FORMAL_TASKS); do \
 	  status=0; \
 	  sby -f -d $(SCHED_BUILD)/formal/$$task dv/sched/stk_sched.sby $$task \
 	    > $(SCHED_BUILD)/formal/$$task.log 2>&1 || status=$$?; \

@@ -10,42 +10,47 @@ module stk_sched
     parameter type               req_t = stk_pkg::stk_chan_req_t,
     parameter type               tag_t = stk_pkg::stk_rd_tag_t
 ) (
-    input  logic                                   clk_i,
-    input  logic                                   rst_ni,
-    input  logic                                   enable_i,
-    input  logic                                   hold_i,
+    input  logic                                         clk_i,
+    input  logic                                         rst_ni,
+    input  logic                                         enable_i,
+    input  logic                                         hold_i,
     // enqueue
-    input  logic                                   enq_valid_i,
-    input  req_t                                   enq_req_i,
-    output logic                                   enq_ready_o,
-    output logic                     [ENTRY_W-1:0] enq_entry_o,
+    input  logic                                         enq_valid_i,
+    input  req_t                                         enq_req_i,
+    output logic                                         enq_ready_o,
+    output logic                     [      ENTRY_W-1:0] enq_entry_o,
     // bank state and readiness
-    input  stk_pkg::stk_bank_state_t               bank_state_i       [NUM_BANKS],
-    input  stk_pkg::stk_bank_ready_t               ready_now_i        [NUM_BANKS],
-    input  stk_pkg::stk_bank_ready_t               ready_next_i       [NUM_BANKS],
-    input  stk_pkg::stk_chan_ready_t               chan_now_i,
-    input  stk_pkg::stk_chan_ready_t               chan_next_i,
+    input  stk_pkg::stk_bank_state_t                     bank_state_i       [  NUM_BANKS],
+    input  stk_pkg::stk_bank_ready_t                     ready_now_i        [  NUM_BANKS],
+    input  stk_pkg::stk_bank_ready_t                     ready_next_i       [  NUM_BANKS],
+    input  stk_pkg::stk_chan_ready_t                     chan_now_i,
+    input  stk_pkg::stk_chan_ready_t                     chan_next_i,
     // refresh
-    input  stk_pkg::stk_ref_req_t                  ref_req_i,
+    input  stk_pkg::stk_ref_req_t                        ref_req_i,
     // issued commands
-    output stk_pkg::stk_row_cmd_t                  row_cmd_o,
-    output stk_pkg::stk_col_cmd_t                  col_cmd_o,
+    output stk_pkg::stk_row_cmd_t                        row_cmd_o,
+    output stk_pkg::stk_col_cmd_t                        col_cmd_o,
     // policy
-    input  logic                     [        7:0] idle_close_i,
-    input  logic                     [        4:0] rl_i,
+    input  logic                     [              7:0] idle_close_i,
+    input  logic                     [              5:0] rl_i,
+    input  stk_pkg::stk_sched_cfg_t                      sched_cfg_i,
+    input  logic                     [              7:0] t_faw_i,
     // credits
-    input  logic                                   rsp_credit_return_i,
-    input  stk_pkg::stk_rmw_evt_t                  rmw_free_i,
-    input  stk_pkg::stk_entry_evt_t                wbuf_free_i,
+    input  logic                                         rsp_credit_return_i,
+    input  stk_pkg::stk_rmw_evt_t                        rmw_free_i,
+    input  stk_pkg::stk_entry_evt_t                      wbuf_free_i,
     // write issue and RMW
-    output stk_pkg::stk_wr_issue_t                 wr_issue_o,
-    input  stk_pkg::stk_entry_evt_t                rmw_done_i,
+    output stk_pkg::stk_wr_issue_t                       wr_issue_o,
+    input  stk_pkg::stk_rmw_done_t                       rmw_done_i,
     // read return
-    output logic                                   rd_return_valid_o,
-    output tag_t                                   rd_return_tag_o,
+    output logic                                         rd_return_valid_o,
+    output tag_t                                         rd_return_tag_o,
     // status
-    output logic                                   idle_o,
-    output logic                                   busy_o
+    output logic                                         idle_o,
+    output logic                                         busy_o,
+    output logic                     [    NUM_BANKS-1:0] bank_pending_o,
+    output logic                     [ENTRY_COUNT_W-1:0] tenant_count_o     [NUM_TENANTS],
+    output logic                     [ENTRY_COUNT_W-1:0] free_count_o
 );
 
   // ==========================================================================
@@ -58,10 +63,11 @@ module stk_sched
   localparam int unsigned RMW_IDX_W = stk_clog2(RMW_DEPTH);
   localparam int unsigned RSP_CREDITS = CFG.chan_rsp_depth;
   localparam int unsigned CREDIT_W = $clog2(RSP_CREDITS + 1);
-  localparam int unsigned MAX_RL = 31;
-  localparam int unsigned SEL_COL = 0;
-  localparam int unsigned SEL_ROW = 1;
+  localparam int unsigned MAX_RL = 33;
+  localparam int unsigned SEL_ROW = 0;
+  localparam int unsigned SEL_RESV = 1;
   localparam int unsigned SELECTS = 2;
+  localparam int unsigned LEVEL_W = 2;
 
   typedef logic [BANK_ID_W-1:0] bank_id_t;
   typedef logic [DEPTH-1:0] entry_vec_t;
@@ -94,31 +100,34 @@ module stk_sched
   // alloc_q holds the storage (and write-buffer line) of an entry, pend_q is
   // set until its final command issues, settled_q once its dependency vector
   // and row-hit bit have been computed.
-  entry_vec_t                  alloc_q;
-  entry_vec_t                  pend_q;
-  entry_vec_t                  settled_q;
-  entry_vec_t                  hit_q;
-  entry_vec_t                  dep_q         [DEPTH];
-  kind_e                       kind_q        [DEPTH];
-  phase_e                      phase_q       [DEPTH];
-  bank_id_t                    bank_q        [DEPTH];
-  logic       [     ROW_W-1:0] row_q         [DEPTH];
-  logic       [     COL_W-1:0] column_q      [DEPTH];
-  logic       [    PORT_W-1:0] port_q        [DEPTH];
-  logic       [RSP_SLOT_W-1:0] slot_q        [DEPTH];
-  logic       [RMW_SLOT_W-1:0] rmw_slot_q    [DEPTH];
+  entry_vec_t                   alloc_q;
+  entry_vec_t                   pend_q;
+  entry_vec_t                   settled_q;
+  entry_vec_t                   hit_q;
+  entry_vec_t                   lc_q;
+  entry_vec_t                   scrub_q;
+  entry_vec_t                   dep_q         [DEPTH];
+  kind_e                        kind_q        [DEPTH];
+  phase_e                       phase_q       [DEPTH];
+  bank_id_t                     bank_q        [DEPTH];
+  logic        [     ROW_W-1:0] row_q         [DEPTH];
+  logic        [     COL_W-1:0] column_q      [DEPTH];
+  logic        [    PORT_W-1:0] port_q        [DEPTH];
+  logic        [RSP_SLOT_W-1:0] slot_q        [DEPTH];
+  logic        [RMW_SLOT_W-1:0] rmw_slot_q    [DEPTH];
+  stk_tenant_t                  tenant_q      [DEPTH];
 
-  logic                        enq_ready_q;
-  logic       [     IDX_W-1:0] enq_index_q;
+  logic                         enq_ready_q;
+  logic        [     IDX_W-1:0] enq_index_q;
 
-  logic                        stage_valid_q;
-  logic       [     IDX_W-1:0] stage_index_q;
-  stage_t                      stage_q;
+  logic                         stage_valid_q;
+  logic        [     IDX_W-1:0] stage_index_q;
+  stage_t                       stage_q;
 
-  logic       [  CREDIT_W-1:0] credit_q;
-  logic       [ RMW_DEPTH-1:0] rmw_busy_q;
+  logic        [  CREDIT_W-1:0] credit_q;
+  logic        [ RMW_DEPTH-1:0] rmw_busy_q;
 
-  logic                        issue_enable;
+  logic                         issue_enable;
 
   assign issue_enable = enable_i && !hold_i;
 
@@ -130,11 +139,8 @@ module stk_sched
   entry_vec_t enq_onehot;
   kind_e      enq_kind;
 
-  logic       unused_enq_tenant;
-
   assign enq_fire = enq_valid_i && enq_ready_q;
   assign enq_kind = !enq_req_i.write ? KIND_READ : (enq_req_i.partial ? KIND_RMW : KIND_WRITE);
-  assign unused_enq_tenant = ^{enq_req_i.tenant, enq_req_i.scrub, enq_req_i.lc};
 
   always_comb begin
     enq_onehot = '0;
@@ -283,6 +289,17 @@ module stk_sched
     end
   end
 
+  // ---- Policy state ------------------------------------------------------------
+
+  entry_vec_t                 aged;
+  logic                       write_mode;
+  logic                       act_hold;
+  entry_vec_t                 resv_col_block;
+  entry_vec_t                 resv_row_block;
+  entry_vec_t                 resv_row_pass;
+  logic                       row_pass_fire;
+  logic                       act_chosen;
+
   // ---- Bank summaries --------------------------------------------------------
   // bank_two_hits counts the entry in the enqueue stage as a hit when the
   // bank is open on its row, so a stream to one row keeps the row open.
@@ -299,10 +316,12 @@ module stk_sched
 
   // A row hit holds its row against older entries only while it can issue.
   // A hit with a dependency, or an RMW read with no free old-data slot, may be
-  // waiting for an entry that needs another row of the same bank.
+  // waiting for an entry that needs another row of the same bank. A hit that
+  // the bank reservation blocks does not hold the row either.
   always_comb begin
     for (int unsigned i = 0; i < DEPTH; i++) begin
-      hit_can_issue[i] = dep_clear[i] && !(entry_is_rmw[i] && phase_read[i] && !rmw_slot_avail);
+      hit_can_issue[i] = dep_clear[i] && !(entry_is_rmw[i] && phase_read[i] && !rmw_slot_avail) &&
+          !resv_col_block[i];
     end
   end
 
@@ -339,6 +358,7 @@ module stk_sched
   logic                                  row_entry_valid;
   bank_id_t                              row_entry_bank;
   logic       [    ROW_W-1:0]            row_entry_row;
+  logic                                  row_entry_pass;
   logic                                  act_fire;
   bank_id_t                              act_bank;
   logic       [    ROW_W-1:0]            act_row;
@@ -347,15 +367,16 @@ module stk_sched
   logic       [NUM_BANKS-1:0]            pick_block;
   logic       [  SELECTS-1:0][DEPTH-1:0] age_request;
   logic       [  SELECTS-1:0][DEPTH-1:0] age_grant;
-  entry_vec_t                            age_first       [DEPTH];
+  entry_vec_t                            age_first        [DEPTH];
+  entry_vec_t                            entry_col_masked;
+  entry_vec_t                            entry_row_masked;
+  entry_vec_t                            entry_keep;
 
-  // An entry asks for an ACT when its bank is closed, or for a PRE when its
-  // bank is open on a row that no queued entry able to issue hits.
   always_comb begin
     for (int unsigned i = 0; i < DEPTH; i++) begin
-      row_request[i] = pend_q[i] && settled_q[i] && dep_clear[i] && !hit_q[i] &&
-          !phase_wait[i] && !pick_block[bank_q[i]] &&
-          (entry_bank_open[i] ? (!bank_keep[bank_q[i]] && entry_pre_next[i]) : entry_act_next[i]);
+      entry_col_masked[i] = col_block[bank_q[i]];
+      entry_row_masked[i] = pick_block[bank_q[i]];
+      entry_keep[i]       = bank_keep[bank_q[i]];
     end
   end
 
@@ -370,6 +391,8 @@ module stk_sched
       end
     end
   end
+
+  assign row_entry_pass = |(age_grant[SEL_ROW] & resv_row_pass);
 
   stk_sched_row u_row (
       .clk_i          (clk_i),
@@ -388,11 +411,14 @@ module stk_sched
       .entry_valid_i  (row_entry_valid),
       .entry_bank_i   (row_entry_bank),
       .entry_row_i    (row_entry_row),
+      .entry_pass_i   (row_entry_pass),
       .row_cmd_o      (row_cmd_o),
       .act_fire_o     (act_fire),
       .act_bank_o     (act_bank),
       .act_row_o      (act_row),
       .close_o        (row_close),
+      .pass_fire_o    (row_pass_fire),
+      .act_chosen_o   (act_chosen),
       .col_block_o    (col_block),
       .pick_block_o   (pick_block)
   );
@@ -401,32 +427,57 @@ module stk_sched
   // Column picker
   // ==========================================================================
 
-  logic       credit_avail;
-  entry_vec_t col_base;
-  entry_vec_t col_want_rd;
-  entry_vec_t col_request;
-  entry_vec_t col_grant;
-  entry_vec_t ap_allowed;
+  logic                     credit_avail;
+  entry_vec_t               col_request;
+  entry_vec_t               col_grant;
+  logic       [LEVEL_W-1:0] col_level    [DEPTH];
+  entry_vec_t               ap_allowed;
 
   assign credit_avail = (credit_q != '0);
 
-  // Candidates are ranked by age alone. Age caps, batch direction and the
-  // latency class will add priority levels in front of this vector.
+  stk_sched_cand #(
+      .DEPTH(DEPTH)
+  ) u_cand (
+      .issue_enable_i  (issue_enable),
+      .pend_i          (pend_q),
+      .settled_i       (settled_q),
+      .dep_clear_i     (dep_clear),
+      .hit_i           (hit_q),
+      .read_i          (entry_is_read),
+      .rmw_i           (entry_is_rmw),
+      .lc_i            (lc_q),
+      .phase_read_i    (phase_read),
+      .phase_wait_i    (phase_wait),
+      .phase_write_i   (phase_write),
+      .aged_i          (aged),
+      .write_mode_i    (write_mode),
+      .act_hold_i      (act_hold),
+      .resv_col_block_i(resv_col_block),
+      .resv_row_block_i(resv_row_block),
+      .credit_avail_i  (credit_avail),
+      .rmw_slot_avail_i(rmw_slot_avail),
+      .rd_ok_i         (entry_rd_ok),
+      .wr_ok_i         (entry_wr_ok),
+      .col_masked_i    (entry_col_masked),
+      .row_masked_i    (entry_row_masked),
+      .bank_open_i     (entry_bank_open),
+      .bank_keep_i     (entry_keep),
+      .act_next_i      (entry_act_next),
+      .pre_next_i      (entry_pre_next),
+      .col_request_o   (col_request),
+      .col_level_o     (col_level),
+      .row_request_o   (row_request)
+  );
+
+  // An RMW read keeps its row open for its own write.
   always_comb begin
     for (int unsigned i = 0; i < DEPTH; i++) begin
-      col_base[i] = issue_enable && pend_q[i] && settled_q[i] && dep_clear[i] && hit_q[i] &&
-          !col_block[bank_q[i]];
-      col_want_rd[i] = phase_read[i] && (entry_is_rmw[i] ? rmw_slot_avail : credit_avail);
-      col_request[i] = col_base[i] &&
-          ((col_want_rd[i] && entry_rd_ok[i]) || (phase_write[i] && entry_wr_ok[i]));
-      // An RMW read keeps its row open for its own write.
       ap_allowed[i] = !bank_two_hits[bank_q[i]] && !(entry_is_rmw[i] && phase_read[i]);
     end
   end
 
-  assign age_request[SEL_COL] = col_request;
-  assign age_request[SEL_ROW] = row_request;
-  assign col_grant            = age_grant[SEL_COL];
+  assign age_request[SEL_ROW]  = row_request;
+  assign age_request[SEL_RESV] = aged & pend_q & settled_q;
 
   stk_sched_age #(
       .DEPTH  (DEPTH),
@@ -441,12 +492,25 @@ module stk_sched
       .first_o      (age_first)
   );
 
+  stk_sched_pick #(
+      .DEPTH  (DEPTH),
+      .LEVEL_W(LEVEL_W)
+  ) u_pick (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .request_i(col_request),
+      .level_i  (col_level),
+      .first_i  (age_first),
+      .grant_o  (col_grant)
+  );
+
   // ---- Picked entry ----------------------------------------------------------
 
   logic                      col_fire;
   logic                      col_is_rd;
   logic                      col_is_rmw;
   logic                      col_ap;
+  logic                      col_scrub;
   logic     [     IDX_W-1:0] col_index;
   bank_id_t                  col_bank;
   logic     [     COL_W-1:0] col_column;
@@ -454,8 +518,10 @@ module stk_sched
   logic     [    PORT_W-1:0] col_port;
   logic     [RSP_SLOT_W-1:0] col_rsp_slot;
   logic     [RMW_SLOT_W-1:0] col_rmw_slot;
+  logic     [     ROW_W-1:0] col_row;
 
   always_comb begin
+    col_row      = '0;
     col_index    = '0;
     col_bank     = '0;
     col_column   = '0;
@@ -472,6 +538,7 @@ module stk_sched
         col_port     = col_port | port_q[i];
         col_rsp_slot = col_rsp_slot | slot_q[i];
         col_rmw_slot = col_rmw_slot | rmw_slot_q[i];
+        col_row      = col_row | row_q[i];
       end
     end
   end
@@ -479,6 +546,7 @@ module stk_sched
   assign col_fire   = |col_grant;
   assign col_is_rd  = |(col_grant & phase_read);
   assign col_is_rmw = |(col_grant & entry_is_rmw);
+  assign col_scrub  = |(col_grant & scrub_q);
   assign col_ap     = |(col_grant & ap_allowed);
 
   always_comb begin
@@ -496,13 +564,21 @@ module stk_sched
   entry_vec_t release_vec;
   entry_vec_t read_done_vec;
   entry_vec_t rmw_read_vec;
+  entry_vec_t skip_vec;
   logic       rd_plain_fire;
   logic       rmw_read_fire;
 
-  assign release_vec   = col_grant & (entry_is_read | phase_write);
-  assign read_done_vec = col_grant & entry_is_read;
+  // A skipped scrub retires at its merge result, which frees the entry and
+  // releases its dependents in the same way as a final command.
+  always_comb begin
+    skip_vec = '0;
+    skip_vec[rmw_done_i.entry[IDX_W-1:0]] = rmw_done_i.valid && rmw_done_i.skip;
+  end
+
+  assign release_vec   = (col_grant & (entry_is_read | phase_write)) | skip_vec;
+  assign read_done_vec = (col_grant & entry_is_read) | skip_vec;
   assign rmw_read_vec  = col_grant & entry_is_rmw & phase_read;
-  assign rd_plain_fire = |read_done_vec;
+  assign rd_plain_fire = |(col_grant & entry_is_read);
   assign rmw_read_fire = |rmw_read_vec;
 
   always_comb begin
@@ -512,6 +588,64 @@ module stk_sched
     wr_issue_o.rmw      = col_is_rmw;
     wr_issue_o.rmw_slot = col_rmw_slot;
   end
+
+  // ==========================================================================
+  // Policies
+  // ==========================================================================
+
+  entry_vec_t lc_miss;
+
+  always_comb begin
+    for (int unsigned i = 0; i < DEPTH; i++) begin
+      lc_miss[i] = lc_q[i] && settled_q[i] && dep_clear[i] && !hit_q[i] && !phase_wait[i];
+    end
+  end
+
+  stk_sched_policy #(
+      .DEPTH(DEPTH)
+  ) u_policy (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .cfg_i       (sched_cfg_i),
+      .t_faw_i     (t_faw_i),
+      .enq_onehot_i(enq_onehot),
+      .pend_i      (pend_q),
+      .lc_i        (lc_q),
+      .read_i      (entry_is_read),
+      .lc_miss_i   (lc_miss),
+      .wr_fire_i   (col_fire && !col_is_rd),
+      .act_fire_i  (act_fire),
+      .act_chosen_i(act_chosen),
+      .aged_o      (aged),
+      .write_mode_o(write_mode),
+      .act_hold_o  (act_hold)
+  );
+
+  stk_sched_resv #(
+      .DEPTH(DEPTH)
+  ) u_resv (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .lc_pass_max_i   (sched_cfg_i.lc_pass_max),
+      .oldest_aged_i   (age_grant[SEL_RESV]),
+      .first_i         (age_first),
+      .enq_onehot_i    (enq_onehot),
+      .pend_i          (pend_q),
+      .bank_i          (bank_q),
+      .lc_i            (lc_q),
+      .hit_i           (hit_q),
+      .rmw_i           (entry_is_rmw),
+      .phase_read_i    (phase_read),
+      .phase_wait_i    (phase_wait),
+      .phase_write_i   (phase_write),
+      .bank_open_i     (entry_bank_open),
+      .rmw_slot_avail_i(rmw_slot_avail),
+      .col_grant_i     (col_grant),
+      .row_pass_fire_i (row_pass_fire),
+      .col_block_o     (resv_col_block),
+      .row_block_o     (resv_row_block),
+      .row_pass_o      (resv_row_pass)
+  );
 
   // ==========================================================================
   // Entry updates
@@ -571,6 +705,8 @@ module stk_sched
       pend_q    <= '0;
       settled_q <= '0;
       hit_q     <= '0;
+      lc_q      <= '0;
+      scrub_q   <= '0;
       for (int unsigned i = 0; i < DEPTH; i++) begin
         dep_q[i]   <= '0;
         kind_q[i]  <= KIND_READ;
@@ -583,6 +719,10 @@ module stk_sched
       end
       pend_q <= (pend_q & ~release_vec) | enq_onehot;
       hit_q  <= hit_next & ~enq_onehot;
+      if (enq_fire) begin
+        lc_q[enq_index_q]    <= enq_req_i.lc;
+        scrub_q[enq_index_q] <= enq_req_i.scrub;
+      end
       for (int unsigned i = 0; i < DEPTH; i++) begin
         if (enq_onehot[i]) begin
           settled_q[i] <= 1'b0;
@@ -598,7 +738,7 @@ module stk_sched
         if (rmw_read_vec[i]) begin
           phase_q[i] <= PHASE_WAIT;
         end
-        if (rmw_done_i.valid && (32'(rmw_done_i.entry) == i)) begin
+        if (rmw_done_i.valid && !rmw_done_i.skip && (32'(rmw_done_i.entry) == i)) begin
           phase_q[i] <= PHASE_WRITE;
         end
       end
@@ -617,6 +757,7 @@ module stk_sched
         column_q[i] <= enq_req_i.column;
         port_q[i]   <= enq_req_i.port;
         slot_q[i]   <= enq_req_i.slot;
+        tenant_q[i] <= enq_req_i.tenant;
       end
       if (rmw_read_vec[i]) begin
         rmw_slot_q[i] <= RMW_SLOT_W'(rmw_free_index);
@@ -651,12 +792,19 @@ module stk_sched
   logic rdret_empty;
 
   always_comb begin
-    push_tag          = '0;
-    push_tag.rmw      = col_is_rmw;
-    push_tag.port     = col_port;
-    push_tag.slot     = col_rsp_slot;
-    push_tag.entry    = ENTRY_W'(col_index);
+    push_tag = '0;
+    push_tag.rmw = col_is_rmw;
+    push_tag.port = col_port;
+    push_tag.slot = col_rsp_slot;
+    push_tag.entry = ENTRY_W'(col_index);
     push_tag.rmw_slot = col_is_rmw ? RMW_SLOT_W'(rmw_free_index) : '0;
+    push_tag.scrub = col_scrub;
+    push_tag.loc = '{
+        bank_group: col_bank[BANK_ID_W-1:BA_W],
+        bank: col_bank[BA_W-1:0],
+        row: col_row,
+        column: col_column
+    };
   end
 
   stk_sched_rdret #(
@@ -680,6 +828,50 @@ module stk_sched
   assign busy_o = |pend_q;
   assign idle_o = (alloc_q == '0) && rdret_empty;
 
+  // ---- Occupancy -------------------------------------------------------------
+  // Counted from alloc_q and this cycle's enqueue, so a count can trail a
+  // release by one cycle but never an enqueue. Scrub entries belong to no
+  // tenant and count only as used entries.
+
+  logic [    NUM_BANKS-1:0] bank_pending_q;
+  logic [ENTRY_COUNT_W-1:0] tenant_count_q [NUM_TENANTS];
+  logic [ENTRY_COUNT_W-1:0] free_count_q;
+  logic [ENTRY_COUNT_W-1:0] tenant_count   [NUM_TENANTS];
+  logic [ENTRY_COUNT_W-1:0] used_count;
+
+  always_comb begin
+    used_count = ENTRY_COUNT_W'(enq_fire);
+    for (int unsigned t = 0; t < NUM_TENANTS; t++) begin
+      tenant_count[t] = ENTRY_COUNT_W'(enq_fire && !enq_req_i.scrub &&
+                                       (32'(enq_req_i.tenant) == t));
+    end
+    for (int unsigned i = 0; i < DEPTH; i++) begin
+      used_count = used_count + ENTRY_COUNT_W'(alloc_q[i]);
+      for (int unsigned t = 0; t < NUM_TENANTS; t++) begin
+        tenant_count[t] = tenant_count[t] +
+            ENTRY_COUNT_W'(alloc_q[i] && !scrub_q[i] && (32'(tenant_q[i]) == t));
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bank_pending_q <= '0;
+      free_count_q   <= ENTRY_COUNT_W'(DEPTH);
+      for (int unsigned t = 0; t < NUM_TENANTS; t++) begin
+        tenant_count_q[t] <= '0;
+      end
+    end else begin
+      bank_pending_q <= bank_pending;
+      free_count_q   <= ENTRY_COUNT_W'(DEPTH) - used_count;
+      tenant_count_q <= tenant_count;
+    end
+  end
+
+  assign bank_pending_o = bank_pending_q;
+  assign tenant_count_o = tenant_count_q;
+  assign free_count_o   = free_count_q;
+
   // ==========================================================================
   // Assertions
   // ==========================================================================
@@ -698,6 +890,13 @@ module stk_sched
   a_rmw_done_waiting :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       rmw_done_i.valid |-> pend_q[rmw_done_index] && phase_wait[rmw_done_index]);
+  a_skip_scrub :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (rmw_done_i.valid && rmw_done_i.skip) |-> scrub_q[rmw_done_index]);
+  a_wbuf_free_not_skip :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (wbuf_free_i.valid && rmw_done_i.valid && rmw_done_i.skip) |->
+      (wbuf_free_index != rmw_done_index));
   a_wbuf_free_written :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       wbuf_free_i.valid |-> alloc_q[wbuf_free_index] && !pend_q[wbuf_free_index] &&
@@ -731,6 +930,20 @@ module stk_sched
   a_col_row_all_bank :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (row_cmd_o.valid && (row_cmd_o.op inside {ROW_PREA, ROW_REFAB})) |-> !col_fire);
+
+  // ---- Policies --------------------------------------------------------------
+  a_col_aged_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ((col_request & aged) != '0) |-> ((col_grant & aged) != '0));
+  a_col_resv_block :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (col_grant & resv_col_block) == '0);
+  a_row_resv_block :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (age_grant[SEL_ROW] & resv_row_block) == '0);
+  a_resv_oldest :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (age_request[SEL_RESV] != '0) |-> (age_grant[SEL_RESV] != '0));
+  a_tenant_count_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(free_count_q) <= DEPTH);
 
   // ---- Credits ---------------------------------------------------------------
   a_rd_credit :

@@ -5,13 +5,13 @@
 
 module stk_sched_rdret #(
     parameter type         tag_t  = stk_pkg::stk_rd_tag_t,
-    parameter int unsigned MAX_RL = 31
+    parameter int unsigned MAX_RL = 33
 ) (
     input  logic       clk_i,
     input  logic       rst_ni,
     input  logic       push_i,
     input  tag_t       push_tag_i,
-    input  logic [4:0] rl_i,
+    input  logic [5:0] rl_i,
     output logic       valid_o,
     output tag_t       tag_o,
     output logic       empty_o
@@ -38,7 +38,8 @@ module stk_sched_rdret #(
     end
   end
 
-  assign valid_o = (rl_i != '0) && strobe_q[rl_i-5'd1];
+  // A delay past MAX_RL is outside the legal range and returns nothing.
+  assign valid_o = (rl_i != '0) && (32'(rl_i) <= MAX_RL) && strobe_q[rl_i-6'd1];
 
   // ---- Tag FIFO --------------------------------------------------------------
 
@@ -64,7 +65,7 @@ module stk_sched_rdret #(
   a_pop_has_tag :
   assert property (@(posedge clk_i) disable iff (!rst_ni) valid_o |-> !empty_o);
   a_rl_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rl_i != '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (rl_i != '0) && (32'(rl_i) <= MAX_RL));
   a_count_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(count) <= MAX_RL);
 `endif

@@ -25,12 +25,15 @@ module stk_sched_row
     input  logic                            entry_valid_i,
     input  logic            [BANK_ID_W-1:0] entry_bank_i,
     input  logic            [    ROW_W-1:0] entry_row_i,
+    input  logic                            entry_pass_i,
     // issued command and its effect
     output stk_row_cmd_t                    row_cmd_o,
     output logic                            act_fire_o,
     output logic            [BANK_ID_W-1:0] act_bank_o,
     output logic            [    ROW_W-1:0] act_row_o,
     output logic            [NUM_BANKS-1:0] close_o,
+    output logic                            pass_fire_o,
+    output logic                            act_chosen_o,
     // bank masks for the pickers
     output logic            [NUM_BANKS-1:0] col_block_o,
     output logic            [NUM_BANKS-1:0] pick_block_o
@@ -43,6 +46,7 @@ module stk_sched_row
     stk_row_op_e          op;
     logic [BANK_ID_W-1:0] bank;
     logic [ROW_W-1:0]     row;
+    logic                 pass;
   } row_choice_t;
 
   row_choice_t                 cmd_q;
@@ -160,8 +164,10 @@ module stk_sched_row
   end
 
   assign act_fire_o = fire && (cmd_q.op == ROW_ACT);
+  assign pass_fire_o = fire && cmd_q.pass;
+  assign act_chosen_o = cmd_q.valid && (cmd_q.op == ROW_ACT);
   assign act_bank_o = cmd_q.bank;
-  assign act_row_o  = cmd_q.row;
+  assign act_row_o = cmd_q.row;
 
   always_comb begin
     for (int unsigned b = 0; b < NUM_BANKS; b++) begin
@@ -267,6 +273,7 @@ module stk_sched_row
       cmd_next.op    = bank_open[entry_bank_i] ? ROW_PRE : ROW_ACT;
       cmd_next.bank  = entry_bank_i;
       cmd_next.row   = entry_row_i;
+      cmd_next.pass  = entry_pass_i;
     end else if (idle_choose) begin
       cmd_next.valid = 1'b1;
       cmd_next.op    = ROW_PRE;

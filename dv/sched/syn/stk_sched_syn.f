@@ -1,10 +1,17 @@
 rtl/common/stk_pkg.sv
 rtl/bank/stk_bank_pkg.sv
 rtl/common/stk_fifo.sv
+rtl/bank/stk_bank_timers.sv
+rtl/bank/stk_bank_chan_timers.sv
+rtl/bank/stk_bank_ready.sv
 rtl/bank/stk_bank.sv
 rtl/sched/stk_sched_age.sv
 rtl/sched/stk_sched_rdret.sv
 rtl/sched/stk_sched_row.sv
+rtl/sched/stk_sched_policy.sv
+rtl/sched/stk_sched_resv.sv
+rtl/sched/stk_sched_cand.sv
+rtl/sched/stk_sched_pick.sv
 rtl/sched/stk_sched.sv
 dv/sched/syn/stk_sched_syn.sv
 dv/sched/syn/stk_sched_syn_small.sv
