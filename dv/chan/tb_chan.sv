@@ -49,6 +49,7 @@ module tb_chan;
   logic                            erasure_busy;
   logic                            erasure_full;
   stk_ecc_evt_t                    ecc_evt;
+  logic                            record_overflow;
   logic                            phy_missing;
   logic                            phy_spurious;
   logic           [ NUM_PORTS-1:0] rsp_avail;
@@ -86,6 +87,7 @@ module tb_chan;
       .erasure_busy_o  (erasure_busy),
       .erasure_full_o  (erasure_full),
       .ecc_evt_o       (ecc_evt),
+      .record_overflow_o(record_overflow),
       .phy_missing_o   (phy_missing),
       .phy_spurious_o  (phy_spurious),
       .rsp_avail_o     (rsp_avail),
@@ -429,8 +431,12 @@ module tb_chan;
   endtask
 
   // Init owns the row lane while busy, and the channel is enabled after it
+  // The row lane is registered at the PHY boundary, so each init command shows
+  // one cycle after it is driven.
   task automatic run_init();
+    stk_row_cmd_t driven;
     init_busy = 1'b1;
+    driven = '0;
     for (int k = 0; k < 24; k++) begin
       clear_inputs();
       if (k % 6 == 1) begin
@@ -440,7 +446,8 @@ module tb_chan;
         init_cmd.slot = 2'(k);
       end
       #1;
-      if (phy_cmd.row !== init_cmd) sb.error("row lane does not carry the init command");
+      if (phy_cmd.row !== driven) sb.error("row lane does not carry the init command");
+      driven = init_cmd;
       if (phy_cmd.col.valid) sb.error("column command during init");
       if (phy_cmd.row.valid && phy_cmd.row.op == ROW_MRS) phy.mrs_seen++;
       @(negedge clk);

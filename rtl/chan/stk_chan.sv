@@ -21,6 +21,12 @@ module stk_chan #(
     input  logic                                     timing_commit_i,
     output logic                                     timing_pending_o,
     input  stk_pkg::stk_chan_ctrl_t                  chan_ctrl_i,
+    input  stk_pkg::stk_power_cfg_t                  power_cfg_i,
+    input  stk_pkg::stk_sched_cfg_t                  sched_cfg_i,
+    output logic [stk_pkg::ENTRY_COUNT_W-1:0]        tenant_count_o[stk_pkg::NUM_TENANTS],
+    output logic [stk_pkg::ENTRY_COUNT_W-1:0]        free_count_o,
+    output stk_pkg::stk_power_state_e                power_state_o,
+    output logic                                     ref_overrun_o,
     input  logic                                     enq_valid_i,
     input  req_t                                     enq_req_i,
     output logic                                     enq_ready_o,
@@ -30,6 +36,7 @@ module stk_chan #(
     output logic                                     erasure_busy_o,
     output logic                                     erasure_full_o,
     output stk_pkg::stk_ecc_evt_t                    ecc_evt_o,
+    output logic                                     record_overflow_o,
     output logic                                     phy_missing_o,
     output logic                                     phy_spurious_o,
     output logic                    [ NUM_PORTS-1:0] rsp_avail_o,
@@ -58,8 +65,23 @@ module stk_chan #(
   stk_chan_ready_t chan_now;
   stk_chan_ready_t chan_next;
 
-  // Init owns the row lane until it completes
-  assign row_cmd = init_busy_i ? init_cmd_i : sched_row_cmd;
+  // Init owns the row lane until it completes. The power unit issues only
+  // while the scheduler is held.
+  stk_row_cmd_t power_cmd;
+  logic         power_hold;
+  logic         sched_hold;
+
+  always_comb begin
+    if (init_busy_i) begin
+      row_cmd = init_cmd_i;
+    end else if (power_cmd.valid) begin
+      row_cmd = power_cmd;
+    end else begin
+      row_cmd = sched_row_cmd;
+    end
+  end
+
+  assign sched_hold = hold || power_hold;
 
   stk_bank #(
       .CFG(CFG)
@@ -82,10 +104,20 @@ module stk_chan #(
 
   // ---- Refresh ---------------------------------------------------------------
 
-  stk_ref_req_t       ref_req;
-  logic         [4:0] ref_owed;
-  logic               sched_busy;
-  logic               sched_idle;
+  stk_ref_req_t                 ref_req;
+  logic           [        4:0] ref_owed;
+  logic                         sched_busy;
+  logic                         sched_idle;
+  logic           [NUM_BANKS-1:0] bank_pending;
+  logic           [NUM_BANKS-1:0] bank_open;
+  logic                         ref_flush;
+  logic                         self_refresh;
+
+  always_comb begin
+    for (int unsigned b = 0; b < NUM_BANKS; b++) begin
+      bank_open[b] = bank_state[b].open;
+    end
+  end
 
   stk_ref #(
       .CFG(CFG)
@@ -95,10 +127,50 @@ module stk_chan #(
       .enable_i (enable_i),
       .timing_i (timing),
       .ctrl_i   (chan_ctrl_i),
-      .busy_i   (sched_busy),
-      .row_cmd_i(row_cmd),
-      .ref_req_o(ref_req),
-      .owed_o   (ref_owed)
+      .busy_i        (sched_busy),
+      .flush_i       (ref_flush),
+      .self_refresh_i(self_refresh),
+      .bank_pending_i(bank_pending),
+      .bank_open_i   (bank_open),
+      .row_cmd_i     (row_cmd),
+      .ref_req_o     (ref_req),
+      .owed_o        (ref_owed),
+      .overrun_o     (ref_overrun_o)
+  );
+
+  // ---- Power states ----------------------------------------------------------
+  // PDE and SRE wait until the data of every earlier column command has
+  // passed the PHY interface.
+
+  logic [5:0] quiet_cycles;
+  logic [5:0] sched_rl;
+
+  // Read data is registered once at the PHY edge, and its command once on the
+  // way out
+  assign sched_rl = {1'b0, chan_ctrl_i.rl} + 6'd2;
+
+  assign quiet_cycles = (chan_ctrl_i.rl > chan_ctrl_i.wl) ? {1'b0, chan_ctrl_i.rl} + 6'd1 :
+      {1'b0, chan_ctrl_i.wl} + 6'd1;
+
+  stk_power u_power (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .enable_i      (enable_i),
+      .cfg_i         (power_cfg_i),
+      .quiet_cycles_i(quiet_cycles),
+      .enq_valid_i   (enq_valid_i),
+      .idle_i        (idle_o),
+      .col_valid_i   (col_cmd.valid),
+      .ref_req_i     (ref_req),
+      .owed_i        (ref_owed),
+      .bank_state_i  (bank_state),
+      .ready_now_i   (ready_now),
+      .chan_now_i    (chan_now),
+      .hold_o        (power_hold),
+      .flush_o       (ref_flush),
+      .self_refresh_o(self_refresh),
+      .cmd_o         (power_cmd),
+      .state_o       (power_state_o)
   );
 
   // ---- Scheduler -------------------------------------------------------------
@@ -108,7 +180,7 @@ module stk_chan #(
   stk_rmw_evt_t                 rmw_free;
   stk_entry_evt_t               wbuf_free;
   stk_wr_issue_t                wr_issue;
-  stk_entry_evt_t               rmw_done;
+  stk_rmw_done_t                rmw_done;
   logic                         rd_return_valid;
   tag_t                         rd_return_tag;
 
@@ -120,7 +192,7 @@ module stk_chan #(
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
       .enable_i           (enable_i),
-      .hold_i             (hold),
+      .hold_i             (sched_hold),
       .enq_valid_i        (enq_valid_i),
       .enq_req_i          (enq_req_i),
       .enq_ready_o        (enq_ready_o),
@@ -134,7 +206,9 @@ module stk_chan #(
       .row_cmd_o          (sched_row_cmd),
       .col_cmd_o          (col_cmd),
       .idle_close_i       (chan_ctrl_i.idle_close),
-      .rl_i               (chan_ctrl_i.rl),
+      .rl_i               (sched_rl),
+      .sched_cfg_i        (sched_cfg_i),
+      .t_faw_i            (timing.t_faw),
       .rsp_credit_return_i(rsp_credit_return),
       .rmw_free_i         (rmw_free),
       .wbuf_free_i        (wbuf_free),
@@ -143,21 +217,44 @@ module stk_chan #(
       .rd_return_valid_o  (rd_return_valid),
       .rd_return_tag_o    (rd_return_tag),
       .idle_o             (sched_idle),
-      .busy_o             (sched_busy)
+      .busy_o             (sched_busy),
+      .bank_pending_o     (bank_pending),
+      .tenant_count_o     (tenant_count_o),
+      .free_count_o       (free_count_o)
   );
 
-  assign phy_cmd_o.row = row_cmd;
-  assign phy_cmd_o.col = col_cmd;
+  // ---- PHY boundary ----------------------------------------------------------
+  // Commands, write data and read data are registered once at the channel
+  // edge. Commands and write data move together, so WL needs no change, and
+  // read data reaches the read path RL + 2 cycles after the internal issue.
+
+  stk_phy_wdata_t rmw_wdata;
+  stk_phy_rdata_t phy_rdata_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phy_cmd_o   <= '0;
+      phy_wdata_o <= '0;
+      phy_rdata_q <= '0;
+    end else begin
+      phy_cmd_o.row <= row_cmd;
+      phy_cmd_o.col <= col_cmd;
+      phy_wdata_o   <= rmw_wdata;
+      phy_rdata_q   <= phy_rdata_i;
+    end
+  end
 
   // ---- Write path ------------------------------------------------------------
 
-  stk_entry_evt_t               alloc;
-  stk_rmw_fill_t                fill;
-  logic           [ENTRY_W-1:0] fill_entry;
-  logic                         rmw_idle;
+  stk_wbuf_alloc_t               alloc;
+  stk_rmw_fill_t                 fill;
+  logic            [ENTRY_W-1:0] fill_entry;
+  logic                          rmw_idle;
+  logic                          wr_poison;
 
   assign alloc.valid = enq_valid_i && enq_ready_o && enq_req_i.write;
   assign alloc.entry = enq_entry;
+  assign alloc.scrub = enq_req_i.scrub;
 
   stk_rmw #(
       .CFG    (CFG),
@@ -172,11 +269,45 @@ module stk_chan #(
       .fill_entry_i(fill_entry),
       .rmw_done_o  (rmw_done),
       .wr_issue_i  (wr_issue),
+      .wr_poison_o (wr_poison),
       .wbuf_free_o (wbuf_free),
       .rmw_free_o  (rmw_free),
-      .phy_wdata_o (phy_wdata_o),
+      .phy_wdata_o (rmw_wdata),
       .idle_o      (rmw_idle)
   );
+
+  // ---- Poison record ---------------------------------------------------------
+  // A column command's line is its bank's open row at the command's column.
+
+  stk_line_loc_t cmd_loc;
+  logic          rd_issue;
+  logic          record_hit;
+
+  always_comb begin
+    cmd_loc.bank_group = col_cmd.bank_group;
+    cmd_loc.bank       = col_cmd.bank;
+    cmd_loc.row        = bank_state[{col_cmd.bank_group, col_cmd.bank}].row;
+    cmd_loc.column     = col_cmd.column;
+  end
+
+  assign rd_issue = col_cmd.valid && ((col_cmd.op == COL_RD) || (col_cmd.op == COL_RDA));
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  stk_poison_rec u_poison (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .rd_issue_i (rd_issue),
+      .wr_issue_i (wr_issue.valid),
+      .wr_poison_i(wr_poison),
+      .cmd_loc_i  (cmd_loc),
+      .rd_return_i(rd_return_valid),
+      .rd_return_loc_i(rd_return_tag.loc),
+      .rd_hit_o   (record_hit),
+      .ecc_evt_i  (ecc_evt_o),
+      .overflow_o (record_overflow_o),
+      .count_o    ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // ---- Read path -------------------------------------------------------------
 
@@ -195,7 +326,8 @@ module stk_chan #(
       .rst_ni           (rst_ni),
       .rd_return_valid_i(rd_return_valid),
       .rd_return_tag_i  (rd_return_tag),
-      .phy_rdata_i      (phy_rdata_i),
+      .record_hit_i     (record_hit),
+      .phy_rdata_i      (phy_rdata_q),
       .erasure_mask_i   (erasure_mask_i),
       .erasure_load_i   (erasure_load_i),
       .erasure_busy_o   (erasure_busy_o),
@@ -233,6 +365,9 @@ module stk_chan #(
 
   // ---- Assertions ------------------------------------------------------------
 `ifndef SYNTHESIS
+  a_power_cmd_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   power_cmd.valid |-> !init_busy_i && !sched_row_cmd.valid && !col_cmd.valid);
   a_no_row_cmd_during_init :
   assert property (@(posedge clk_i) disable iff (!rst_ni) init_busy_i |-> !sched_row_cmd.valid);
   a_no_col_cmd_during_init :

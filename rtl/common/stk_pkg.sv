@@ -74,49 +74,49 @@ package stk_pkg;
   // Struct fields are sized for the largest shipped build. A build with
   // smaller sizes leaves the upper bits of index fields at zero.
 
-  localparam int unsigned MAX_PORTS      = 8;
-  localparam int unsigned PORT_W         = 3;
-  localparam int unsigned CH_W           = 2;
-  localparam int unsigned BG_W           = 2;
-  localparam int unsigned BA_W           = 2;
-  localparam int unsigned BANK_ID_W      = BG_W + BA_W;
-  localparam int unsigned NUM_BANKS      = 16;
-  localparam int unsigned ROW_W          = 15;
-  localparam int unsigned COL_W          = 4;
-  localparam int unsigned TENANT_W       = 3;
-  localparam int unsigned NUM_TENANTS    = 8;
-  localparam int unsigned ADDR_W         = 40;
-  localparam int unsigned LINE_OFFSET_W  = 6;
-  localparam int unsigned LINE_ADDR_W    = ADDR_W - LINE_OFFSET_W;
-  localparam int unsigned ID_W           = 8;
-  localparam int unsigned USER_W         = 8;
-  localparam int unsigned NAT_TAG_W      = 8;
-  localparam int unsigned RSP_SLOT_W     = 7;
-  localparam int unsigned WBUF_IDX_W     = 6;
-  localparam int unsigned ENTRY_W        = 6;
-  localparam int unsigned RMW_SLOT_W     = 4;
-  localparam int unsigned CMD_ADDR_W     = 16;
-  localparam int unsigned SLOT_W         = 2;
-  localparam int unsigned SLOTS          = 4;
+  localparam int unsigned MAX_PORTS = 8;
+  localparam int unsigned PORT_W = 3;
+  localparam int unsigned CH_W = 2;
+  localparam int unsigned BG_W = 2;
+  localparam int unsigned BA_W = 2;
+  localparam int unsigned BANK_ID_W = BG_W + BA_W;
+  localparam int unsigned NUM_BANKS = 16;
+  localparam int unsigned ROW_W = 15;
+  localparam int unsigned COL_W = 4;
+  localparam int unsigned TENANT_W = 3;
+  localparam int unsigned NUM_TENANTS = 8;
+  localparam int unsigned ADDR_W = 40;
+  localparam int unsigned LINE_OFFSET_W = 6;
+  localparam int unsigned LINE_ADDR_W = ADDR_W - LINE_OFFSET_W;
+  localparam int unsigned ID_W = 8;
+  localparam int unsigned USER_W = 8;
+  localparam int unsigned NAT_TAG_W = 8;
+  localparam int unsigned RSP_SLOT_W = 7;
+  localparam int unsigned WBUF_IDX_W = 6;
+  localparam int unsigned ENTRY_W = 6;
+  localparam int unsigned RMW_SLOT_W = 4;
+  localparam int unsigned CMD_ADDR_W = 16;
+  localparam int unsigned SLOT_W = 2;
+  localparam int unsigned SLOTS = 4;
 
-  localparam int unsigned DATA_W         = 512;
-  localparam int unsigned STRB_W         = DATA_W / 8;
-  localparam int unsigned CHECK_W        = 64;
-  localparam int unsigned WORD_W         = DATA_W + CHECK_W;
-  localparam int unsigned SYMBOLS        = WORD_W / 8;
-  localparam int unsigned CHECK_SYMBOLS  = CHECK_W / 8;
-  localparam int unsigned MAX_ERASURES   = 8;
-  localparam int unsigned COUNT4_W       = 4;
+  localparam int unsigned DATA_W = 512;
+  localparam int unsigned STRB_W = DATA_W / 8;
+  localparam int unsigned CHECK_W = 64;
+  localparam int unsigned WORD_W = DATA_W + CHECK_W;
+  localparam int unsigned SYMBOLS = WORD_W / 8;
+  localparam int unsigned CHECK_SYMBOLS = CHECK_W / 8;
+  localparam int unsigned MAX_ERASURES = 8;
+  localparam int unsigned COUNT4_W = 4;
 
-  localparam int unsigned APB_ADDR_W     = 16;
-  localparam int unsigned APB_DATA_W     = 32;
+  localparam int unsigned APB_ADDR_W = 16;
+  localparam int unsigned APB_DATA_W = 32;
 
-  typedef logic [DATA_W-1:0]      stk_data_t;
-  typedef logic [STRB_W-1:0]      stk_strb_t;
-  typedef logic [WORD_W-1:0]      stk_word_t;
-  typedef logic [SYMBOLS-1:0]     stk_lane_mask_t;
+  typedef logic [DATA_W-1:0] stk_data_t;
+  typedef logic [STRB_W-1:0] stk_strb_t;
+  typedef logic [WORD_W-1:0] stk_word_t;
+  typedef logic [SYMBOLS-1:0] stk_lane_mask_t;
   typedef logic [LINE_ADDR_W-1:0] stk_line_addr_t;
-  typedef logic [TENANT_W-1:0]    stk_tenant_t;
+  typedef logic [TENANT_W-1:0] stk_tenant_t;
 
   // ---- Physical line address -------------------------------------------------
 
@@ -199,10 +199,10 @@ package stk_pkg;
   // number of erased lanes in the mask the word was decoded with, and outside
   // is set when any corrected symbol lies outside the erased lanes.
   typedef struct packed {
-    stk_ecc_class_e        ecc_class;
-    logic [COUNT4_W-1:0]   errors;
-    logic [COUNT4_W-1:0]   erasures;
-    logic                  outside;
+    stk_ecc_class_e      ecc_class;
+    logic [COUNT4_W-1:0] errors;
+    logic [COUNT4_W-1:0] erasures;
+    logic                outside;
   } stk_ecc_status_t;
 
   // ---- Line response status --------------------------------------------------
@@ -438,7 +438,7 @@ package stk_pkg;
   // ---- Address map registers -------------------------------------------------
   // Each select names a bit of the low sixteen bits of the window offset.
 
-  localparam int unsigned MAP_SEL_W   = 4;
+  localparam int unsigned MAP_SEL_W = 4;
   localparam int unsigned MAP_FIELD_W = 16;
 
   typedef struct packed {
@@ -474,23 +474,23 @@ package stk_pkg;
 
   // ---- QoS registers ---------------------------------------------------------
 
-  localparam int unsigned QUANTUM_W     = 8;
-  localparam int unsigned TOKEN_RATE_W  = 12;
-  localparam int unsigned TOKEN_FRAC_W  = 8;
+  localparam int unsigned QUANTUM_W = 8;
+  localparam int unsigned TOKEN_RATE_W = 12;
+  localparam int unsigned TOKEN_FRAC_W = 8;
   localparam int unsigned TOKEN_DEPTH_W = 12;
-  localparam int unsigned STARVE_W      = 16;
-  localparam int unsigned AGE_CAP_W     = 12;
-  localparam int unsigned ENTRY_COUNT_W       = ENTRY_W + 1;
-  localparam int unsigned LC_PASS_W     = 4;
+  localparam int unsigned STARVE_W = 16;
+  localparam int unsigned AGE_CAP_W = 12;
+  localparam int unsigned ENTRY_COUNT_W = ENTRY_W + 1;
+  localparam int unsigned LC_PASS_W = 4;
 
   // Scheduler policy, committed with the QoS registers
   typedef struct packed {
     logic [AGE_CAP_W-1:0] age_cap_lc;
     logic [AGE_CAP_W-1:0] age_cap_rd;
     logic [AGE_CAP_W-1:0] age_cap_wr;
-    logic [ENTRY_COUNT_W-1:0]   wr_high;
-    logic [ENTRY_COUNT_W-1:0]   wr_low;
-    logic [ENTRY_COUNT_W-1:0]   wr_min_batch;
+    logic [ENTRY_COUNT_W-1:0] wr_high;
+    logic [ENTRY_COUNT_W-1:0] wr_low;
+    logic [ENTRY_COUNT_W-1:0] wr_min_batch;
     logic [AGE_CAP_W-1:0] lc_wait;
     logic [LC_PASS_W-1:0] lc_pass_max;
   } stk_sched_cfg_t;
@@ -502,9 +502,11 @@ package stk_pkg;
     logic [NUM_TENANTS-1:0][TOKEN_DEPTH_W-1:0] token_depth;
     logic [NUM_TENANTS-1:0]                    work_conserving;
     logic [NUM_TENANTS-1:0]                    latency_class;
-    logic [NUM_TENANTS-1:0][ENTRY_COUNT_W-1:0]       entry_cap;
+    logic [NUM_TENANTS-1:0][ENTRY_COUNT_W-1:0] entry_cap;
+    logic [NUM_TENANTS-1:0][RSP_SLOT_W:0]      rd_slot_cap;
+    logic [NUM_TENANTS-1:0][WBUF_IDX_W:0]      wr_line_cap;
     logic [STARVE_W-1:0]                       starve_cap;
-    logic [ENTRY_COUNT_W-1:0]                        lc_reserve;
+    logic [ENTRY_COUNT_W-1:0]                  lc_reserve;
     stk_sched_cfg_t                            sched;
   } stk_qos_cfg_t;
 
@@ -526,6 +528,8 @@ package stk_pkg;
       work_conserving : {NUM_TENANTS{1'b1}},
       latency_class   : '0,
       entry_cap       : {NUM_TENANTS{7'd64}},
+      rd_slot_cap     : {NUM_TENANTS{8'd128}},
+      wr_line_cap     : {NUM_TENANTS{7'd64}},
       starve_cap      : 16'd1024,
       lc_reserve      : '0,
       sched           : STK_SCHED_CFG_RESET
@@ -562,6 +566,7 @@ package stk_pkg;
     stk_ecc_class_e      ecc_class;
     logic                missing;
     logic                scrub;
+    logic                record;
     logic [COUNT4_W-1:0] errors;
     logic [COUNT4_W-1:0] erasures;
   } stk_elog_entry_t;
@@ -648,8 +653,8 @@ package stk_pkg;
   } stk_axi_rsp_t;
 
   localparam logic [1:0] AXI_BURST_FIXED = 2'b00;
-  localparam logic [1:0] AXI_BURST_INCR  = 2'b01;
-  localparam logic [1:0] AXI_BURST_WRAP  = 2'b10;
+  localparam logic [1:0] AXI_BURST_INCR = 2'b01;
+  localparam logic [1:0] AXI_BURST_WRAP = 2'b10;
 
   // ---- Native port -----------------------------------------------------------
 

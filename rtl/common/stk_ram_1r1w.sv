@@ -25,9 +25,8 @@ module stk_ram_1r1w #(
   // Arrays above FLOP_MAX_BITS go to register-file macros when STK_RAM_MACROS
   // is defined (synthesis), and stay behavioural otherwise.
 
-  localparam int unsigned FLOP_MAX_BITS = 4096;
-
 `ifdef STK_RAM_MACROS
+  localparam int unsigned FLOP_MAX_BITS = 4096;
   localparam bit USE_MACRO = (DEPTH * WIDTH) > FLOP_MAX_BITS;
 `else
   localparam bit USE_MACRO = 1'b0;

@@ -27,13 +27,15 @@ module stk_core #(
     output stk_pkg::stk_map_cfg_t    map_cfg_o,
     output stk_pkg::stk_tenant_cfg_t tenant_cfg_o    [stk_pkg::NUM_TENANTS],
     output stk_pkg::stk_port_cfg_t   port_cfg_o      [           NUM_PORTS],
-    input  logic                     adm_valid_i     [           NUM_PORTS][NUM_CHANNELS],
-    input  req_t                     adm_req_i       [           NUM_PORTS][NUM_CHANNELS],
-    output logic                     adm_grant_o     [           NUM_PORTS][NUM_CHANNELS],
+    output stk_pkg::stk_qos_cfg_t    qos_cfg_o,
+    input  logic [stk_pkg::NUM_TENANTS-1:0] adm_valid_i[NUM_PORTS][NUM_CHANNELS],
+    input  req_t                     adm_req_i       [           NUM_PORTS][NUM_CHANNELS][stk_pkg::NUM_TENANTS],
+    output logic [stk_pkg::NUM_TENANTS-1:0] adm_grant_o[NUM_PORTS][NUM_CHANNELS],
     input  wdata_t                   wdata_i         [           NUM_PORTS],
     output logic                     rsp_valid_o     [           NUM_PORTS],
     output rsp_t                     rsp_o           [           NUM_PORTS],
-    input  logic                     port_idle_i     [           NUM_PORTS]
+    input  logic                     port_idle_i     [           NUM_PORTS],
+    input  stk_pkg::stk_lat_sample_t lat_sample_i    [           NUM_PORTS]
 );
 
   import stk_pkg::*;
@@ -63,6 +65,20 @@ module stk_core #(
   stk_ecc_evt_t                       ecc_evt        [        NUM_CHANNELS];
   logic            [NUM_CHANNELS-1:0] phy_missing;
   logic            [NUM_CHANNELS-1:0] phy_spurious;
+  stk_bw_evt_t                        bw_evt         [        NUM_CHANNELS];
+  stk_power_cfg_t                     power_cfg;
+  stk_scrub_cfg_t                     scrub_cfg;
+  logic                               elog_pop;
+  logic                               elog_drops_clear;
+  stk_power_state_e                   power_state    [        NUM_CHANNELS];
+  logic            [NUM_CHANNELS-1:0] ref_overrun;
+  logic            [NUM_CHANNELS-1:0] scrub_pass;
+  logic            [NUM_CHANNELS-1:0] record_complete;
+  logic            [NUM_CHANNELS-1:0] record_overflow;
+  stk_elog_entry_t                    elog_head;
+  logic            [             5:0] elog_count;
+  logic            [            31:0] elog_drops;
+  logic                               elog_overflow;
 
   stk_regs #(
       .CFG(CFG)
@@ -94,8 +110,23 @@ module stk_core #(
       .erasure_busy_i  (erasure_busy),
       .erasure_full_i  (erasure_full),
       .ecc_evt_i       (ecc_evt),
-      .phy_missing_i   (phy_missing),
-      .phy_spurious_i  (phy_spurious)
+      .phy_missing_i     (phy_missing),
+      .phy_spurious_i    (phy_spurious),
+      .power_cfg_o       (power_cfg),
+      .power_state_i     (power_state),
+      .ref_overrun_i     (ref_overrun),
+      .scrub_cfg_o       (scrub_cfg),
+      .scrub_pass_i      (scrub_pass),
+      .elog_head_i       (elog_head),
+      .elog_count_i      (elog_count),
+      .elog_drops_i      (elog_drops),
+      .elog_overflow_i   (elog_overflow),
+      .elog_pop_o        (elog_pop),
+      .elog_drops_clear_o(elog_drops_clear),
+      .record_complete_i (record_complete),
+      .record_overflow_i (record_overflow),
+      .bw_evt_i          (bw_evt),
+      .lat_sample_i      (lat_sample_i)
   );
 
   // ---- Init ------------------------------------------------------------------
@@ -121,6 +152,36 @@ module stk_core #(
   );
 
   assign open_o = init_done && !map_conflict;
+  assign qos_cfg_o = qos_cfg;
+
+  // ---- Patrol scrub and error log --------------------------------------------
+
+  logic                               scrub_valid     [NUM_CHANNELS];
+  req_t                               scrub_req       [NUM_CHANNELS];
+  logic                               scrub_grant     [NUM_CHANNELS];
+
+  stk_scrub #(
+      .CFG  (CFG),
+      .req_t(req_t)
+  ) u_scrub (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .enable_i          (init_done),
+      .scrub_cfg_i       (scrub_cfg),
+      .scrub_valid_o     (scrub_valid),
+      .scrub_req_o       (scrub_req),
+      .scrub_grant_i     (scrub_grant),
+      .ecc_evt_i         (ecc_evt),
+      .record_overflow_i (record_overflow),
+      .pass_pulse_o      (scrub_pass),
+      .record_complete_o (record_complete),
+      .elog_head_o       (elog_head),
+      .elog_count_o      (elog_count),
+      .elog_drops_o      (elog_drops),
+      .elog_overflow_o   (elog_overflow),
+      .elog_pop_i        (elog_pop),
+      .elog_drops_clear_i(elog_drops_clear)
+  );
 
   // ---- Admission and channels ------------------------------------------------
 
@@ -131,18 +192,38 @@ module stk_core #(
   logic [NUM_CHANNELS-1:0]                 chan_rsp_valid;
   rsp_t [NUM_CHANNELS-1:0]                 chan_rsp;
 
+  // ---- Token buckets ---------------------------------------------------------
+
+  logic [NUM_TENANTS-1:0] token_charge[NUM_CHANNELS];
+  logic [NUM_TENANTS-1:0] has_tokens  [NUM_CHANNELS];
+
+  stk_qos_tokens #(
+      .CFG(CFG)
+  ) u_tokens (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .token_rate_i (qos_cfg.token_rate),
+      .token_depth_i(qos_cfg.token_depth),
+      .charge_i     (token_charge),
+      .has_tokens_o (has_tokens)
+  );
+
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_chan
-    logic                    req_valid  [NUM_PORTS];
-    req_t                    req        [NUM_PORTS];
-    logic                    grant      [NUM_PORTS];
-    logic                    enq_valid;
-    req_t                    enq_req;
-    logic                    enq_ready;
-    logic                    wr_grant_q;
-    logic   [PORT_IDX_W-1:0] wr_port_q;
-    wdata_t                  wdata;
-    logic                    rsp_valid;
-    rsp_t                    rsp;
+    logic        [  NUM_TENANTS-1:0] req_valid   [NUM_PORTS];
+    req_t                            req         [NUM_PORTS][NUM_TENANTS];
+    logic        [  NUM_TENANTS-1:0] grant       [NUM_PORTS];
+    logic        [ENTRY_COUNT_W-1:0] tenant_count[NUM_TENANTS];
+    logic        [ENTRY_COUNT_W-1:0] free_count;
+    logic                            enq_valid;
+    req_t                            enq_req;
+    logic                            enq_ready;
+    logic                            wr_grant_q;
+    logic                            wr_scrub_q;
+    logic        [   PORT_IDX_W-1:0] wr_port_q;
+    stk_bw_evt_t                     bw_evt_q;
+    wdata_t                          wdata;
+    logic                            rsp_valid;
+    rsp_t                            rsp;
 
     for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
       assign req_valid[p]      = adm_valid_i[p][c];
@@ -150,38 +231,62 @@ module stk_core #(
       assign adm_grant_o[p][c] = grant[p];
     end
 
+
     stk_qos #(
         .CFG  (CFG),
         .req_t(req_t)
     ) u_qos (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .qos_cfg_i  (qos_cfg),
-        .req_valid_i(req_valid),
-        .req_i      (req),
-        .grant_o    (grant),
-        .enq_ready_i(enq_ready),
-        .enq_valid_o(enq_valid),
-        .enq_req_o  (enq_req)
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .qos_cfg_i     (qos_cfg),
+        .req_valid_i   (req_valid),
+        .req_i         (req),
+        .grant_o       (grant),
+        .scrub_valid_i (scrub_valid[c]),
+        .scrub_req_i   (scrub_req[c]),
+        .scrub_grant_o (scrub_grant[c]),
+        .tenant_count_i(tenant_count),
+        .free_count_i  (free_count),
+        .has_tokens_i  (has_tokens[c]),
+        .charge_o      (token_charge[c]),
+        .enq_ready_i   (enq_ready),
+        .enq_valid_o   (enq_valid),
+        .enq_req_o     (enq_req)
     );
 
     // Write data steering. The granted port shows the line on wdata_i one
-    // cycle after the grant.
+    // cycle after the grant. A scrub has no line, so zero data and zero
+    // strobes take its place.
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         wr_grant_q <= 1'b0;
+        wr_scrub_q <= 1'b0;
         wr_port_q  <= '0;
       end else begin
         wr_grant_q <= enq_valid && enq_req.write;
+        wr_scrub_q <= scrub_grant[c];
         for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-          if (grant[p]) begin
+          if (grant[p] != '0) begin
             wr_port_q <= PORT_IDX_W'(p);
           end
         end
       end
     end
 
-    assign wdata = wdata_i[wr_port_q];
+    assign wdata = wr_scrub_q ? wdata_t'('0) : wdata_i[wr_port_q];
+
+    // Bandwidth event, one cycle after the enqueue
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        bw_evt_q <= '0;
+      end else begin
+        bw_evt_q.valid  <= enq_valid && !enq_req.scrub;
+        bw_evt_q.write  <= enq_req.write;
+        bw_evt_q.tenant <= enq_req.tenant;
+      end
+    end
+
+    assign bw_evt[c] = bw_evt_q;
 
     stk_chan #(
         .CFG    (CFG),
@@ -199,6 +304,12 @@ module stk_core #(
         .timing_commit_i (timing_commit),
         .timing_pending_o(timing_pending[c]),
         .chan_ctrl_i     (chan_ctrl),
+        .power_cfg_i     (power_cfg),
+        .sched_cfg_i     (qos_cfg.sched),
+        .tenant_count_o  (tenant_count),
+        .free_count_o    (free_count),
+        .power_state_o   (power_state[c]),
+        .ref_overrun_o   (ref_overrun[c]),
         .enq_valid_i     (enq_valid),
         .enq_req_i       (enq_req),
         .enq_ready_o     (enq_ready),
@@ -208,6 +319,7 @@ module stk_core #(
         .erasure_busy_o  (erasure_busy[c]),
         .erasure_full_o  (erasure_full[c]),
         .ecc_evt_o       (ecc_evt[c]),
+        .record_overflow_o(record_overflow[c]),
         .phy_missing_o   (phy_missing[c]),
         .phy_spurious_o  (phy_spurious[c]),
         .rsp_avail_o     (rsp_avail[c]),
@@ -228,9 +340,9 @@ module stk_core #(
     logic grant_any;
 
     always_comb begin
-      grant_any = 1'b0;
+      grant_any = scrub_grant[c];
       for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-        grant_any = grant_any || grant[p];
+        grant_any = grant_any || (grant[p] != '0);
       end
     end
 
@@ -238,7 +350,12 @@ module stk_core #(
     assert property (@(posedge clk_i) disable iff (!rst_ni) grant_any == enq_valid);
     a_wdata_steered :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     wr_grant_q |-> (32'(wr_port_q) < NUM_PORTS));
+                     (wr_grant_q && !wr_scrub_q) |-> (32'(wr_port_q) < NUM_PORTS));
+    a_scrub_no_data :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) wr_scrub_q |-> (wdata == wdata_t'('0)));
+    a_scrub_is_write :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     scrub_grant[c] |-> (enq_req.scrub && enq_req.write && enq_req.partial));
 `endif
   end
 
@@ -291,7 +408,9 @@ module stk_core #(
       int unsigned writes;
       writes = 0;
       for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
-        writes += 32'(adm_grant_o[p][c] && adm_req_i[p][c].write);
+        for (int unsigned t = 0; t < NUM_TENANTS; t++) begin
+          writes += 32'(adm_grant_o[p][c][t] && adm_req_i[p][c][t].write);
+        end
       end
       if (writes > 1) begin
         port_write_once_ok = 1'b0;
@@ -303,7 +422,7 @@ module stk_core #(
     closed_request = 1'b0;
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
       for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
-        closed_request = closed_request || (adm_valid_i[p][c] && !init_done);
+        closed_request = closed_request || ((adm_valid_i[p][c] != '0) && !init_done);
       end
     end
   end

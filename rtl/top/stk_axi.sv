@@ -43,17 +43,19 @@ module stk_axi #(
 
   // ---- Core ------------------------------------------------------------------
 
-  logic            open;
-  stk_map_cfg_t    map_cfg;
-  stk_tenant_cfg_t tenant_cfg[stk_pkg::NUM_TENANTS];
-  stk_port_cfg_t   port_cfg  [           NUM_PORTS];
-  logic            adm_valid [           NUM_PORTS] [NUM_CHANNELS];
-  req_t            adm_req   [           NUM_PORTS] [NUM_CHANNELS];
-  logic            adm_grant [           NUM_PORTS] [NUM_CHANNELS];
-  wdata_t          wdata     [           NUM_PORTS];
-  logic            rsp_valid [           NUM_PORTS];
-  rsp_t            rsp       [           NUM_PORTS];
-  logic            port_idle [           NUM_PORTS];
+  logic                              open;
+  stk_map_cfg_t                      map_cfg;
+  stk_tenant_cfg_t                   tenant_cfg[stk_pkg::NUM_TENANTS];
+  stk_port_cfg_t                     port_cfg  [           NUM_PORTS];
+  stk_qos_cfg_t                      qos_cfg;
+  logic            [NUM_TENANTS-1:0] adm_valid [           NUM_PORTS] [NUM_CHANNELS];
+  req_t                              adm_req   [           NUM_PORTS] [NUM_CHANNELS] [NUM_TENANTS];
+  logic            [NUM_TENANTS-1:0] adm_grant [           NUM_PORTS] [NUM_CHANNELS];
+  wdata_t                            wdata     [           NUM_PORTS];
+  logic                              rsp_valid [           NUM_PORTS];
+  rsp_t                              rsp       [           NUM_PORTS];
+  logic                              port_idle [           NUM_PORTS];
+  stk_lat_sample_t                   lat_sample[           NUM_PORTS];
 
   stk_core #(
       .CFG    (CFG),
@@ -77,13 +79,15 @@ module stk_axi #(
       .map_cfg_o       (map_cfg),
       .tenant_cfg_o    (tenant_cfg),
       .port_cfg_o      (port_cfg),
+      .qos_cfg_o       (qos_cfg),
       .adm_valid_i     (adm_valid),
       .adm_req_i       (adm_req),
       .adm_grant_o     (adm_grant),
       .wdata_i         (wdata),
       .rsp_valid_o     (rsp_valid),
       .rsp_o           (rsp),
-      .port_idle_i     (port_idle)
+      .port_idle_i     (port_idle),
+      .lat_sample_i    (lat_sample)
   );
 
   // ---- Host ports ------------------------------------------------------------
@@ -104,12 +108,14 @@ module stk_axi #(
         .port_cfg_i  (port_cfg[p]),
         .map_cfg_i   (map_cfg),
         .tenant_cfg_i(tenant_cfg),
+        .qos_cfg_i   (qos_cfg),
         .adm_valid_o (adm_valid[p]),
         .adm_req_o   (adm_req[p]),
         .adm_grant_i (adm_grant[p]),
         .wdata_o     (wdata[p]),
         .rsp_valid_i (rsp_valid[p]),
         .rsp_i       (rsp[p]),
+        .lat_sample_o(lat_sample[p]),
         .idle_o      (port_idle[p])
     );
   end
