@@ -93,7 +93,7 @@ def main():
         TABLE.write_text(HEADER)
     existing = TABLE.read_text().splitlines()[1:]
     taken = {(row.split("\t")[3], row.split("\t")[4]) for row in existing if row}
-    next_id = len(existing) + 1
+    next_id = max((int(row.split("\t")[0][1:]) for row in existing if row), default=0) + 1
 
     rows = candidate_lines(args.units)
     keys = "\n".join(f"{index}" for index in range(len(rows))) + "\n"

@@ -11,7 +11,7 @@ MUTANT_JOBS  ?= 4
 
 # Rows that survive their test at this revision. Each is a known issue in
 # doc/known_issues.rst until a new test kills it or eqy proves it equivalent.
-MUTANT_KNOWN_SURVIVORS := m03 m11 m14 m15 m18 m23 m30
+MUTANT_KNOWN_SURVIVORS := m03 m11 m33 m37 m44
 
 .PHONY: mutants mutants-draw
 

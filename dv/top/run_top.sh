@@ -7,6 +7,7 @@
 set -u
 build=$1
 shift
+jobs=${TOP_JOBS:-4}
 failed=()
 known=()
 passed=0
@@ -15,12 +16,17 @@ passed=0
 # still run and report, but their failure does not fail the target.
 known_fail=" ${TOP_KNOWN_FAIL:-} "
 
-for run in "$@"; do
-  test=${run%%:*}
-  seed=${run##*:}
-  log=$build/$test.$seed.log
-  args=(+test=$test +seed=$seed +verilator+seed+$seed)
-  binary=$build/Vstk_tb_top
+# ---- One run ---------------------------------------------------------------
+# Writes its verdict line to the run's .result file, so the runs can go in
+# parallel and be summed up in the order given.
+
+run_one() {
+  local run=$1
+  local test=${run%%:*}
+  local seed=${run##*:}
+  local log=$build/$test.$seed.log
+  local args=(+test=$test +seed=$seed +verilator+seed+$seed)
+  local binary=$build/Vstk_tb_top
   case $test in
     selftest) binary=$build/Vstk_tb_selftest; args=(+seed=$seed) ;;
     random_init) args=(+test=random +seed=$seed +verilator+seed+$seed +verilator+rand+reset+2 +txns=150) ;;
@@ -28,12 +34,39 @@ for run in "$@"; do
     r3_conflict_all_bank) args=(+test=r3_conflict +all_bank +seed=$seed +verilator+seed+$seed) ;;
     r6_refresh_limit_long) args=(+test=r6_refresh_limit +periods=8 +seed=$seed +verilator+seed+$seed) ;;
   esac
-  start=$SECONDS
-  timeout 600 "$binary" "${args[@]}" > "$log" 2>&1
-  status=$?
+  if [ "${TOP_COUNTER_CHECK:-1}" = 0 ] && [ "$test" != selftest ]; then
+    args+=(+no_counter_check)
+  fi
+  local start=$SECONDS
+  timeout 1200 "$binary" "${args[@]}" > "$log" 2>&1
+  local status=$?
   if [ $status -eq 0 ] && grep -q "^PASS:" "$log"; then
+    echo "PASS $status $((SECONDS - start))" > "$log.result"
+  else
+    echo "FAIL $status $((SECONDS - start))" > "$log.result"
+  fi
+}
+
+for run in "$@"; do
+  rm -f "$build/${run%%:*}.${run##*:}.log.result"
+done
+
+for run in "$@"; do
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
+  run_one "$run" &
+done
+wait
+
+# ---- Summary ---------------------------------------------------------------
+
+for run in "$@"; do
+  test=${run%%:*}
+  seed=${run##*:}
+  log=$build/$test.$seed.log
+  read -r verdict status took < "$log.result" || { verdict=FAIL; status=none; took=0; }
+  if [ "$verdict" = PASS ]; then
     passed=$((passed + 1))
-    echo "PASS: top $test seed $seed ($((SECONDS - start)) s)"
+    echo "PASS: top $test seed $seed ($took s)"
     case $known_fail in *" $run "*) echo "NOTE: $run is listed as a known failure but passed" ;; esac
   else
     case $known_fail in

@@ -14,6 +14,7 @@ class stk_tb_line;
   stk_data_t       data;
   stk_strb_t       mask;
   int              last_beat;
+  int unsigned     requests;
   stk_tb_rcheck    check;
 endclass
 
@@ -89,6 +90,7 @@ class stk_tb_axi_txn;
     wrap_low = (addr / total) * total;
     tenant = map.tenant_of(port, user);
     lines.delete();
+    beat_line.delete();
     for (int unsigned n = 0; n <= len; n++) begin
       longint unsigned line_number;
       int found;
@@ -115,9 +117,15 @@ class stk_tb_axi_txn;
         entry.phys = map.decode_line(tenant, line_number);
         entry.data = '0;
         entry.mask = '0;
+        entry.requests = 0;
         lines.push_back(entry);
         found = lines.size() - 1;
         if (!entry.phys.in_window) outside = 1;
+      end
+      // A line request is a run of consecutive beats in one line, so a WRAP
+      // burst that comes back to its first line requests that line again
+      if (n == 0 || beat_line[n-1] != found || (burst == AXI_BURST_FIXED && !write)) begin
+        lines[found].requests++;
       end
       beat_line.push_back(found);
     end

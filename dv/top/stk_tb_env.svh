@@ -24,6 +24,7 @@ class stk_tb_env;
   longint           max_cycles;
   logic             irq;
   longint           init_done_cycle;
+  bit               counter_check;
 
   function new(longint unsigned seed);
     clock = new();
@@ -44,6 +45,16 @@ class stk_tb_env;
     first_ready_cycle = -1;
     watchdog_limit = 20000;
     max_cycles = 400000;
+    counter_check = !$test$plusargs("no_counter_check");
+    clear_prev_counts();
+  endfunction
+
+  function void clear_prev_counts();
+    foreach (prev_rd_lines[t]) begin
+      prev_rd_lines[t] = 0;
+      prev_wr_lines[t] = 0;
+      foreach (prev_hist[t][b]) prev_hist[t][b] = 0;
+    end
   endfunction
 
   // ---- Cycle engine --------------------------------------------------------------
@@ -168,6 +179,7 @@ class stk_tb_env;
     apb.host_reset();
     phy.host_reset();
     sb.host_reset();
+    clear_prev_counts();
     clock.wait_cycles(cycles);
     reset_asserted = 0;
     touch_progress();
@@ -359,6 +371,131 @@ class stk_tb_env;
     end
     stk_tb_log::info($sformatf("backdoor: %0d settled lines compared with the stack", checked));
   endfunction
+
+  // ---- Tenant counters and histograms --------------------------------------------
+  // Line counts must equal the scoreboard's exactly. The histograms are
+  // compared under a constant offset of -1, 0 or +1 cycle, because the
+  // specification does not name the edge at which a beat counts, and with
+  // and without reads that lay wholly outside their window. The matching
+  // variant is printed.
+
+  // Counts taken before a CLEAR, added to the final snapshot
+  longint prev_rd_lines[NUM_TENANTS];
+  longint prev_wr_lines[NUM_TENANTS];
+  longint prev_hist    [NUM_TENANTS] [HIST_BINS];
+
+  task read_counters(bit clear, output longint rd_lines[NUM_TENANTS],
+                     output longint wr_lines[NUM_TENANTS],
+                     output longint hist[NUM_TENANTS][HIST_BINS]);
+    bit [31:0] value;
+    bit [31:0] high;
+    apb.write(REG_CNT_CTRL, clear ? 32'h3 : 32'h1);
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      apb.read(REG_RD_LINES + 'h10 * t, value);
+      apb.read(REG_RD_LINES + 'h10 * t + 4, high);
+      rd_lines[t] = {high[15:0], value};
+      apb.read(REG_RD_LINES + 'h10 * t + 8, value);
+      apb.read(REG_RD_LINES + 'h10 * t + 12, high);
+      wr_lines[t] = {high[15:0], value};
+      for (int b = 0; b < HIST_BINS; b++) begin
+        apb.read(REG_HIST + 'h40 * t + 4 * b, value);
+        hist[t][b] = value;
+      end
+    end
+  endtask
+
+  task check_counters(string what);
+    bit          [31:0] value;
+    longint             rd_lines[  NUM_TENANTS];
+    longint             wr_lines[  NUM_TENANTS];
+    int unsigned        edges   [HIST_BINS - 1];
+    longint             hist    [  NUM_TENANTS] [HIST_BINS];
+    bit                 matched;
+    string              variant;
+
+    drain("counter check");
+    read_counters(0, rd_lines, wr_lines, hist);
+    foreach (hist[t, b]) hist[t][b] += prev_hist[t][b];
+    foreach (rd_lines[t]) begin
+      if (rd_lines[t] + prev_rd_lines[t] != sb.tenant_rd_lines[t])
+        stk_tb_log::error($sformatf(
+                          "%s: RD_LINES[%0d] is %0d, scoreboard admitted %0d",
+                          what,
+                          t,
+                          rd_lines[t] + prev_rd_lines[t],
+                          sb.tenant_rd_lines[t]
+                          ));
+      if (wr_lines[t] + prev_wr_lines[t] != sb.tenant_wr_lines[t])
+        stk_tb_log::error($sformatf(
+                          "%s: WR_LINES[%0d] is %0d, scoreboard admitted %0d",
+                          what,
+                          t,
+                          wr_lines[t] + prev_wr_lines[t],
+                          sb.tenant_wr_lines[t]
+                          ));
+    end
+    foreach (edges[i]) begin
+      apb.read(REG_HIST_EDGE + 4 * i, value);
+      edges[i] = value[15:0];
+    end
+
+    matched = 0;
+    variant = "";
+    for (int with_outside = 1; with_outside >= 0 && !matched; with_outside--) begin
+      for (int offset = 0; offset <= 2 && !matched; offset++) begin
+        longint expected[NUM_TENANTS][HIST_BINS];
+        int     shift;
+        shift = (offset == 2) ? -1 : offset;
+        foreach (expected[t, b]) expected[t][b] = 0;
+        foreach (sb.lat_samples[i]) begin
+          longint cycles;
+          int unsigned bin;
+          if (!with_outside && !sb.lat_samples[i].admitted) continue;
+          cycles = sb.lat_samples[i].cycles + shift;
+          if (cycles > 65535) cycles = 65535;
+          bin = HIST_BINS - 1;
+          for (int e = HIST_BINS - 2; e >= 0; e--) if (cycles <= longint'(edges[e])) bin = e;
+          expected[sb.lat_samples[i].tenant][bin]++;
+        end
+        matched = 1;
+        foreach (expected[t, b]) if (expected[t][b] != hist[t][b]) matched = 0;
+        if (matched)
+          variant = $sformatf(
+              "offset %0d, %s reads wholly outside their window",
+              shift,
+              with_outside ? "with" : "without"
+          );
+        else if (with_outside == 1 && offset == 0) begin
+          for (int t = 0; t < NUM_TENANTS; t++) begin
+            for (int b = 0; b < HIST_BINS; b++) begin
+              if (expected[t][b] != hist[t][b])
+                stk_tb_log::info($sformatf(
+                                 "%s: HIST[%0d][%0d] is %0d, scoreboard %0d",
+                                 what,
+                                 t,
+                                 b,
+                                 hist[t][b],
+                                 expected[t][b]
+                                 ));
+            end
+          end
+        end
+      end
+    end
+    if (!matched)
+      stk_tb_log::error($sformatf(
+                        "%s: latency histograms differ from the scoreboard's %0d samples",
+                        what,
+                        sb.lat_samples.size()
+                        ));
+    else
+      stk_tb_log::info($sformatf(
+                       "%s: counters and histograms of %0d reads match (%s)",
+                       what,
+                       sb.lat_samples.size(),
+                       variant
+                       ));
+  endtask
 
   function void report_bus(string what);
     foreach (phy.chan[c]) begin

@@ -112,6 +112,14 @@ typedef struct {
   longint      cycle;
 } stk_tb_phy_event_t;
 
+// Column command or write data seen on a watched cell
+typedef struct {
+  longint       cycle;
+  stk_tb_kind_e kind;
+  int unsigned  key;
+  stk_word_t    word;
+} stk_tb_phy_seen_t;
+
 // ---- One pseudo-channel ----------------------------------------------------
 
 class stk_tb_phy_chan;
@@ -132,7 +140,7 @@ class stk_tb_phy_chan;
 
   // ---- Timing sets -----------------------------------------------------------
   // Set 0 is in force. During a commit window set 1 holds the new values.
-  int unsigned       timing                      [        2] [NUM_TIMING];
+  int unsigned       timing                      [              2] [NUM_TIMING];
   bit                commit_open;
   string             last_new_fail_text;
   longint            first_old_fail_t;
@@ -152,17 +160,17 @@ class stk_tb_phy_chan;
   bit                stored_poison[int unsigned];
 
   // ---- Bank and channel history ----------------------------------------------
-  bit                open                        [NUM_BANKS];
-  int unsigned       open_row                    [NUM_BANKS];
-  bit                auto_pending                [NUM_BANKS];
-  stk_tb_cmd_t       auto_cmd                    [NUM_BANKS];
-  stk_tb_cmd_t       last_act                    [NUM_BANKS];
-  stk_tb_cmd_t       last_pre                    [NUM_BANKS];
-  stk_tb_cmd_t       last_rd                     [NUM_BANKS];
-  stk_tb_cmd_t       last_wr                     [NUM_BANKS];
-  stk_tb_cmd_t       last_refpb                  [NUM_BANKS];
-  stk_tb_cmd_t       last_col_group              [        4];
-  stk_tb_cmd_t       last_wr_group               [        4];
+  bit                open                        [      NUM_BANKS];
+  int unsigned       open_row                    [      NUM_BANKS];
+  bit                auto_pending                [      NUM_BANKS];
+  stk_tb_cmd_t       auto_cmd                    [      NUM_BANKS];
+  stk_tb_cmd_t       last_act                    [      NUM_BANKS];
+  stk_tb_cmd_t       last_pre                    [      NUM_BANKS];
+  stk_tb_cmd_t       last_rd                     [      NUM_BANKS];
+  stk_tb_cmd_t       last_wr                     [      NUM_BANKS];
+  stk_tb_cmd_t       last_refpb                  [      NUM_BANKS];
+  stk_tb_cmd_t       last_col_group              [              4];
+  stk_tb_cmd_t       last_wr_group               [              4];
   stk_tb_cmd_t       last_rd_any;
   stk_tb_cmd_t       last_refab;
   stk_tb_cmd_t       last_prea;
@@ -170,19 +178,19 @@ class stk_tb_phy_chan;
   stk_tb_cmd_t       last_pde;
   stk_tb_cmd_t       last_sre;
   stk_tb_cmd_t       last_srx;
-  stk_tb_cmd_t       act_window                  [        $];
+  stk_tb_cmd_t       act_window                  [              $];
   power_e            power;
 
   // ---- Refresh accounting ----------------------------------------------------
   bit                refresh_on;
   longint            refresh_start_early;
   longint            refresh_start_late;
-  longint            refresh_count               [NUM_BANKS];
+  longint            refresh_count               [      NUM_BANKS];
   int unsigned       owed_peak;
 
   // ---- Data pipelines --------------------------------------------------------
-  stk_tb_phy_read    read_queue                  [        $];
-  stk_tb_phy_write   write_queue                 [        $];
+  stk_tb_phy_read    read_queue                  [              $];
+  stk_tb_phy_write   write_queue                 [              $];
 
   // ---- Fault injection -------------------------------------------------------
   stk_lane_mask_t    garbage_lanes;
@@ -190,7 +198,9 @@ class stk_tb_phy_chan;
   int unsigned       error_max;
   int unsigned       drop_next;
   int unsigned       spurious_next;
-  stk_tb_phy_event_t dropped                     [        $];
+  stk_tb_phy_event_t dropped                     [              $];
+  bit                watch[int unsigned];
+  stk_tb_phy_seen_t  seen                        [              $];
 
   // ---- Counters --------------------------------------------------------------
   longint            count_act;
@@ -200,8 +210,19 @@ class stk_tb_phy_chan;
   longint            count_refpb;
   longint            count_corrupted;
   longint            count_spurious;
+  longint            count_outside;
   longint            busy_cycles;
   longint            window_start;
+  longint            count_pre;
+  longint            count_pde;
+  longint            count_pdx;
+  longint            count_sre;
+  longint            count_srx;
+  longint            busy_tenant                 [NUM_TENANTS + 1];
+  longint            rd_tenant                   [NUM_TENANTS + 1];
+  longint            wr_tenant                   [NUM_TENANTS + 1];
+  longint            cmd_rd_tenant               [NUM_TENANTS + 1];
+  longint            sre_cycle;
 
   function new(int unsigned channel, longint unsigned seed, stk_tb_setup setup);
     this.channel = channel;
@@ -224,8 +245,52 @@ class stk_tb_phy_chan;
     count_refpb     = 0;
     count_corrupted = 0;
     count_spurious  = 0;
+    count_outside   = 0;
     busy_cycles     = 0;
     window_start    = 0;
+    sre_cycle       = 0;
+    clear_counts();
+  endfunction
+
+  function void clear_counts();
+    count_pre = 0;
+    count_pde = 0;
+    count_pdx = 0;
+    count_sre = 0;
+    count_srx = 0;
+    foreach (busy_tenant[t]) begin
+      busy_tenant[t] = 0;
+      rd_tenant[t]   = 0;
+      wr_tenant[t]   = 0;
+    end
+    foreach (cmd_rd_tenant[t]) cmd_rd_tenant[t] = 0;
+  endfunction
+
+  // ---- Owner of a cell -----------------------------------------------------------
+  // The tenant whose rows hold the cell, from the window setup. Tenants own
+  // disjoint rows in every shared cell, so the first match is the owner.
+  // NUM_TENANTS stands for a cell outside every tenant.
+
+  function int unsigned owner(int unsigned key);
+    int unsigned bank_id;
+    int unsigned row;
+    bank_id = key >> 19;
+    row = (key >> 4) & ((1 << ROW_W) - 1);
+    foreach (setup.tenant[t]) begin
+      stk_tb_tenant window;
+      int unsigned  free_bits;
+      longint       rows;
+      window = setup.tenant[t];
+      if (!window.enable) continue;
+      if (((channel ^ window.channel_value) & window.channel_mask) != 0) continue;
+      if (((bank_id ^ window.bank_value) & window.bank_mask) != 0) continue;
+      free_bits = 4;
+      for (int k = 0; k < CH_W; k++) if (!window.channel_mask[k]) free_bits++;
+      for (int k = 0; k < 4; k++) if (!window.bank_mask[k]) free_bits++;
+      rows = (window.log2 <= free_bits) ? 1 : longint'(1) << (window.log2 - free_bits);
+      if (row >= window.row_base && longint'(row) < longint'(window.row_base) + rows) return t;
+    end
+    return NUM_TENANTS;
   endfunction
 
   function void configure();
@@ -434,6 +499,9 @@ class stk_tb_phy_chan;
       end
 
       K_PRE: begin
+        if (!open[cmd.bank]) begin
+          problems.push_back($sformatf("%s to a precharged bank", stk_tb_cmd_text(cmd)));
+        end
         need(problems, "T_RAS ACT to PRE", last_act[cmd.bank], cmd, timing[set][T_RAS]);
         need(problems, "T_RD2PRE RD to PRE", last_rd[cmd.bank], cmd, timing[set][T_RD2PRE]);
         need(problems, "T_WR2PRE WR to PRE", last_wr[cmd.bank], cmd, timing[set][T_WR2PRE]);
@@ -449,13 +517,46 @@ class stk_tb_phy_chan;
         end
       end
 
-      K_REFAB, K_MRS, K_SRE: begin
+      K_REFAB, K_MRS, K_SRE, K_PDE: begin
         for (int b = 0; b < NUM_BANKS; b++) begin
           if (!bank_idle(b, cmd.t, set)) begin
             problems.push_back(
                 $sformatf("%s with bg%0d ba%0d not precharged", stk_tb_cmd_text(cmd), b / 4, b % 4
                 ));
           end
+        end
+        // As the later command these count as an REFPB to every bank
+        if (cmd.kind inside {K_PDE, K_SRE}) begin
+          longint last_column;
+          longint data_cycles;
+          last_column = -1;
+          foreach (last_col_group[g]) begin
+            if (last_col_group[g].valid && last_col_group[g].cycle > last_column)
+              last_column = last_col_group[g].cycle;
+          end
+          data_cycles = (read_latency > write_latency) ? read_latency : write_latency;
+          if (last_column >= 0 && cmd.cycle - last_column < data_cycles + 1) begin
+            problems.push_back($sformatf(
+                               "%s %0d cycles after the last column command, needs %0d",
+                               stk_tb_cmd_text(
+                                   cmd
+                               ),
+                               cmd.cycle - last_column,
+                               data_cycles + 1
+                               ));
+          end
+          // Entry issues every owed refresh first. One more interval may
+          // end while the entry waits for the timing of PDE or SRE.
+          if (refresh_on && owed_now(cmd.cycle) > 1) begin
+            problems.push_back(
+                $sformatf("%s with %0d refreshes owed", stk_tb_cmd_text(cmd), owed_now(cmd.cycle)));
+          end
+          for (int b = 0; b < NUM_BANKS; b++) begin
+            need(problems, "T_RP PRE to PDE or SRE", precharge_of(b, set), cmd, timing[set][T_RP]);
+            need(problems, "T_RFC_PB REFPB to PDE or SRE", last_refpb[b], cmd,
+                 timing[set][T_RFC_PB]);
+          end
+          need(problems, "T_RP PREA to PDE or SRE", last_prea, cmd, timing[set][T_RP]);
         end
       end
 
@@ -536,6 +637,7 @@ class stk_tb_phy_chan;
       K_PRE: begin
         open[cmd.bank] = 0;
         last_pre[cmd.bank] = cmd;
+        count_pre++;
       end
       K_PREA: begin
         foreach (open[b]) begin
@@ -558,18 +660,31 @@ class stk_tb_phy_chan;
       K_PDE: begin
         power = PW_DOWN;
         last_pde = cmd;
+        count_pde++;
       end
       K_PDX: begin
         power = PW_ACTIVE;
         last_pdx = cmd;
+        count_pdx++;
       end
       K_SRE: begin
+        if (power != PW_SELF) sre_cycle = cmd.cycle;
         power = PW_SELF;
         last_sre = cmd;
+        count_sre++;
       end
       K_SRX: begin
+        // The device refreshes itself in self-refresh, so the owed count
+        // restarts from zero with a new T_REFI interval at SRX. The channel
+        // sees SRX one cycle after it issues, so the early start is set back.
+        if (power == PW_SELF) begin
+          refresh_start_early = cmd.cycle - 2;
+          refresh_start_late  = cmd.cycle;
+          foreach (refresh_count[b]) refresh_count[b] = 0;
+        end
         power = PW_ACTIVE;
         last_srx = cmd;
+        count_srx++;
       end
       K_RD, K_RDA, K_WR, K_WRA: begin
         if (cmd.kind inside {K_RD, K_RDA}) begin
@@ -708,6 +823,8 @@ class stk_tb_phy_chan;
       end
       word = inject(word);
       busy_cycles++;
+      busy_tenant[owner(entry.key)]++;
+      rd_tenant[owner(entry.key)]++;
       if (drop_next > 0) begin
         drop_next--;
         dropped.push_back('{channel, entry.key, cycle});
@@ -742,6 +859,7 @@ class stk_tb_phy_chan;
     if (error_max > 0 && rng.chance(error_percent)) begin
       int unsigned count;
       count = rng.range(1, error_max);
+      count_outside++;
       while (count > 0) begin
         int unsigned lane;
         lane = rng.below(SYMBOLS);
@@ -770,6 +888,8 @@ class stk_tb_phy_chan;
       stk_tb_phy_write entry;
       entry = write_queue.pop_front();
       busy_cycles++;
+      busy_tenant[owner(entry.key)]++;
+      wr_tenant[owner(entry.key)]++;
       if (!wdata.valid) begin
         fail($sformatf("no write data at cycle %0d, WL after a WR", cycle));
         entry.word = rng.word();
@@ -791,6 +911,7 @@ class stk_tb_phy_chan;
       end
       entry.arrived = 1;
       memory[entry.key] = entry.word;
+      if (watch.exists(entry.key)) seen.push_back('{cycle, K_WR, entry.key, entry.word});
     end else if (wdata.valid) begin
       fail($sformatf("write data at cycle %0d with no WR WL cycles before", cycle));
     end
@@ -851,8 +972,11 @@ class stk_tb_phy_chan;
     int unsigned key;
     key = stk_tb_key(col.bank / 4, col.bank % 4, open[col.bank] ? open_row[col.bank] : 0, col.addr);
     command(col);
+    if (watch.exists(key) && col.kind inside {K_RD, K_RDA})
+      seen.push_back('{col.cycle, col.kind, key, stored(key)});
     if (col.kind inside {K_RD, K_RDA}) begin
       stk_tb_phy_read entry;
+      cmd_rd_tenant[owner(key)]++;
       entry = new();
       entry.cycle = col.cycle + read_latency;
       entry.key = key;
@@ -877,6 +1001,14 @@ class stk_tb_phy_chan;
   // Owed refreshes are T_REFI periods since init completed minus refreshes
   // issued, per bank. The start is known to within the status poll, so the
   // upper bound uses its late end and the lower bound its early end.
+
+  // Owed refreshes at the lenient (late) end of the start window
+  function longint owed_now(longint cycle);
+    longint fewest;
+    fewest = refresh_count[0];
+    foreach (refresh_count[b]) if (refresh_count[b] < fewest) fewest = refresh_count[b];
+    return (cycle - refresh_start_late) * SLOTS / timing[0][T_REFI] - fewest;
+  endfunction
 
   function void check_refresh(longint cycle);
     longint fewest;
@@ -942,6 +1074,7 @@ class stk_tb_phy_chan;
     count_refab  = 0;
     count_refpb  = 0;
     window_start = cycle;
+    clear_counts();
   endfunction
 
   function bit idle();

@@ -33,8 +33,41 @@ localparam int unsigned REG_ROW_BASE = 'h410;
 localparam int unsigned REG_WIN_CTRL = 'h414;
 localparam int unsigned REG_PORT_CFG = 'h600;
 localparam int unsigned REG_QUANTUM = 'h700;
+localparam int unsigned REG_TOKEN_RATE = 'h720;
+localparam int unsigned REG_TOKEN_DEPTH = 'h740;
+localparam int unsigned REG_TENANT_QOS = 'h760;
+localparam int unsigned REG_STARVE_CAP = 'h780;
+localparam int unsigned REG_LC_RESERVE = 'h784;
+localparam int unsigned REG_AGE_CAP_LC = 'h788;
+localparam int unsigned REG_AGE_CAP_RD = 'h78C;
+localparam int unsigned REG_AGE_CAP_WR = 'h790;
+localparam int unsigned REG_WR_BATCH = 'h794;
+localparam int unsigned REG_LC_POLICY = 'h798;
+localparam int unsigned REG_PORT_CAP = 'h7A0;
 localparam int unsigned REG_ERASURE_MASK = 'h800;
 localparam int unsigned REG_CNT = 'h880;
+localparam int unsigned REG_POWER_CTRL = 'h900;
+localparam int unsigned REG_PD_IDLE = 'h904;
+localparam int unsigned REG_SR_IDLE = 'h908;
+localparam int unsigned REG_POWER_STATUS = 'h90C;
+localparam int unsigned REG_SCRUB_CTRL = 'h920;
+localparam int unsigned REG_SCRUB_INTERVAL = 'h924;
+localparam int unsigned REG_SCRUB_RANGE = 'h928;
+localparam int unsigned REG_SCRUB_PASSES = 'h930;
+localparam int unsigned REG_ELOG_STATUS = 'h940;
+localparam int unsigned REG_ELOG_ADDR = 'h944;
+localparam int unsigned REG_ELOG_INFO = 'h948;
+localparam int unsigned REG_ELOG_POP = 'h94C;
+localparam int unsigned REG_ELOG_DROPS = 'h950;
+localparam int unsigned REG_POISON_STATUS = 'h960;
+localparam int unsigned REG_POISON_CTRL = 'h964;
+localparam int unsigned REG_RD_LINES = 'hA00;
+localparam int unsigned REG_CNT_CTRL = 'hA80;
+localparam int unsigned REG_HIST_EDGE = 'hA84;
+localparam int unsigned REG_HIST = 'hB00;
+
+localparam int unsigned ELOG_DEPTH = 32;
+localparam int unsigned HIST_BINS = 16;
 
 localparam int unsigned ID_VALUE = 'h5354_4B01;
 
@@ -54,7 +87,11 @@ localparam int unsigned IRQ_UNCORRECTABLE = 0;
 localparam int unsigned IRQ_POISON = 1;
 localparam int unsigned IRQ_PHY_ERROR = 4;
 localparam int unsigned IRQ_INIT_FAIL = 5;
+localparam int unsigned IRQ_LOG_OVERFLOW = 2;
+localparam int unsigned IRQ_RECORD_OVERFLOW = 3;
 localparam int unsigned IRQ_ERASURE_FULL = 6;
+localparam int unsigned IRQ_REFRESH_OVERRUN = 7;
+localparam int unsigned IRQ_SCRUB_PASS = 8;
 
 // ---- Timing parameters -----------------------------------------------------
 // Index order is the register order, so register offset = 0x100 + 4 * index.
@@ -204,6 +241,28 @@ class stk_tb_setup;
       tenant[t].bank_mask     = 0;
       tenant[t].bank_value    = 0;
       tenant[t].row_base      = t * rows;
+    end
+  endfunction
+
+  // Rows a tenant covers in each of its cells
+  function int unsigned rows_of(int unsigned t);
+    int unsigned free_bits;
+    free_bits = 4;
+    for (int k = 0; k < CH_W; k++) if (!tenant[t].channel_mask[k]) free_bits++;
+    for (int k = 0; k < 4; k++) if (!tenant[t].bank_mask[k]) free_bits++;
+    if (tenant[t].log2 <= free_bits) return 1;
+    return 1 << (tenant[t].log2 - free_bits);
+  endfunction
+
+  // Gives every enabled tenant its own rows, one range after another, so
+  // tenants never overlap whatever their confinement.
+  function void pack_rows();
+    int unsigned next_row;
+    next_row = 0;
+    foreach (tenant[t]) begin
+      if (!tenant[t].enable) continue;
+      tenant[t].row_base = next_row;
+      next_row += rows_of(t);
     end
   endfunction
 

@@ -83,6 +83,14 @@ class stk_tb_stats;
   endfunction
 endclass
 
+// ---- Read latency sample, as the tenant histograms take it ------------------
+
+typedef struct {
+  int unsigned tenant;
+  longint      cycles;
+  bit          admitted;
+} stk_tb_lat_t;
+
 // ---- Scoreboard --------------------------------------------------------------
 
 class stk_tb_sb;
@@ -91,7 +99,7 @@ class stk_tb_sb;
   stk_tb_lstate lines[longint unsigned];
   stk_tb_lstate by_cell[longint unsigned];
   bit           dirty[longint unsigned];
-  stk_tb_lstate fold_list                 [$];
+  stk_tb_lstate fold_list                 [          $];
   bit           background_unknown;
 
   longint       count_read_lines;
@@ -101,9 +109,23 @@ class stk_tb_sb;
   longint       count_decerr_beats;
   longint       count_fault_beats;
 
+  // Lines admitted per tenant and read latency samples, since the last reset
+  longint       tenant_rd_lines           [NUM_TENANTS];
+  longint       tenant_wr_lines           [NUM_TENANTS];
+  stk_tb_lat_t  lat_samples               [          $];
+
   function new(stk_tb_map map, stk_tb_stats stats);
     this.map   = map;
     this.stats = stats;
+    clear_tenant_counts();
+  endfunction
+
+  function void clear_tenant_counts();
+    foreach (tenant_rd_lines[t]) begin
+      tenant_rd_lines[t] = 0;
+      tenant_wr_lines[t] = 0;
+    end
+    lat_samples.delete();
   endfunction
 
   function longint unsigned index_of(int unsigned tenant, longint unsigned line);
@@ -191,6 +213,7 @@ class stk_tb_sb;
     foreach (txn.lines[i]) begin
       stk_tb_lstate state;
       if (!txn.lines[i].phys.in_window) continue;
+      tenant_wr_lines[txn.tenant] += txn.lines[i].requests;
       state = state_of(txn.tenant, txn.lines[i].line, txn.lines[i].phys);
       foreach (state.writes[j]) begin
         if (state.writes[j].txn == txn) state.writes[j].b_cycle = cycle;
@@ -209,6 +232,7 @@ class stk_tb_sb;
       check.in_window = txn.lines[i].phys.in_window;
       if (check.in_window) begin
         stk_tb_lstate state;
+        tenant_rd_lines[txn.tenant] += check.txn.lines[i].requests;
         state = state_of(txn.tenant, txn.lines[i].line, txn.lines[i].phys);
         snapshot(state, check, cycle);
         state.readers.push_back(check);
@@ -263,6 +287,14 @@ class stk_tb_sb;
     entry = txn.lines[txn.beat_line[beat]];
     check = entry.check;
     if (beat == 0) stats.add_latency(txn.tenant, int'(cycle - txn.t_addr));
+    if (beat == txn.len) begin
+      stk_tb_lat_t sample;
+      sample.tenant   = txn.tenant;
+      sample.cycles   = cycle - txn.t_addr;
+      sample.admitted = 0;
+      foreach (txn.lines[i]) if (txn.lines[i].phys.in_window) sample.admitted = 1;
+      lat_samples.push_back(sample);
+    end
 
     if (!check.in_window) begin
       count_decerr_beats++;
@@ -460,6 +492,7 @@ class stk_tb_sb;
     end
     dirty.delete();
     fold_list.delete();
+    clear_tenant_counts();
   endfunction
 
   function void quiet_point();

@@ -318,6 +318,86 @@ module stk_tb_selftest;
     expect_caught("refresh owed 3", "refresh postponed too long");
     setup.postpone_max = 8;
 
+    // PRE to a precharged bank, explicit or after an auto-precharge
+    chan = fresh(setup);
+    chan.command(cmd(K_PRE, 10, 2));
+    expect_caught("to a precharged bank", "PRE to a closed bank");
+    chan.command(cmd(K_ACT, 40, 2, 5));
+    chan.command(cmd(K_RDA, 60, 2, 1));
+    chan.command(cmd(K_PRE, 100, 2));
+    expect_caught("to a precharged bank", "PRE after an RDA");
+
+    // power-down: closed banks, spacing, nothing but PDX, T_CKE and T_XP
+    chan = fresh(setup);
+    chan.command(cmd(K_ACT, 0, 4, 5));
+    chan.command(cmd(K_PDE, 60, 0));
+    expect_caught("not precharged", "PDE with a bank open");
+    chan = fresh(setup);
+    chan.command(cmd(K_ACT, 0, 4, 5));
+    chan.command(cmd(K_PRE, 45, 4));
+    chan.command(cmd(K_PDE, 64, 0));
+    expect_caught("T_RP PRE to PDE or SRE", "PDE inside T_RP");
+    chan = fresh(setup);
+    chan.command(cmd(K_REFPB, 0, 3));
+    chan.command(cmd(K_PDE, 229, 0));
+    expect_caught("T_RFC_PB REFPB to PDE or SRE", "PDE inside T_RFC_PB");
+    chan = fresh(setup);
+    chan.command(cmd(K_PDE, 0, 0));
+    chan.command(cmd(K_ACT, 4, 1, 1));
+    expect_caught("while in power-down", "ACT in power-down");
+    chan = fresh(setup);
+    chan.command(cmd(K_PDE, 0, 0));
+    chan.command(cmd(K_PDX, 7, 0));
+    expect_caught("T_CKE PDE to PDX", "PDX inside T_CKE");
+    chan.command(cmd(K_ACT, 17, 1, 1));
+    expect_caught("T_XP", "ACT inside T_XP");
+    chan = fresh(setup);
+    chan.command(cmd(K_PDE, 0, 0));
+    chan.command(cmd(K_PDX, 8, 0));
+    chan.command(cmd(K_ACT, 19, 1, 1));
+    expect_clean("power-down entry and exit at the limits");
+
+    // self-refresh: T_CKESR, nothing but SRX, T_XS
+    chan = fresh(setup);
+    chan.command(cmd(K_SRE, 0, 0));
+    chan.command(cmd(K_SRX, 10, 0));
+    expect_caught("T_CKESR", "SRX inside T_CKESR");
+    chan.command(cmd(K_ACT, 528, 1, 1));
+    expect_caught("T_XS", "ACT inside T_XS");
+    chan = fresh(setup);
+    chan.command(cmd(K_SRE, 0, 0));
+    chan.command(cmd(K_REFAB, 40, 0));
+    expect_caught("while in self-refresh", "REFAB in self-refresh");
+    chan = fresh(setup);
+    chan.command(cmd(K_PDX, 0, 0));
+    expect_caught("outside power-down", "PDX while active");
+    chan.command(cmd(K_SRX, 40, 0));
+    expect_caught("outside self-refresh", "SRX while active");
+
+    // time in self-refresh owes no refresh, time in power-down does
+    setup.postpone_max = 1;
+    chan = fresh(setup);
+    chan.start_refresh(0, 0);
+    phy_cmd = '0;
+    wdata = '0;
+    phy_cmd.row = '{1'b1, ROW_SRE, 2'd0, 2'd0, 16'd0, 2'd0};
+    chan.sample(10, phy_cmd, wdata);
+    phy_cmd = '0;
+    for (longint c = 11; c < 8 * 1404; c++) chan.sample(c, phy_cmd, wdata);
+    phy_cmd.row = '{1'b1, ROW_SRX, 2'd0, 2'd0, 16'd0, 2'd0};
+    chan.sample(8 * 1404, phy_cmd, wdata);
+    phy_cmd = '0;
+    for (longint c = 8 * 1404 + 1; c < 8 * 1404 + 1400; c++) chan.sample(c, phy_cmd, wdata);
+    expect_clean("self-refresh over eight T_REFI");
+    chan = fresh(setup);
+    chan.start_refresh(0, 0);
+    phy_cmd.row = '{1'b1, ROW_PDE, 2'd0, 2'd0, 16'd0, 2'd0};
+    chan.sample(10, phy_cmd, wdata);
+    phy_cmd = '0;
+    for (longint c = 11; c < 5 * 1404; c++) chan.sample(c, phy_cmd, wdata);
+    expect_caught("refresh owed 3", "refresh owed across power-down");
+    setup.postpone_max = 8;
+
     // timing commit: the new set in force before the old one is an error
     changed = TIMING_REFERENCE;
     changed[T_RC] = 100;

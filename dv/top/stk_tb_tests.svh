@@ -154,22 +154,47 @@ class stk_tb_tests;
 
   task run(string name);
     case (name)
-      "smoke":             smoke();
-      "random":            random_traffic();
-      "random_hot":        random_hot();
-      "r1_busy_channel":   r1_busy_channel();
-      "r2_aw_before_w":    r2_aw_before_w();
-      "r3_conflict":       r3_conflict();
-      "r6_refresh_limit":  r6_refresh_limit();
-      "r7_read_valid":     r7_read_valid();
-      "r8_partial_poison": r8_partial_poison();
-      "r9_erasure_commit": r9_erasure_commit();
-      "r10_stream":        r10_stream();
-      "erasure_errors":    erasure_errors();
-      "timing_commit":     timing_commit();
-      "reset_mid":         reset_mid();
-      "init_fail":         init_fail();
-      "map_rules":         map_rules();
+      "smoke":                    smoke();
+      "random":                   random_traffic();
+      "random_hot":               random_hot();
+      "r1_busy_channel":          r1_busy_channel();
+      "r2_aw_before_w":           r2_aw_before_w();
+      "r3_conflict":              r3_conflict();
+      "r6_refresh_limit":         r6_refresh_limit();
+      "r7_read_valid":            r7_read_valid();
+      "r8_partial_poison":        r8_partial_poison();
+      "r9_erasure_commit":        r9_erasure_commit();
+      "r10_stream":               r10_stream();
+      "erasure_errors":           erasure_errors();
+      "timing_commit":            timing_commit();
+      "reset_mid":                reset_mid();
+      "init_fail":                init_fail();
+      "map_rules":                map_rules();
+      "m1_slot_order":            m1_slot_order();
+      "m2_scrub_race":            m2_scrub_race();
+      "m3_partial_uncorrectable": m3_partial_uncorrectable();
+      "m4_b_after_admission":     m4_b_after_admission();
+      "m5_rmw_then_read":         m5_rmw_then_read();
+      "p1_release_compare":       p1_release_compare();
+      "p2_rowhit_enqueue":        p2_rowhit_enqueue();
+      "p3_pre_rowhit":            p3_pre_rowhit();
+      "p4_pre_after_rda":         p4_pre_after_rda();
+      "fair_share":               fair_share();
+      "lc_isolation":             lc_isolation();
+      "random_util":              random_util();
+      "pwr_down":                 pwr_down();
+      "pwr_self":                 pwr_self();
+      "scrub_correct":            scrub_correct();
+      "r5_elog":                  r5_elog();
+      "erasure8_refused":         erasure8_refused();
+      "poison_record":            poison_record();
+      "poison_record_clean":      poison_record_clean();
+      "qos_commit":               qos_commit();
+      "qos_regs":                 qos_regs();
+      "qos_entry_cap":            qos_entry_cap();
+      "lc_throttled":             lc_throttled();
+      "lc_row_bound":             lc_row_bound();
+      "r13_counters":             r13_counters();
       default: begin
         stk_tb_log::error({"unknown test ", name});
       end
@@ -650,7 +675,9 @@ class stk_tb_tests;
     env.apb.write(REG_COMMIT, 32'h10, 1);
     env.apb.expect_read(REG_STATUS, 32'h0, 32'hFF0, "STATUS after a refused erasure commit");
 
-    // Exactly eight erased lanes, all garbage, still decode
+    // Exactly eight erased lanes, all garbage, still decode. Every line was
+    // written since reset, so POISON_CTRL.CLEAN may state the record complete.
+    env.apb.write(REG_POISON_CTRL, 32'h0000_000F);
     mask = 72'hFF << 20;
     for (int c = 0; c < 4; c++) begin
       env.apb.write(REG_ERASURE_MASK + 'h10 * c, mask[31:0]);
@@ -845,4 +872,12 @@ class stk_tb_tests;
     run_txn(txn);
     env.quiesce();
   endtask
+
+  // ---- Test groups -------------------------------------------------------------------
+
+  `include "stk_tb_tests_order.svh"
+  `include "stk_tb_tests_perf.svh"
+  `include "stk_tb_tests_power.svh"
+  `include "stk_tb_tests_scrub.svh"
+  `include "stk_tb_tests_qos.svh"
 endclass

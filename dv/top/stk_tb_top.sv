@@ -105,6 +105,8 @@ module stk_tb_top;
     if (!$value$plusargs("settle_cycles=%d", limit)) limit = 8;
     env.clock.wait_cycles(int'(limit));
     tests.run(name);
+    if (env.counter_check) env.check_counters(name);
+    else $display("NOTE    tenant counter check not run (+no_counter_check)");
     finish(name);
   end
 

@@ -24,18 +24,39 @@ TOP_CI_RUNS := \
   selftest:1 smoke:1 random:1 random:2 random_hot:1 r1_busy_channel:1 \
   r2_aw_before_w:1 r3_conflict:1 r6_refresh_limit:1 r7_read_valid:1 \
   r8_partial_poison:1 r9_erasure_commit:1 r10_stream:1 erasure_errors:1 \
-  timing_commit:1 reset_mid:1 init_fail:1 map_rules:1 random_init:3
+  timing_commit:1 reset_mid:1 init_fail:1 map_rules:1 random_init:3 \
+  m1_slot_order:1 m4_b_after_admission:1 m5_rmw_then_read:1 p1_release_compare:1 \
+  p2_rowhit_enqueue:1 p3_pre_rowhit:1 p4_pre_after_rda:1 qos_commit:1 \
+  m2_scrub_race:1 m2_scrub_race:2 m2_scrub_race:3 m3_partial_uncorrectable:1 \
+  scrub_correct:1 r5_elog:1 erasure8_refused:1 lc_isolation:1 qos_regs:1 \
+  qos_entry_cap:1 lc_throttled:1 lc_row_bound:1 pwr_down:1 pwr_self:1 \
+  r13_counters:1 poison_record_clean:1 random_util:1
 
 # Runs that fail at this revision, each listed in doc/known_issues.rst
-TOP_KNOWN_FAIL :=
+TOP_KNOWN_FAIL := p3_pre_rowhit:1 random_util:1
+
+# Runs that wait on a listed issue and run only by test-top-pending.
+# poison_record needs a scrub pass over all 2^15 rows, about 8.4 million
+# cycles, so it is kept out of every timed target.
+TOP_PENDING_RUNS := poison_record:1
+
+# The tenant counters and histograms are compared with the scoreboard at the
+# end of every run. TOP_COUNTER_CHECK=0 passes +no_counter_check instead, and
+# each log then says so.
+TOP_COUNTER_CHECK ?= 1
+
+# Runs in parallel, each one single-threaded
+TOP_JOBS ?= 4
 
 TOP_LONG_RUNS := $(TOP_CI_RUNS) \
   random:4 random:5 random:6 random:7 random_hot:2 random_hot:3 \
   r3_conflict:2 r3_conflict:3 r3_conflict_all_bank:4 \
   r6_refresh_limit_per_bank:2 r6_refresh_limit_long:2 \
-  erasure_errors:2 timing_commit:2 reset_mid:2 reset_mid:3 random_init:8 random_init:9
+  erasure_errors:2 timing_commit:2 reset_mid:2 reset_mid:3 random_init:8 random_init:9 \
+  m1_slot_order:2 m4_b_after_admission:2 m5_rmw_then_read:2 p1_release_compare:2 \
+  p2_rowhit_enqueue:2 p3_pre_rowhit:2 p4_pre_after_rda:2 fair_share:1
 
-.PHONY: test-top test-top-long
+.PHONY: test-top test-top-long test-top-pending
 
 $(TOP_SIM): $(TOP_RTL) $(TOP_TB) $(TOP_INC) rtl/stk_axi.f dv/top/unit.mk
 	@mkdir -p $(TOP_BUILD)
@@ -53,8 +74,15 @@ $(TOP_SELF): rtl/common/stk_pkg.sv dv/top/stk_tb_pkg.sv dv/top/stk_tb_selftest.s
 	  > $(TOP_BUILD)/self.log 2>&1 \
 	  || { tail -30 $(TOP_BUILD)/self.log; echo "FAIL: test-top (selftest build)"; exit 1; }
 
+TOP_RUN := TOP_KNOWN_FAIL="$(TOP_KNOWN_FAIL)" TOP_COUNTER_CHECK=$(TOP_COUNTER_CHECK) \
+  TOP_JOBS=$(TOP_JOBS) dv/top/run_top.sh
+
 test-top: $(TOP_SIM) $(TOP_SELF)
-	@TOP_KNOWN_FAIL="$(TOP_KNOWN_FAIL)" dv/top/run_top.sh $(TOP_BUILD) $(TOP_CI_RUNS)
+	@$(TOP_RUN) $(TOP_BUILD) $(TOP_CI_RUNS)
 
 test-top-long: $(TOP_SIM) $(TOP_SELF)
-	@TOP_KNOWN_FAIL="$(TOP_KNOWN_FAIL)" dv/top/run_top.sh $(TOP_BUILD) $(TOP_LONG_RUNS)
+	@$(TOP_RUN) $(TOP_BUILD) $(TOP_LONG_RUNS)
+
+test-top-pending: $(TOP_SIM) $(TOP_SELF)
+	@TOP_KNOWN_FAIL="" TOP_COUNTER_CHECK=1 TOP_JOBS=$(TOP_JOBS) dv/top/run_top.sh $(TOP_BUILD) \
+	  $(TOP_PENDING_RUNS)

@@ -1,0 +1,256 @@
+// ============================================================================
+// stk_tb_tests_perf.svh
+// Measured targets: shares, latency isolation, utilization
+// ============================================================================
+
+// Included in the body of stk_tb_tests.
+
+// ---- Helpers -------------------------------------------------------------------
+
+// Four tenants, one per port by PORT_CFG, each with its own rows
+function void tenant_per_port();
+  foreach (env.setup.port_from_user[p]) begin
+    env.setup.port_from_user[p] = 0;
+    env.setup.port_tenant[p] = p;
+  end
+endfunction
+
+task write_tenant_qos(int unsigned tenant, bit work_conserving, bit latency_class,
+                      int unsigned entry_cap);
+  env.apb.write(REG_TENANT_QOS + 4 * tenant, {
+                17'd0, 7'(entry_cap), 6'd0, latency_class, work_conserving});
+endtask
+
+// Data-bus cycles of a tenant over the window, summed over channels
+function longint tenant_busy(int unsigned tenant);
+  longint sum;
+  sum = 0;
+  foreach (env.phy.chan[c]) sum += env.phy.chan[c].busy_tenant[tenant];
+  return sum;
+endfunction
+
+// ---- Fair shares at quanta 4:3:2:1 -------------------------------------------------
+// Four tenants on their own ports keep reads and writes of 16-line bursts
+// queued without pause. All four are confined to channel 0, so its arbiter
+// decides the shares. Over two or more channels the 128 response slots of a
+// port, held from burst split to delivery, limit the tenant of the largest
+// share before the arbiters do. Each tenant's data-bus cycles are counted by
+// the PHY model from the rows it owns.
+
+task fair_share();
+  int unsigned cycles;
+  int unsigned warm;
+  real         share         [4];
+  real         target        [4];
+  longint      total;
+  longint      empty_cycles  [4];
+  int unsigned write_percent;
+  if (!$value$plusargs("window=%d", cycles)) cycles = 200000;
+  if (!$value$plusargs("write_percent=%d", write_percent)) write_percent = 33;
+  warm = 3000;
+  env.max_cycles = longint'(cycles) + 200000;
+  tenant_per_port();
+  for (int t = 0; t < 4; t++) begin
+    env.setup.tenant[t].channel_mask  = 2'b11;
+    env.setup.tenant[t].channel_value = 2'b00;
+  end
+  env.setup.pack_rows();
+  env.setup.quantum = '{4, 3, 2, 1, 1, 1, 1, 1};
+  env.setup.refresh_per_bank = 1;
+  env.bring_up();
+  set_backpressure(100, 0);
+  foreach (empty_cycles[p]) empty_cycles[p] = 0;
+  for (int n = 0; n < int'(cycles + warm); n++) begin
+    if (n == int'(warm)) env.start_window();
+    foreach (env.axi[p]) begin
+      if (n >= int'(warm) && env.axi[p].queued() == 0) empty_cycles[p]++;
+      while (env.axi[p].queued() < 6) begin
+        env.axi[p].push(make(
+                        p,
+                        rng.chance(
+                            write_percent
+                        ),
+                        p,
+                        line_at(
+                            p, 0, rng.below(4), rng.below(4), rng.below(env.setup.rows_of(p)), 0
+                        ),
+                        15,
+                        0,
+                        8'(rng.below(
+                            4))
+                        ));
+      end
+    end
+    @(env.clock.tick);
+  end
+  total = 0;
+  for (int t = 0; t < 4; t++) total += tenant_busy(t);
+  target = '{0.4, 0.3, 0.2, 0.1};
+  for (int t = 0; t < 4; t++) begin
+    share[t] = (total == 0) ? 0.0 : real'(tenant_busy(t)) / real'(total);
+    stk_tb_log::info($sformatf(
+                     "fair_share: tenant %0d %.2f%% of %0d data-bus cycles, target %.0f%%, port idle %0d cycles",
+                     t,
+                     100.0 * share[t],
+                     total,
+                     100.0 * target[t],
+                     empty_cycles[t]
+                     ));
+    if (share[t] < 0.95 * target[t] || share[t] > 1.05 * target[t])
+      stk_tb_log::error($sformatf(
+                        "fair_share: tenant %0d share %.2f%% is not within 5%% of %.0f%%",
+                        t,
+                        100.0 * share[t],
+                        100.0 * target[t]
+                        ));
+    if (empty_cycles[t] != 0)
+      stk_tb_log::error(
+          $sformatf("fair_share: tenant %0d was not saturating for %0d cycles", t, empty_cycles[t]
+          ));
+  end
+  if (tenant_busy(NUM_TENANTS) != 0)
+    stk_tb_log::error("fair_share: data-bus cycles on rows of no tenant");
+  env.report_bus("fair_share");
+  env.drain("fair_share");
+  env.quiesce();
+endtask
+
+// ---- Latency isolation of the latency-critical tenant ------------------------------
+// Tenant 0 is latency-critical and confined to bank groups 0 and 1 of every
+// channel. Tenants 1 to 3 are confined to bank groups 2 and 3 and write full
+// lines to random rows, which thrashes rows and fills the four-activate
+// window. Tenant 0's single-line reads are measured with the writers idle
+// and then running, per-bank refresh in both.
+
+task lc_phase(int unsigned reads, int unsigned gap_max);
+  for (int i = 0; i < int'(reads); i++) begin
+    env.axi[0].push(make(
+                    0,
+                    0,
+                    0,
+                    line_at(
+                        0,
+                        rng.below(
+                            4
+                        ),
+                        rng.below(
+                            2
+                        ),
+                        rng.below(
+                            4
+                        ),
+                        rng.below(
+                            env.setup.rows_of(0)
+                        ),
+                        rng.below(
+                            16))
+                    ));
+    env.clock.wait_cycles(1 + rng.below(gap_max));
+  end
+  while (env.axi[0].outstanding() != 0) @(env.clock.tick);
+endtask
+
+task lc_isolation();
+  int unsigned reads;
+  int unsigned idle_p99;
+  int unsigned busy_p99;
+  real         rise;
+  if (!$value$plusargs("lc_reads=%d", reads)) reads = 3000;
+  tenant_per_port();
+  env.setup.tenant[0].bank_mask  = 4'h8;
+  env.setup.tenant[0].bank_value = 4'h0;
+  for (int t = 1; t < 4; t++) begin
+    env.setup.tenant[t].bank_mask  = 4'h8;
+    env.setup.tenant[t].bank_value = 4'h8;
+  end
+  env.setup.pack_rows();
+  env.setup.refresh_per_bank = 1;
+  env.bring_up();
+  write_tenant_qos(0, 1, 1, 64);
+  env.apb.write(REG_COMMIT, 32'h2);
+  set_backpressure(100, 0);
+
+  // writers idle
+  env.clock.wait_cycles(500);
+  env.stats.clear();
+  lc_phase(reads, 24);
+  idle_p99 = env.stats.percentile(0, 99);
+  env.stats.report();
+
+  // writers thrashing rows
+  flood_on = 1;
+  for (int p = 1; p < 4; p++) flood(p, p, -1, 100, 12);
+  env.clock.wait_cycles(2000);
+  env.stats.clear();
+  lc_phase(reads, 24);
+  busy_p99 = env.stats.percentile(0, 99);
+  env.stats.report();
+  env.report_bus("lc_isolation");
+  flood_stop("lc_isolation writers");
+
+  rise = (idle_p99 == 0) ? 1.0e9 : real'(busy_p99) / real'(idle_p99) - 1.0;
+  stk_tb_log::info($sformatf(
+                   "lc_isolation: p99 read latency %0d cycles idle, %0d with writers, rise %.1f%%, target 20%%",
+                   idle_p99,
+                   busy_p99,
+                   100.0 * rise
+                   ));
+  if (rise > 0.20) stk_tb_log::error("lc_isolation: p99 latency rise above the 20% target");
+  env.quiesce();
+endtask
+
+// ---- Random 64-byte traffic, two reads to one write --------------------------------
+
+task random_util();
+  int unsigned cycles;
+  real         worst;
+  real         mean;
+  if (!$value$plusargs("window=%d", cycles)) cycles = 20000;
+  env.setup.shared_windows(18);
+  env.setup.refresh_per_bank = 1;
+  env.bring_up();
+  set_backpressure(100, 0);
+  for (int n = 0; n < int'(cycles) + 2000; n++) begin
+    if (n == 2000) env.start_window();
+    // Each tenant uses its own two IDs, because a port holds an AR or AW
+    // whose ID has outstanding transactions of another tenant
+    foreach (env.axi[p]) begin
+      while (env.axi[p].queued() < 8) begin
+        int unsigned   tenant;
+        stk_tb_axi_txn txn;
+        tenant = rng.below(NUM_TENANTS);
+        txn = make(
+            p,
+            rng.below(
+                3
+            ) == 0,
+            tenant,
+            env.setup.tenant[tenant].base_line + rng.below(
+                env.setup.tenant[tenant].lines()
+            ),
+            0,
+            0,
+            8'(tenant * 2 + rng.below(2))
+        );
+        env.axi[p].push(txn);
+      end
+    end
+    @(env.clock.tick);
+  end
+  env.report_bus("random_util");
+  worst = 1.0;
+  mean  = 0.0;
+  foreach (env.phy.chan[c]) begin
+    if (env.bus_utilization(c) < worst) worst = env.bus_utilization(c);
+    mean += env.bus_utilization(c) / 4.0;
+  end
+  stk_tb_log::info($sformatf(
+                   "random_util: lowest channel %.1f%%, mean %.1f%% over %0d cycles, target 60%%",
+                   100.0 * worst,
+                   100.0 * mean,
+                   cycles
+                   ));
+  if (worst < 0.60) stk_tb_log::error("random_util: 2:1 random utilization below the 60% target");
+  env.drain("random_util");
+  env.quiesce();
+endtask

@@ -1,0 +1,66 @@
+# ============================================================================
+# unit.mk
+# stk_nat top-level tests
+# ============================================================================
+
+UNIT_TESTS += test-top-nat
+LONG_TESTS += test-top-nat-long
+
+TOP_NAT_BUILD := $(BUILD)/top_nat
+TOP_NAT_RTL   := $(shell cat rtl/stk_nat.f 2>/dev/null)
+TOP_NAT_TB    := dv/top_nat/stk_nat_tb_pkg.sv dv/top_nat/stk_nat_tb_top.sv
+TOP_NAT_INC   := $(wildcard dv/top_nat/*.svh) dv/top/stk_tb_util.svh dv/top/stk_tb_rs.svh \
+  dv/top/stk_tb_regs.svh dv/top/stk_tb_map.svh dv/top/stk_tb_phy.svh dv/top/stk_tb_apb.svh
+TOP_NAT_SIM   := $(TOP_NAT_BUILD)/Vstk_nat_tb_top
+
+# Same split and optimization as the stk_axi top-level build
+TOP_NAT_CFLAGS := --output-split-cfuncs 2000 --output-split 20000 \
+  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+
+# Each entry is test:seed. random_init is random under
+# +verilator+rand+reset+2. fair_share_short is the share check over 20,000
+# cycles with half of the requests full writes, and the _read variants send
+# reads only.
+TOP_NAT_CI_RUNS := \
+  smoke:1 random:1 random:2 random_init:3 order:1 poison:1 decerr:1 reset_mid:1 \
+  fair_share_short:1 fair_share_read_short:1
+
+# Runs that fail at this revision. With half of the requests writes, the
+# tenants at quanta 4:3:2:1 receive 35.6, 30.6, 22.1 and 11.8 % of the data-bus
+# cycles, outside the 5 % limit, while reads alone meet it.
+TOP_NAT_KNOWN_FAIL := fair_share_short:1 fair_share:1
+
+# Runs of features not yet in the RTL. Each fails until its feature lands.
+TOP_NAT_PENDING_RUNS :=
+
+TOP_NAT_JOBS ?= 2
+
+# fair_share measures the shares over 200,000 cycles, which takes longer
+# than two minutes.
+TOP_NAT_LONG_RUNS := $(TOP_NAT_CI_RUNS) \
+  random:3 random:4 random:5 random_init:8 order:2 order:3 poison:2 decerr:2 \
+  reset_mid:2 reset_mid:3 fair_share:1 fair_share_read:1
+
+.PHONY: test-top-nat test-top-nat-long test-top-nat-pending
+
+$(TOP_NAT_SIM): $(TOP_NAT_RTL) $(TOP_NAT_TB) $(TOP_NAT_INC) rtl/stk_nat.f dv/top_nat/unit.mk
+	@mkdir -p $(TOP_NAT_BUILD)
+	@$(VERILATOR) --binary --timing --assert -O2 --x-assign unique --x-initial unique \
+	  -Wno-fatal -Wno-lint -Wno-style $(LINT_WAIVERS) --build-jobs 2 $(TOP_NAT_CFLAGS) \
+	  -Idv/top_nat -Idv/top --top-module stk_nat_tb_top -Mdir $(TOP_NAT_BUILD)/obj \
+	  -o ../Vstk_nat_tb_top $(TOP_NAT_RTL) $(TOP_NAT_TB) > $(TOP_NAT_BUILD)/build.log 2>&1 \
+	  || { tail -30 $(TOP_NAT_BUILD)/build.log; echo "FAIL: test-top-nat (build, see $(TOP_NAT_BUILD)/build.log)"; exit 1; }
+
+TOP_NAT_RUN := TOP_NAT_KNOWN_FAIL="$(TOP_NAT_KNOWN_FAIL)" TOP_NAT_JOBS=$(TOP_NAT_JOBS) \
+  dv/top_nat/run_top_nat.sh
+
+test-top-nat: $(TOP_NAT_SIM)
+	@$(TOP_NAT_RUN) $(TOP_NAT_BUILD) $(TOP_NAT_CI_RUNS)
+
+test-top-nat-long: $(TOP_NAT_SIM)
+	@$(TOP_NAT_RUN) $(TOP_NAT_BUILD) $(TOP_NAT_LONG_RUNS)
+
+test-top-nat-pending: $(TOP_NAT_SIM)
+	@test -n "$(TOP_NAT_PENDING_RUNS)" || { echo "PASS: test-top-nat-pending, no pending runs"; exit 0; }; \
+	  TOP_NAT_KNOWN_FAIL="" TOP_NAT_JOBS=$(TOP_NAT_JOBS) dv/top_nat/run_top_nat.sh \
+	  $(TOP_NAT_BUILD) $(TOP_NAT_PENDING_RUNS)
