@@ -66,7 +66,7 @@ violation, specification violation or target missed.
      - specification violation
      - Corrections inside erased lanes are counted, not logged. The log
        arbiter puts uncorrectable and poison first and counts drops.
-     - Not built yet: the error log comes with the scrubber
+     - ``test-scrub`` log phases, ``r5_elog``
    * - R6
      - Refresh at its postponement limit while one tenant keeps reading an
        open row. Row hits keep delaying the precharge and refresh never
@@ -108,20 +108,19 @@ violation, specification violation or target missed.
        by all-bank refresh at 65.7%.
      - target missed
      - Ceilings stated. Throughput tests use per-bank refresh.
-     - Not built yet: the throughput measurement comes with the scheduler
-       policies
+     - ``random_util``, which misses the target (known issues)
    * - R12
      - Writers fill the four-activate window and a latency-critical read waits
        behind them.
      - target missed
      - Latency-critical first in the row picker with one activate held free,
        and the tenant confined to its own banks in the isolation test.
-     - Not built yet: the latency class
+     - ``lc_isolation`` (p99 rise 11.0 %)
    * - R13
      - Latency histograms in a one-increment RAM drop most samples.
      - specification violation
      - Histograms in flops with multi-increment adders.
-     - Not built yet: the counters
+     - ``test-regs`` R13 phase, ``r13_counters``
 
 2 Second reading
 ================
@@ -158,9 +157,11 @@ the architecture as first written.
      - With eight erased lanes every word solves, so a partial write to a
        poisoned line stores it as good.
      - data corruption
-     - Still open. A per-line poison record outside the codeword is needed.
-       Listed as a known issue.
-     - None yet
+     - A per-channel poison record outside the codeword, consulted at every
+       RD and updated at every WR, and an eight-lane commit refused until the
+       record is complete.
+     - ``test-scrub`` record phases, ``poison_record_clean``,
+       ``erasure8_refused``
    * - S4
      - A commit that lengthens a spacing lets the first command after the
        drain use the old, shorter value.
@@ -172,16 +173,17 @@ the architecture as first written.
      - An age-capped entry can wait forever behind a stream of
        latency-critical activates to its bank.
      - deadlock
-     - Not built yet. The rule for the latency class and age caps must bound
-       the latency-critical accesses that pass an age-capped entry.
-     - Not built yet
+     - The oldest age-capped entry reserves its bank, and at most
+       LC_PASS_MAX latency-class accesses pass it.
+     - ``test-sched`` bounded-wait phases, ``lc_row_bound``. The proof is
+       undecided (known issues).
    * - S6
      - Tenants that share a port share its per-channel queue, so a tenant
        without tokens blocks a latency-critical tenant behind it.
      - target missed
-     - Not built yet. Per-tenant virtual output queues and reservations come
-       with the token buckets and the latency class.
-     - Not built yet
+     - Per-tenant queues in every port, queue reservations for the latency
+       class and entry caps per tenant.
+     - ``test-port`` held-tenant phase, ``lc_throttled``
 
 3 Ordering model
 ================
@@ -206,3 +208,107 @@ architecture, listed below.
      - A row hit keeps its row open only while it can issue: no outstanding
        dependency and, for an RMW read, a free old-data slot.
      - ``make model`` (pipeline model), ``test-sched`` phase ``rmwslot``
+
+4 Review of the tenant, power and scrub changes
+===============================================
+
+The changes that added per-tenant port queues, the QoS arbiter, scheduler
+policies, the registered PHY boundary, power states, the patrol scrubber, the
+poison record, the error log, the tenant counters and the native port were
+read against the requirements before the units were integrated, in the same
+way as the first review. Each fault below was shown with a failing case.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 10 30 22
+
+   * - Ref
+     - Failing case
+     - Severity
+     - Fix
+     - Cover
+   * - V1
+     - At eight erased lanes a read of a recorded poisoned line issues its RD,
+       then a younger good full write to the line issues and removes the line
+       from the poison record before the read returns. The lookup at read
+       return misses and the read returns OKAY with wrong data.
+     - data corruption
+     - The record is looked up at RD issue and updated at WR issue, so it
+       follows DRAM command order.
+     - ``test-scrub`` record phases and the lookup-location assertion of
+       stk_chan under ``test-chan``. No directed race test yet.
+   * - V2
+     - At seven erased lanes a poisoned line with one more symbol error decodes
+       as uncorrectable rather than poison. A scrub pass that records only
+       poison ends complete, and after an eight-lane commit the line reads
+       OKAY.
+     - data corruption
+     - Every line a scrub read finds uncorrectable or poisoned is recorded.
+       A pass counts only if it ran start to finish over the whole range with
+       no range change and no read above seven erased lanes.
+     - ``test-scrub`` complete phase, ``poison_record_clean``
+   * - V3
+     - A channel in power-down with no requests never leaves it for refresh,
+       and owed refreshes pass the postponement limit.
+     - data corruption
+     - Urgent refresh is a wake event. Entry waits for the whole channel to be
+       idle, and a request during entry ends it.
+     - ``test-bank`` power runs, ``pwr_down``, ``pwr_self``
+   * - V4
+     - Four activates in four consecutive cycles: the registered readiness
+       knows only three and a bypass of T_RRD alone lets a fifth issue inside
+       T_FAW.
+     - timing violation
+     - The four-activate view is computed both with and without the previous
+       cycle's activate and selected by it.
+     - ``test-bank`` bypass exactness under random timing sets
+   * - V5
+     - A burst of a tenant at its response-slot cap stalls the splitter, and
+       the bursts of every other tenant of the port wait behind it, forever if
+       that tenant never progresses.
+     - deadlock
+     - Bursts split in acceptance order within each tenant, round robin among
+       tenants. One AXI ID carries one tenant at a time.
+     - ``test-port`` cap phases. Writes still split in AW order (known
+       issues).
+   * - V6
+     - Two same-ID writes to one line from two tenants of one port sit in two
+       tenant queues and are admitted out of order.
+     - data corruption
+     - An AR or AW is accepted only while its ID has no outstanding
+       transaction of another tenant.
+     - ``test-port`` one-tenant-per-ID phase
+   * - V7
+     - Two channels report uncorrectable lines in one cycle and the log
+       arbiter keeps one. The drop counter and the specification disagreed on
+       whether the other counts.
+     - specification violation
+     - Every event not logged is counted as a drop. A per-channel queue of
+       uncorrectable events ahead of the arbiter is not built.
+     - ``test-scrub`` log phase. The per-channel queue is not built (known
+       issues).
+   * - V8
+     - The row picker chooses again the command it issues in the same cycle,
+       which is then dropped, so the row lane carries at most one command every
+       other cycle and all-miss traffic cannot reach 60 %.
+     - target missed
+     - The bank of the row command issued in a cycle is masked from the next
+       choice.
+     - ``random_util``, in which the row lane carries about one command per
+       cycle once the queue is full
+   * - V9
+     - Token levels that stop at zero let four channels each grant against one
+       token, so a throttled tenant gets several times its rate.
+     - target missed
+     - Levels are signed and go into debt by up to four lines. A starvation cap
+       still serves a throttled head after STARVE_CAP cycles, which bounds its
+       leak to one line per head per STARVE_CAP cycles, and the QoS datasheet
+       states it.
+     - ``test-qos`` bucket rate and burst
+   * - V10
+     - A port shows one write head per cycle. If that tenant is never
+       eligible, the port's other writes starve.
+     - deadlock
+     - The shown write head rotates among tenants in every cycle in which it
+       is not granted.
+     - ``test-port`` write-rotation phase

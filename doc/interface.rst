@@ -3,9 +3,9 @@
 .. Stikine-HBMC interface specification
 .. ============================================================================
 
-##################################
+####################################
 Stikine-HBMC Interface Specification
-##################################
+####################################
 
 1 Design
 ========
@@ -121,9 +121,46 @@ answered OKAY.
 ----------------------
 
 Each of the eight native ports is one ``stk_nat_req_t`` input and one
-``stk_nat_rsp_t`` output. A request is one line. It carries the line address,
-a tag, a tenant, and for a write the data and byte strobes, in one transfer.
-Flow control is by credits, described in section 6.
+``stk_nat_rsp_t`` output (``nat_req_i[p]``, ``nat_rsp_o[p]``). A request is one
+line and is sent in one cycle, with its write data and byte strobes. There is
+no ready signal. Flow control is by credits in both directions (section 7).
+Every field is sampled or driven at the rising edge of ``clk_i``.
+
+The fields of ``stk_nat_req_t`` are listed below.
+
+================ ====== ===========================================================
+Field            Bits   Meaning
+================ ====== ===========================================================
+``valid``        1      A request is sent in this cycle
+``write``        1      1 for a write, 0 for a read
+``addr``         34     Line address (byte address divided by 64)
+``tag``          8      Chosen by the fabric, returned in the response
+``tenant``       3      Tenant, used when PORT_CFG.TENANT_SRC is 1
+``data``         512    Write data, byte k in bits 8k+7 to 8k
+``strb``         64     Write byte strobes, bit k for byte k
+``rsp_credit``   1      One response credit granted to the port, any cycle
+================ ====== ===========================================================
+
+``data`` and ``strb`` are ignored for a read. ``rsp_credit`` is independent of
+``valid`` and may be high in any cycle.
+
+The fields of ``stk_nat_rsp_t`` are listed below.
+
+================ ====== ===========================================================
+Field            Bits   Meaning
+================ ====== ===========================================================
+``rd_credit``    1      One read request credit granted to the fabric
+``wr_credit``    1      One write request credit granted to the fabric
+``valid``        1      A response is delivered in this cycle
+``write``        1      1 for a write response, 0 for a read response
+``tag``          8      Tag of the request answered
+``status``       2      ``NAT_OK`` (0), ``NAT_POISON`` (1) or ``NAT_DECERR`` (2)
+``data``         512    Read data. Zero for a write response and for ``NAT_DECERR``
+================ ====== ===========================================================
+
+``rd_credit`` and ``wr_credit`` are independent of ``valid`` and of each other.
+A response is delivered in the cycle in which ``valid`` is high. The fabric
+cannot refuse it, because it holds a response credit for it.
 
 2.4 PHY interface
 -----------------
@@ -156,13 +193,19 @@ exactly RL cycles after the cycle of its RD or RDA, with
 not depend on the slot. The PHY absorbs the slot phase and the pin encoding of
 rows and columns.
 
+Every PHY-facing signal of a channel is registered once at the channel edge:
+both command lanes and the write data on the way out, and the read data on the
+way in. The latencies above hold at these ports. Inside the channel a read
+line therefore reaches the read path RL + 2 cycles after its command is
+issued, and the scheduler pops its read tag at that delay.
+
 The controller never drives two column commands whose data would meet on the bus
 in one cycle, because it issues at most one column command per cycle.
 
 If read-valid is low in the cycle where a line is expected, that line is
-returned poisoned (section 9) and the missing read-valid is recorded. A read-valid
+returned poisoned (section 10) and the missing read-valid is recorded. A read-valid
 in a cycle where no line is expected is dropped and recorded. Both events set
-PHY_ERROR status (section 11).
+PHY_ERROR status (section 12).
 
 2.5 Training handshake
 ----------------------
@@ -243,8 +286,9 @@ three bits of AxUSER (the native request's tenant field on ``stk_nat``).
 
 INCR, WRAP and FIXED bursts of every legal length and size are supported,
 including narrow sizes. An INCR burst must not cross a 4 KiB boundary, as AXI
-requires. A burst is split into line requests in address order. Beats of one
-burst that fall in the same line form one line request. A FIXED burst repeats
+requires. A burst is split into line requests in address order. Consecutive
+beats of one burst that fall in the same line form one line request, so a WRAP
+burst whose last beats return to its first line requests that line twice. A FIXED burst repeats
 one address, so its beats form one line request per beat for reads, and for
 writes the beats merge into one line in beat order (a later beat's bytes win).
 
@@ -256,16 +300,37 @@ lines inside the window are written.
 4.2 Acceptance and buffers
 --------------------------
 
-A read is accepted on AR when a read transaction tracker is free. Its lines
-take response-buffer slots (128 per port) at burst split, in acceptance order,
-and the splitter stalls while no slot is free. A line enters the virtual output
-queue of its channel only with its slot, so a returning line always has a place
-to land.
+A read is accepted on AR when a read transaction tracker is free and its ID
+has no outstanding read of a different tenant. Its lines take response-buffer
+slots (128 per port) at burst split, and the splitter stalls while no slot is
+free. Reads are split in acceptance order within each tenant. A line enters the queue of its
+channel and tenant only with its slot, so a returning line always has a place
+to land. Each port keeps one queue per channel and tenant, so lines that
+admission does not take hold back only lines of the same tenant to the same
+channel.
 
-A write is accepted on AW when a write tracker is free. W beats are accepted
-while the port write buffer (64 lines) has room. A write line enters its
-channel's virtual output queue only once its data is complete, so a write whose
+A write is accepted on AW when a write tracker is free and its ID has no
+outstanding write of a different tenant. W beats are accepted
+while the port write buffer (64 lines) has room. A write line enters the queue
+of its channel and tenant only once its data is complete, so a write whose
 W beats lag never blocks reads.
+
+A tenant may hold at most PORT_CAP.RD_SLOTS response slots and
+PORT_CAP.WR_LINES write buffer lines of one port. A burst starts splitting
+only when its tenant, with the burst's line requests added, stays within the
+cap, or when the tenant holds none, so a burst larger than the cap runs alone
+for its tenant. The reset values (128 and 64) apply no cap. A read that waits
+for its tenant's cap holds back only later reads of its tenant, because the
+next read split is chosen round robin among the tenants whose oldest waiting
+read has room. Writes are split in AW order, because W beats follow AW order,
+so a write that waits for its tenant's cap holds back W, and with it every
+later write of the port, until lines of its tenant are admitted.
+
+A master therefore sees AR ready (AW ready) low while the ID it presents has
+outstanding reads (writes) of another tenant. A read is outstanding until its
+last beat is queued for R, and a write until its B is queued. One ID carries
+one tenant at a time, and a master that moves an ID to another tenant waits
+for that ID's transactions to drain, while the AR (AW) channel waits with it.
 
 The port presents at most one write per cycle to the admission arbiters. Reads
 of one port can be admitted by several channels in one cycle.
@@ -281,8 +346,7 @@ are returned in AW order. B responses of different IDs may be reordered.
 4.4 Read response
 -----------------
 
-R beats of one ID are returned in AR order. Different IDs may complete out of
-order. The beats of one transaction are returned contiguously and are not
+R beats of one ID are returned in AR order. Different IDs may complete out of order. The beats of one transaction are returned contiguously and are not
 interleaved with another transaction's beats. RRESP is per beat: OKAY, SLVERR
 for a line that was uncorrectable, poisoned or missing its read-valid, and
 DECERR for a line outside the window.
@@ -317,26 +381,39 @@ Read after write, same line, one AXI port    Read returns the write's data if th
                                              accepted after the write's B was sent. If the
                                              read's AR precedes B, order is free.
 Write after write, same line                 The later admitted write wins. Two writes of one
-                                             port to one channel are admitted in port order.
+                                             port to one line are admitted in port order,
+                                             because they have one tenant and so share a
+                                             queue.
 Same line from two ports                     Order of admission decides, and the order between
                                              ports is free. A read sees exactly the
                                              admitted writes older than it.
+Two tenants on one port                      Tenants never share a line, because the map
+                                             conflict check forbids shared cells with
+                                             overlapping rows. Same-address order therefore
+                                             only concerns one tenant, whose lines to one
+                                             channel keep port order. Lines of different
+                                             tenants are admitted in any order. One ID
+                                             carries one tenant at a time (section 4.2),
+                                             so no transaction waits for an older one of
+                                             another tenant with the same ID.
 Partial write (RMW) vs host write            The RMW holds its dependents until its write has
                                              issued, so the pair is atomic in admission order.
 Partial write to an uncorrectable line       The merged line is stored poisoned. BRESP OKAY.
                                              A later read returns SLVERR.
 Scrub write-back vs host write, same line    A scrub counts as a writer in the dependency rule
-                                             until its decoder result. A host write admitted
-                                             after it waits, so the scrub never writes back
-                                             over newer data. A scrub admitted after a host
-                                             write reads that write's data. A scrub that does
-                                             not write back releases its dependents at its
-                                             decoder result. (The scrubber is not built yet.)
+                                             until its decoder result. A host read or write
+                                             admitted after it waits, so the scrub never
+                                             writes back over newer data. A scrub admitted
+                                             after a host write, full or partial, reads that
+                                             write's data. A scrub that does not write back
+                                             releases its dependents at its decoder result,
+                                             and one that writes back releases them when its
+                                             WR issues (section 9.1).
 Refresh vs traffic                           Refresh waits for open rows to close. At the
                                              postponement limit new activates and column
                                              commands to the affected banks stop until it issues.
 Timing commit vs traffic                     Applied at the channel's next safe point
-                                             (section 7.4). No command uses a mix of old and
+                                             (section 8.4). No command uses a mix of old and
                                              new values.
 Erasure commit vs reads                      Each line is decoded wholly with the old or wholly
                                              with the new mask. No line in flight changes mask.
@@ -344,40 +421,284 @@ Map or window write with traffic             Refused with PSLVERR unless no requ
                                              outstanding in the block.
 ============================================ ====================================================
 
-6 Native behaviour
+6 Quality of service
+====================
+
+6.1 Admission
+-------------
+
+Each channel admits at most one request per cycle into its queue. The
+requesters are the heads that every port presents for the channel, one per
+tenant, and the patrol scrubber. The order of precedence is listed below.
+
+1. A head, or the scrubber, that has waited at least STARVE_CAP cycles, in
+   round robin among such requesters.
+2. Tenants with LATENCY_CLASS set that hold tokens.
+3. Tenants that hold tokens.
+4. Tenants with WORK_CONSERVING set that hold no tokens.
+5. The scrubber.
+
+Steps 2 to 4 are served by deficit-weighted round robin with QUANTUM lines per
+tenant and round, in the first of them that has a request, and the ports of the
+winning tenant are served in round robin. The cycle rule, including the state
+that reset clears, is given in the Admission Arbiter datasheet, section 3. A
+request is admitted only while its tenant is admissible (sections 6.2 and 6.3),
+and a channel admits in every cycle in which its queue has room and some
+requester is admissible. When tenants with tokens saturate one channel, each
+receives a share of it equal to its quantum divided by the sum of their quanta.
+
+6.2 Token buckets
+-----------------
+
+Every tenant has one token bucket, shared by the four channels. Its level gains
+TOKEN_RATE / 256 line in every cycle, up to TOKEN_DEPTH lines, and loses one
+line for every line of the tenant admitted into any channel queue. A tenant
+holds tokens while its level is above zero. Since the four channels can each
+admit a line of the tenant in its last cycle with tokens, the level can fall to
+four lines below zero, and it is never lower. Reset fills every bucket to 256
+lines. A tenant without tokens is admitted only when WORK_CONSERVING is set, and
+then only in step 4.
+
+6.3 Entry caps and reservation
+------------------------------
+
+A request of tenant t is admitted only while t holds fewer than ENTRY_CAP[t]
+entries of the channel queue. A request outside the latency class, and every
+scrub request, is admitted only while more than LC_RESERVE entries of the queue
+are free. The limits are never exceeded, also not by one entry, and a tenant
+below its limits is never refused for them. The scheduler may report a released
+entry one cycle late, which delays the next admission by one cycle.
+
+6.4 Waits
+---------
+
+The wait of a requester counts the cycles in which it presents a request that is
+not admitted, and is cleared when it is admitted. Cycles in which a port hides a
+head are not counted. STARVE_CAP of 0 disables step 1. The bounds on the wait of
+any head and of a head of the latency class are given in the Admission Arbiter
+datasheet, section 5.
+
+6.5 Latency class and bandwidth events
+--------------------------------------
+
+The admitted request carries ``lc`` set when its tenant has LATENCY_CLASS set,
+whatever the port presented, and a scrub request carries it clear. For every
+admitted request that is not a scrub, the core reports a bandwidth event
+(``stk_bw_evt_t``: valid, write, tenant) to the tenant counters, one per
+channel, one cycle after the enqueue.
+
+6.6 Changes under traffic
+-------------------------
+
+COMMIT.QOS applies the QoS registers in every channel and in the buckets in the
+same cycle, also under traffic. Caps, the reservation, the classes, the rates
+and the depths decide the first cycle in force, and a level above a lowered
+depth is cut at the end of that cycle. A new quantum takes effect at the next
+round, and a new STARVE_CAP from the second cycle in force. Deficits, levels,
+wait counts and queue entries are kept across a commit.
+
+7 Native behaviour
 ==================
 
-A native port grants request credits with ``rd_credit`` and ``wr_credit``
-pulses, one credit each. After reset it grants 128 read and 64 write credits,
-one per cycle each, once init has completed. A credit returns when the response
-of a request using it has been delivered. A request may be sent only against a
-credit of its kind. Responses are sent only against response credits granted by
-the fabric (``rsp_credit`` pulses). The fabric must grant at least one response
-credit before any response can be delivered. Read responses return in
-completion order with their tag and status (``NAT_OK``, ``NAT_POISON``,
-``NAT_DECERR``). A write response returns with its tag once the line has been
-admitted into its channel queue. Write data is given whole in the request. A
-write with fewer than 64 strobe bits set is a partial write.
+7.1 Request credits
+-------------------
 
-7 Channel operation
+A native port grants read request credits with ``rd_credit`` and write request
+credits with ``wr_credit``, one credit per pulse and at most one pulse of each
+kind per cycle. A request may be sent only against an unused credit of its kind,
+and sending it uses that credit. A credit can be used from the cycle in which its
+pulse is high. The credit of a request is given back to the port when the
+request's response is delivered, and the port may then grant it again.
+
+The port grants credits only while it is open, that is from the cycle after the
+first cycle in which STATUS.INIT_DONE is set and STATUS.MAP_CONFLICT is clear. No
+pulse is given in a cycle that follows a cycle in which the port was closed. The
+port grants a credit in every open cycle in which the rules below allow it, so
+after opening it grants 128 read and 64 write credits in the following 128 and
+64 cycles when no cap applies.
+
+The number of credits of one kind that the fabric holds unused, plus the
+requests of that kind whose response has not been delivered, never exceeds the
+port limit:
+
+============== ======= ==================================================================
+Kind           Limit   Buffer that the credit stands for
+============== ======= ==================================================================
+Read           128     A response-buffer slot, held from acceptance to delivery
+Write          64      A write-buffer line, held from acceptance to admission
+============== ======= ==================================================================
+
+A request sent without an unused credit of its kind breaks the protocol. The
+port drops it and sends no response for it.
+
+7.2 Per-tenant caps
+-------------------
+
+PORT_CAP[t].RD_SLOTS limits the response-buffer slots that tenant t may hold in
+one port, and PORT_CAP[t].WR_LINES the write-buffer lines. A read holds its slot
+from acceptance until its response is delivered. A write holds its line from
+acceptance until it is admitted into a channel queue or found outside its
+window. Because a native request cannot be refused, the caps are enforced through
+the credits. A credit of a kind is granted only while, for every tenant t that
+can reach the port, the buffers that t holds plus the unused credits of that kind
+at the fabric stay within t's cap once the credit is granted. The tenants that
+can reach a port are PORT_CFG.TENANT_ID when PORT_CFG.TENANT_SRC is 0, and all
+eight tenants when it is 1. So no tenant can exceed its cap, whichever tenant
+spends the unused credits. With TENANT_SRC at 1 the unused credits never exceed
+the smallest room (cap minus buffers held) among the eight tenants.
+
+A cap applies to the credits granted after COMMIT.QOS. Credits already held by
+the fabric stay valid, so after a cap is lowered a tenant can exceed the new cap
+by at most the unused credits held at the commit. The caps should therefore be
+set before INIT_START.
+
+7.3 Requests
+------------
+
+The port accepts one request per cycle. Its tenant is the request's ``tenant``
+field when PORT_CFG.TENANT_SRC is 1 and PORT_CFG.TENANT_ID otherwise. The line is
+checked against the tenant's window and mapped (section 3). A read takes a
+response-buffer slot at acceptance. A write takes a write-buffer line at
+acceptance and its line and strobes are written there, so the write is complete at
+once. A write with fewer than 64 strobe bits set, including none, is a partial
+write and is carried out by read-modify-write (section 8.2). A write with no
+strobe set leaves the line unchanged.
+
+Lines in the window enter the queue of their channel and tenant in acceptance
+order and wait there for admission. A read is issued to DRAM only with its slot
+held, so its line always has a place to land.
+
+The tag is returned unchanged in the response and is never checked by the port.
+Read and write tags are separate, because every response carries ``write``. A
+fabric that must tell responses apart keeps each tag unique among its
+outstanding requests of one kind. A tag may be used again from the cycle after
+the response that carried it.
+
+7.4 Responses
+-------------
+
+The port sends at most one response per cycle and only against a response
+credit. Each ``rsp_credit`` pulse grants one credit, and each response uses one.
+A response uses a credit whose pulse came at least two cycles earlier.
+The port counts up to 255 unused response credits, and the fabric must never
+hold more than 255 granted and unused. The port needs no response credit to
+accept a request, so the fabric may hold any number of requests outstanding
+while it grants no response credit.
+
+The responses are listed below.
+
+========================== ==================== ===============================================
+Case                       ``status``           Sent
+========================== ==================== ===============================================
+Read, line decoded good    ``NAT_OK``           When the line has arrived from its channel
+Read, line uncorrectable,  ``NAT_POISON``       When the line has arrived. ``data`` holds the
+poisoned or missing its                         decoder output and carries no meaning
+read-valid
+Write in the window        ``NAT_OK``           Once the line is admitted into its channel
+                                                queue
+Read or write outside its  ``NAT_DECERR``       After the map, with no memory access. Read
+window                                          ``data`` is zero
+Request sent while the     ``NAT_DECERR``       After the map, with no memory access
+port was closed
+========================== ==================== ===============================================
+
+A write is answered ``NAT_OK`` when it has been admitted, even when its line
+is later stored poisoned (section 8.2).
+
+Responses are kept in three queues: read lines in the order they arrive from the
+channels (completion order), writes in the order they are admitted, and
+``NAT_DECERR`` responses in acceptance order. One response per cycle is taken
+from the queues in turn, skipping empty ones. A response can therefore pass a
+response of another queue that was ready earlier, and read responses are in
+general not in request order.
+
+7.5 Ordering
+------------
+
+The rules of section 5.1 apply to native requests. A native port keeps the order
+of its requests to one channel and one tenant from acceptance to admission. Two
+requests of one port to one line address and one tenant always go to one
+channel, so they are admitted in the order they were sent, and the channel's
+same-address rule keeps that order in DRAM. The outcome of each case where
+native requests meet is listed below. "Free" means that either outcome is
+correct and the testbench accepts either value.
+
+============================================ ====================================================
+Case                                         Outcome
+============================================ ====================================================
+Read after write, same line, one port, one   The read returns the write's data, whether or not
+tenant                                       the write's response was delivered before the read
+                                             was sent
+Write after write, same line, one port, one  The later write wins. A read sent between them
+tenant                                       returns the first write's data
+Write after read, same line, one port, one   The read returns the data from before the write
+tenant
+Two reads, same line or not                  Each returns the line as of its admission. Their
+                                             responses may come in either order
+Same host address from two tenants           Different memory, because tenant windows do not
+                                             share cells while MAP_CONFLICT is clear. No order
+Same line from two ports                     Order of admission decides and is free. A read
+                                             sent after the other port's write response was
+                                             delivered returns that write's data
+Partial write and a later request, same      The read-modify-write completes first, and the
+line, one port                               later request sees the merged line
+Partial write to an uncorrectable line       The merged line is stored poisoned and the write
+                                             is answered ``NAT_OK``. A later read returns
+                                             ``NAT_POISON``
+Request outside its window                   ``NAT_DECERR``, no memory access, no effect on
+                                             other requests
+Tag reused while outstanding                 Both requests are carried out and both responses
+                                             carry the tag. Which comes first is free
+Response credits withheld                    Requests are still accepted and carried out. Their
+                                             responses wait in the port
+============================================ ====================================================
+
+7.6 Read latency samples
+------------------------
+
+Every read, including a ``NAT_DECERR`` read, gives one latency sample
+(``stk_lat_sample_t``) to the tenant counters. The sample holds the read's tenant
+and the number of cycles from the cycle in which the request was sent to the
+cycle in which its response was delivered. A value above 65,535 is reported as
+65,535. A port gives at most one sample per cycle, one cycle after the response.
+
+7.7 Reset
+---------
+
+While ``rst_ni`` is low, and until the block leaves reset two cycles after it
+rises, ``rd_credit``, ``wr_credit`` and ``valid`` of ``nat_rsp_o`` are low and
+every field of ``nat_req_i`` is ignored. Reset clears every request, response and credit count of the port, so
+the fabric must reset its own credit counts and forget its outstanding requests,
+whose responses will never be sent. Response credits are counted from the first
+cycle out of reset, so a ``rsp_credit`` pulse in that cycle counts. Request
+credits are granted again from zero once the port opens after init (section 11).
+
+If the port closes while the fabric holds unused credits (MAP_CONFLICT set after
+a map register write), requests sent against those credits while it is closed
+are answered ``NAT_DECERR`` and never reach memory. Software that writes map
+registers must stop the fabric first, because map writes are accepted only while
+no request is outstanding.
+
+8 Channel operation
 ===================
 
-7.1 Queue and pickers
+8.1 Queue and pickers
 ---------------------
 
-Each channel holds 64 entries of reads, writes and partial-write RMWs. Two
-pickers run every cycle. The column picker issues at most one RD, RDA, WR or WRA
-among entries whose bank is open on their row and whose timing is met in some
-slot of the cycle. Its order is row hits of the oldest first. The row picker
-issues at most one ACT, PRE, PREA, REFAB, REFPB or MRS. It chooses its command
-one cycle ahead, and the column picker skips any bank that the row command of
-the cycle precharges or refreshes. A column command carries auto-precharge when
+Each channel holds 64 entries of reads, writes, partial-write RMWs and scrubs.
+Two pickers run every cycle. The column picker issues at most one RD, RDA, WR or
+WRA among entries whose bank is open on their row and whose timing is met in
+some slot of the cycle. The row picker issues at most one ACT, PRE, PREA, REFAB,
+REFPB or MRS. It chooses its command one cycle ahead, and the column picker
+skips any bank that the row command of the cycle precharges or refreshes. Both
+pickers order their candidates by the policies of section 8.6 and then by age. A column command carries auto-precharge when
 no other queued entry hits the same row. A row left open with no queued hit is
 closed after IDLE_CLOSE cycles (0 disables the timeout).
 
 An entry keeps its row open against an older entry that needs another row of
 the bank only while it can issue, that is, while it has no outstanding
-dependency and, for an RMW read, an old-data slot is free. Without this rule an
+dependency, the bank reservation of section 8.6 does not block it and, for an
+RMW read, an old-data slot is free. Without this rule an
 RMW holding the last old-data slot and waiting for its row, and an RMW read
 waiting for that slot on the open row, wait for each other forever. An RMW or
 scrub read never carries auto-precharge.
@@ -385,16 +706,32 @@ scrub read never carries auto-precharge.
 A read issues only when the channel response buffer (or for an RMW the RMW
 buffer) has room for its line, so the fixed-latency read path never overflows.
 
-7.2 Partial writes
+A scrub entry whose old line needs no write-back is retired by its merge result
+without a write (``rmw_done.skip``). It then releases the entries that depend on
+it, and its row stays open until the idle timeout, because its read carried no
+auto-precharge. Every read tag carries the line location and the scrub flag.
+
+The scheduler publishes, each registered, the entries held by each tenant, the
+free entries and the banks with queued work (``tenant_count``, ``free_count``,
+``bank_pending``). The counts are taken from the entries held in the previous
+cycle plus the admission of that cycle, so they can trail a release by one
+cycle but never trail an admission.
+
+8.2 Partial writes
 ------------------
 
 A write with fewer than 64 strobe bits set is an RMW. It issues a read, waits
 for the corrected line from the decoder, merges its bytes over it and issues a
 full write of the merged line. When the old line decoded as uncorrectable or
-poison, or its read-valid was missing, the merged line is stored poisoned. The
-RMW keeps every entry that depends on it blocked until its write has issued.
+poison, its read-valid was missing, or the poison record holds it (section
+8.3), the merged line is stored poisoned. The RMW keeps every entry that depends
+on it blocked until its write has issued.
 
-7.3 Refresh
+A scrub is queued as an RMW with no strobe set, so its merge keeps the old line
+as decoded. Whether it writes back is decided at its decoder result (section
+8.1).
+
+8.3 Refresh
 -----------
 
 Refresh credit is counted every T_REFI. Refresh is deferred while the channel has
@@ -404,9 +741,26 @@ urgent. New activates to the affected banks are blocked from the cycle the
 request turns urgent and new column commands from the cycle after, open rows are
 closed and the refresh issues. The number of owed refreshes
 (T_REFI periods elapsed since init completed, minus refreshes issued) never
-exceeds REF_POSTPONE_MAX + 1.
+exceeds REF_POSTPONE_MAX + 1. If it ever did, the channel would raise
+REFRESH_OVERRUN (IRQ bit 7) once.
 
-7.4 Timing commit
+In per-bank mode a round refreshes each of the 16 banks exactly once with REFPB,
+and the next round starts after the sixteenth. Owed, the postponement limit and
+the pull-in limit count REFPB commands, and a credit is earned every T_REFI / 16
+DRAM clocks on average. The bank to be refreshed next is the lowest-numbered
+bank not yet refreshed in the round, taken from the first non-empty class in the
+order below.
+
+1. Banks with no queued entry and no open row.
+2. Banks with no queued entry.
+3. Every bank not yet refreshed in the round.
+
+While the request is not urgent, the choice moves to a bank of a better class as
+soon as one exists. Once the request is urgent the chosen bank is kept until
+its REFPB issues, so a bank that one tenant keeps busy is closed and refreshed
+within the postponement limit. Queued work is sampled one cycle late.
+
+8.4 Timing commit
 -----------------
 
 Writes to timing registers go to shadow copies. A write of 1 to COMMIT.TIMING
@@ -419,7 +773,106 @@ spacing, which holds for a lengthened timing as well as a shortened one. Refresh
 credit keeps counting through the drain. RL, WL and the mode-register table are
 static and can be written only before init starts.
 
-8 ECC
+8.5 Power-down and self-refresh
+-------------------------------
+
+A channel enters power-down or self-refresh when the POWER_* registers
+(section 12.9) call for it. An idle cycle is one in which the channel holds no
+queued entry and no data in flight and no request is admitted. Entry starts in
+the cycle after the following events.
+
+================= ==========================================================
+State entered     Entry starts after
+================= ==========================================================
+Power-down        PD_IDLE consecutive idle cycles, with PD_EN set
+Self-refresh      SR_IDLE consecutive idle cycles, with SR_EN set
+Self-refresh      Any cycle with SR_REQ set, with or without queued work
+================= ==========================================================
+
+Self-refresh is chosen when both apply. The idle count keeps running in
+power-down, so a channel in power-down moves on to self-refresh after SR_IDLE
+idle cycles (PDX, then the self-refresh entry). From the first cycle of entry
+until the cycle after PDX or SRX the scheduler is held: it issues nothing and
+chooses nothing. Entry then runs the steps below on the row lane, each as soon
+as its timing allows.
+
+1. PREA, if any bank is open.
+2. Every refresh owed (REFAB, or REFPB to the bank chosen by section 8.3), until
+   the owed count is zero or below.
+3. PDE or SRE, once every bank is closed and no column command has issued for
+   max(RL, WL) + 1 cycles, so the data of every earlier command has passed the
+   PHY interface.
+
+A request admitted during entry, before PDE or SRE issues, ends the entry, and
+the scheduler resumes in the next cycle. This does not apply to an entry by
+SR_REQ, which is ended only by clearing SR_REQ. Clearing PD_EN ends a power-down
+entry in the same way.
+
+The exit conditions are listed below. PDX or SRX issues as soon as T_CKE (and
+T_CKESR for SRX) after the entry command allows.
+
+================= ==========================================================
+State             Left when
+================= ==========================================================
+Power-down        A request is admitted, refresh turns urgent, PD_EN is
+                  cleared, SR_REQ is set, or the self-refresh idle count is
+                  reached
+Self-refresh      SR_REQ is clear and either the entry was made by SR_REQ or a
+                  request has been admitted since entry
+================= ==========================================================
+
+Requests admitted while a power state is in force are queued and wait for the
+exit. After PDX every command waits T_XP, and after SRX every command waits
+T_XS. In power-down refresh credit keeps counting, and the channel leaves
+power-down to refresh when the request turns urgent. In self-refresh the device
+refreshes itself, so the owed count is held at zero from the cycle after SRE
+until SRX, the T_REFI interval starts again at SRX, and a per-bank round starts
+again at bank 0. POWER_STATUS shows the channel in power-down from the cycle
+after PDE to the cycle of PDX, and likewise in self-refresh from SRE to SRX.
+
+8.6 Scheduling policies
+-----------------------
+
+The policies use the QoS registers of section 11.7 (AGE_CAP_LC, AGE_CAP_RD,
+AGE_CAP_WR, WR_BATCH and LC_POLICY), and they act from the cycle after
+COMMIT.QOS applies them. The column picker orders its candidates as listed
+below, highest first, and the oldest candidate of the highest level issues.
+
+1. Entries past their age cap.
+2. Latency-class reads.
+3. Entries in the current batch direction.
+4. All other row hits.
+
+The row picker serves an urgent refresh first, then latency-class entries,
+then entries past their age cap, then the oldest entry.
+
+An entry's age counts controller cycles from its admission. The cap is
+AGE_CAP_LC for a latency-class entry, AGE_CAP_RD for another read and AGE_CAP_WR
+for another write, RMW or scrub. An entry admitted in cycle N with cap C is past
+its cap from cycle N + C + 2.
+
+The batch direction is a registered bit. The channel enters write mode when its
+queued writes (writes, RMWs and scrubs) reach WR_BATCH.HIGH, when no read is
+queued and a write is, or when a write is past its age cap. It returns to read
+mode when no write is queued, or when the queued writes are at or below
+WR_BATCH.LOW and at least WR_BATCH.MIN_BATCH writes have issued since write mode
+was entered. A latency-class read that has waited LC_POLICY.LC_WAIT cycles
+returns the channel to read mode and keeps it there. The counts are taken one
+cycle late, so the direction follows a command after three cycles.
+
+While a latency-class entry waits for an activate, no other entry is activated
+when three activates already lie within T_FAW of the activate being chosen, so
+the fourth stays free for it.
+
+The oldest entry past its age cap reserves its bank until its final command
+issues. Younger entries then issue no command to that bank, and while it needs
+an activate no younger entry activates any bank. Younger latency-class entries
+pass until LC_POLICY.LC_PASS_MAX of their commands have passed it. Every entry
+then issues its final command within a bound given in cycles by the registers
+and the timing set, stated with its conditions in the channel scheduler
+datasheet (section 8.4).
+
+9 ECC
 =====
 
 Lines are protected by a shortened RS(72,64) code over GF(2^8). The code, the
@@ -432,8 +885,151 @@ when that computation ends, and a newer commit replaces a held one.
 STATUS.ERASURE_PENDING covers both. The decoder
 adds a fixed latency of at most 12 cycles and keeps response order.
 
-9 Errors
-========
+9.1 Patrol scrub
+----------------
+
+One scrubber walks every line of each channel and rewrites lines that the
+decoder corrected. It is controlled by SCRUB_CTRL.ENABLE, SCRUB_INTERVAL and
+SCRUB_RANGE, and it runs only once init has completed. Each channel has its own
+position, which starts after reset at row ROW_FIRST, bank group 0, bank 0 and
+column 0. The column advances first, then the bank, then the bank group, and
+then the row, from ROW_FIRST to ROW_LAST.
+
+A channel raises a scrub request SCRUB_INTERVAL cycles after the cycle in which
+scrubbing became active (ENABLE set while init has completed), and after that
+SCRUB_INTERVAL cycles after the cycle in which its previous request was
+granted. The request is held until the channel's admission arbiter grants it,
+and it is withdrawn while ENABLE is clear. Clearing ENABLE keeps the position,
+so the walk resumes where it stopped. The request is a partial write of the
+line with tenant 0 and the scrub flag set. It is not counted in the tenant
+counters.
+
+The scrub entry reads its line and decides at its decoder result. The
+outcomes are listed below.
+
+=============================================== ==================================================
+Decoder result of the scrub read                Outcome
+=============================================== ==================================================
+ECC_CORRECTED with a correction outside the     The corrected line is written back. The entry's
+erased lanes                                    dependents wait until that WR has issued.
+ECC_CLEAN, or ECC_CORRECTED only inside the     No write. The entry retires and releases its
+erased lanes                                    dependents at the decoder result.
+ECC_UNCORRECTABLE or ECC_POISON                 No write. The line is inserted into the poison
+                                                record (section 9.3) and logged.
+Line held by the poison record                  No write. Logged as poison with the record bit.
+Read-valid missing                              No write. Logged as missing. The pass does not
+                                                count for RECORD_COMPLETE.
+=============================================== ==================================================
+
+A scrub never writes back poison or a line that the decoder could not
+correct. After the last line of the range has been granted, a channel raises no
+further request until every one of its scrubs has its decoder result. The
+pass is then complete: SCRUB_PASSES of the channel increments, IRQ_STATUS.SCRUB_PASS
+is set, and the next pass starts from the first line of the range. A write to
+SCRUB_RANGE that changes either bound restarts every channel at the first line
+of the new range, and the interrupted pass is not counted.
+
+9.2 Error log
+-------------
+
+Every decoder result of every channel (host read, RMW read and scrub read) is
+classified as listed below. Corrections that stay inside the erased lanes are
+only counted by CNT_CORRECTED, because a failing lane would otherwise fill the
+log.
+
+====================================================== =========== =====================
+Result                                                 Logged      Group
+====================================================== =========== =====================
+ECC_UNCORRECTABLE                                      yes         first
+ECC_POISON (from the check bytes or the poison record) yes         first
+Read-valid missing, any class                          yes         first
+ECC_CORRECTED with a correction outside erased lanes   yes         second
+ECC_CORRECTED only inside erased lanes                 no          none
+ECC_CLEAN                                              no          none
+====================================================== =========== =====================
+
+At most one event enters the log per cycle. When events of the first group
+are present, one of them is taken, otherwise one of the second group. Within the
+group the channels take turns, starting after the channel taken last. Every
+logged event that is not taken, or that finds the log holding 32 entries, is
+dropped. A full log drops events even in the cycle of an ELOG_POP. Each dropped
+event adds one to ELOG_DROPS, which saturates at 2^32 - 1, and a cycle with any
+drop sets IRQ_STATUS.LOG_OVERFLOW. A write to ELOG_DROPS clears it, and the
+events dropped in the cycle of the write are counted after the clear. An event
+is visible in ELOG_STATUS at most three cycles after its decoder result.
+
+The log is a FIFO read from its head. ELOG_ADDR and ELOG_INFO describe the
+oldest entry while ELOG_STATUS.HEAD_VALID is set, and a write of 1 to ELOG_POP
+removes it. The class field holds the class as reported, so a line held by the
+poison record is logged as ECC_POISON with the poison-record bit set, and
+errors and erasures are the decoder's counts (errors 0 for a record hit).
+
+9.3 Poison record
+-----------------
+
+Each channel keeps a record of up to 16 lines stored poisoned, held in flops
+and cleared by reset. It exists because poison is carried by the check bytes
+only while the erasure mask has at most 7 lanes. The record is changed and
+consulted at column commands, so it follows the order in which DRAM sees them.
+
+============================================= ================================================
+Event                                         Effect on the record
+============================================= ================================================
+WR of a line stored poisoned                  Line inserted (kept if already held)
+WR of a good line (full write, RMW of a good  Line removed if held
+line, scrub write-back)
+Scrub result ECC_UNCORRECTABLE or ECC_POISON  Line inserted, unless its read-valid was
+from the decoder                              missing
+RD or RDA of any read (host, RMW or scrub)    Looked up. A held line reads as ECC_POISON
+                                              with the record bit set, whatever the decoder
+                                              found.
+============================================= ================================================
+
+A hit therefore returns SLVERR (``NAT_POISON``), makes a partial write store
+its line poisoned again, stops a scrub from writing back, and is counted and
+logged as poison. A host read that finds poison in the check bytes does not
+insert the line, because a write issued after that read may already have
+replaced it.
+
+POISON_STATUS.RECORD_COMPLETE of a channel is set at the end of a scrub pass
+when the pass covered the whole row range (ROW_FIRST 0, ROW_LAST 0x7FFF, with
+no range change during the pass), every scrub read of the pass arrived with its
+read-valid and was decoded with at most 7 erased lanes, and the record has not
+overflowed since reset. Such a pass has seen every poisoned line through its
+check bytes and inserted it, and every line stored poisoned later is inserted
+at its WR. RECORD_COMPLETE stays set until the record overflows or the block is
+reset. A COMMIT.ERASURE of a mask with exactly 8 lanes is refused while it is
+clear.
+
+The cases in which the record cannot be kept, and their outcomes, are listed
+below.
+
+============================================= ================================================
+Case                                          Outcome
+============================================= ================================================
+Insert with 16 lines held                     Line not inserted. RECORD_OVERFLOW is set and
+                                              stays set until reset, IRQ_STATUS.
+                                              RECORD_OVERFLOW is set, and RECORD_COMPLETE is
+                                              cleared until reset. The line is still poison
+                                              in its check bytes.
+Two inserts in one cycle with one free place  The WR insert is kept, the scrub insert is
+                                              lost as above.
+Lines poisoned before a reset                 Not in the record after reset. They read as
+                                              poison from their check bytes while the mask
+                                              has at most 7 lanes, and RECORD_COMPLETE stays
+                                              clear until a pass has found them.
+Erasure mask of 8 lanes, line not in record   The line decodes as erasures and reads as good
+                                              (ECC_CORRECTED or ECC_CLEAN, OKAY). This is the
+                                              reported case of STATUS.ERASURE_FULL. With
+                                              RECORD_COMPLETE set before the commit it only
+                                              arises after an overflow.
+Poisoned line with 2e + f >= 8 when scrubbed  May decode as ECC_CORRECTED (ECC section 7.2),
+                                              is then written back as good and is not in
+                                              the record, a limit of the code.
+============================================= ================================================
+
+10 Errors
+=========
 
 Every error case and its outcome are listed below.
 
@@ -456,7 +1052,7 @@ Illegal register value                     PSLVERR, register unchanged
 Static register written at the wrong time  PSLVERR, register unchanged
 ========================================== =================================================
 
-10 Reset and init
+11 Reset and init
 =================
 
 While ``rst_ni`` is low, and after it until init has completed, no host port
@@ -479,10 +1075,10 @@ Init runs as follows:
 The host ports accept requests from the first cycle in which STATUS.INIT_DONE is
 set and STATUS.MAP_CONFLICT is clear.
 
-11 Registers
+12 Registers
 ============
 
-11.1 Conventions
+12.1 Conventions
 ----------------
 
 Registers are 32 bits wide at 4-byte aligned offsets. The access types are RW
@@ -498,11 +1094,17 @@ after it. Offsets with PADDR[1:0] not zero or at or above 0x1000 are unmapped.
 Reserved bits read 0 and writes to them are ignored. Legality is judged on the
 field value alone, so a value whose field bits are all zero is a write of zero.
 A COMMIT write is refused whole when any channel it names has a mask of more
-than 8 lanes, or when it sets TIMING while STATUS.INIT_BUSY is set. A write to CTRL.INIT_START while INIT_BUSY or INIT_DONE is set is
-accepted and does nothing. A counter written in the cycle of an event is
-cleared and then counts the event.
+than 8 lanes, when any channel it names has a mask of exactly 8 lanes while
+that channel's POISON_STATUS.RECORD_COMPLETE is clear, or when it sets TIMING
+while STATUS.INIT_BUSY is set. A write to CTRL.INIT_START while INIT_BUSY or
+INIT_DONE is set is accepted and does nothing. A counter written in the cycle
+of an event is cleared and then counts the event.
 
-11.2 Global registers
+Legality rules that involve two fields of one register (WR_BATCH,
+SCRUB_RANGE) are checked on the written value alone. A write that breaks a
+rule gets PSLVERR and leaves the whole register unchanged.
+
+12.2 Global registers
 ---------------------
 
 The global registers are listed below.
@@ -518,17 +1120,34 @@ Offset  Name             Access Reset       Fields
                                             [3] TIMING_PENDING, [7:4] ERASURE_PENDING,
                                             [11:8] ERASURE_FULL, [12] MAP_CONFLICT,
                                             [13] IDLE (no request outstanding)
-0x014   IRQ_STATUS       W1C    0           [0] UNCORRECTABLE, [1] POISON, [4] PHY_ERROR,
-                                            [5] INIT_FAIL, [6] ERASURE_FULL
+0x014   IRQ_STATUS       W1C    0           Interrupt status, bits in the table below
 0x018   IRQ_ENABLE       RW     0           Same bits as IRQ_STATUS
 0x01C   PHY_ERROR        W1C    0           [3:0] read-valid missing per channel,
                                             [7:4] read-valid with no read expected
 ======= ================ ====== =========== =======================================================
 
 ``irq_o`` is the OR of IRQ_STATUS AND IRQ_ENABLE. A status bit is set by its
-event and stays set until cleared.
+event and stays set until cleared. An event in the cycle of the W1C write that
+clears its bit leaves the bit set. Events that are levels set their bit only on
+the rising edge, so a level that stays high does not set the bit again after a
+clear. The interrupt bits are listed below.
 
-11.3 Timing registers
+===== ================= ==========================================================
+Bit   Name              Set by
+===== ================= ==========================================================
+0     UNCORRECTABLE     A line decoded as uncorrectable on any channel
+1     POISON            A line decoded as poison on any channel
+2     LOG_OVERFLOW      An error-log event that did not fit in the log (ELOG_DROPS)
+3     RECORD_OVERFLOW   Rising edge of any channel's POISON_STATUS.RECORD_OVERFLOW
+4     PHY_ERROR         A missing or unexpected read-valid on any channel
+5     INIT_FAIL         Rising edge of STATUS.INIT_FAIL
+6     ERASURE_FULL      Rising edge of any channel's STATUS.ERASURE_FULL
+7     REFRESH_OVERRUN   Rising edge of a channel's owed-refresh count passing
+                        REF_POSTPONE_MAX + 1, which the design must never allow
+8     SCRUB_PASS        A channel finished a scrub pass (SCRUB_PASSES counts it)
+===== ================= ==========================================================
+
+12.3 Timing registers
 ---------------------
 
 The timing registers are listed below, in DRAM clocks. All are SH, committed by
@@ -574,7 +1193,7 @@ to one bank. PREA counts as a PRE to every bank. REFAB, MRS, PDE and SRE need
 every bank closed and, as the later command of a pair, count as an REFPB to
 every bank. SRE to SRX needs the larger of T_CKE and T_CKESR.
 
-11.4 Channel control registers
+12.4 Channel control registers
 ------------------------------
 
 The channel control registers apply to every channel.
@@ -588,7 +1207,7 @@ Offset  Name         Access Reset     Fields
 0x188   IDLE_CLOSE   RW     16        [7:0] cycles before an idle open row is closed, 0 never
 ======= ============ ====== ========= ==========================================================
 
-11.5 Init registers
+12.5 Init registers
 -------------------
 
 The init registers are STATIC.
@@ -602,7 +1221,7 @@ Offset        Name               Access Reset Fields
                                               [15:0] WAIT cycles after the MRS
 ============= ================== ====== ===== =============================================
 
-11.6 Map, window and port registers
+12.6 Map, window and port registers
 -----------------------------------
 
 The map registers are MAP access. Tenant t uses offsets 0x400 + 0x20 t.
@@ -629,20 +1248,52 @@ A window base that is not aligned to its size is illegal (PSLVERR) when
 WIN_SIZE or WIN_BASE is written, checked against the other register's current
 value. Bank bits in CONFINE are ``{bank_group, bank}``, bank group high.
 
-11.7 QoS registers
+12.7 QoS registers
 ------------------
 
-The QoS registers are SH and are applied together in one cycle in every channel
-by COMMIT.QOS.
+The QoS registers are SH. A write of 1 to COMMIT.QOS copies every one of them
+into the active set (``stk_qos_cfg_t``) at the end of the cycle of the COMMIT
+write, so the whole set changes together and is in force in every channel from
+the next cycle. Reads return the shadow. Tenant t uses the offsets given with
+t below. The registers are listed below.
 
-============= ============ ====== ====== =====================================================
-Offset        Name         Access Reset  Fields
-============= ============ ====== ====== =====================================================
-0x700 + 4t    QUANTUM[t]   SH     1      [7:0] lines added to tenant t's deficit per round
-                                         (1 to 255)
-============= ============ ====== ====== =====================================================
+============= ============ ====== ========== ===============================================
+Offset        Name         Access Reset      Fields
+============= ============ ====== ========== ===============================================
+0x700 + 4t    QUANTUM      SH     0x1        [7:0] lines added to the deficit per round
+                                             (1 to 255)
+0x720 + 4t    TOKEN_RATE   SH     0x400      [11:0] tokens per cycle in 1/256 line
+                                             (0 to 4095)
+0x740 + 4t    TOKEN_DEPTH  SH     0x100      [11:0] bucket depth in lines (1 to 4095)
+0x760 + 4t    TENANT_QOS   SH     0x4001     [0] WORK_CONSERVING, [1] LATENCY_CLASS,
+                                             [14:8] ENTRY_CAP, entries per channel (1 to 64)
+0x780         STARVE_CAP   SH     0x400      [15:0] cycles a queue head may wait before it
+                                             is served first, 0 disables
+0x784         LC_RESERVE   SH     0          [6:0] channel-queue entries kept for the
+                                             latency class (0 to 32)
+0x788         AGE_CAP_LC   SH     0x40       [11:0] age cap of latency-class entries in
+                                             cycles (1 to 4095)
+0x78C         AGE_CAP_RD   SH     0x200      [11:0] age cap of reads in cycles (1 to 4095)
+0x790         AGE_CAP_WR   SH     0x400      [11:0] age cap of writes in cycles (1 to 4095)
+0x794         WR_BATCH     SH     0x80820    [6:0] HIGH, [14:8] LOW, [22:16] MIN_BATCH,
+                                             entries and lines, LOW < HIGH <= 64,
+                                             MIN_BATCH 1 to 64
+0x798         LC_POLICY    SH     0x40020    [11:0] LC_WAIT cycles (1 to 4095),
+                                             [19:16] LC_PASS_MAX
+0x7A0 + 4t    PORT_CAP     SH     0x400080   [7:0] RD_SLOTS, response-buffer slots tenant t
+                                             may hold in one port (1 to 128),
+                                             [22:16] WR_LINES, write-buffer lines in one
+                                             port (1 to 64)
+============= ============ ====== ========== ===============================================
 
-11.8 ECC registers
+Offset 0x79C is unmapped. The fields map one to one onto ``stk_qos_cfg_t``
+(``quantum``, ``token_rate``, ``token_depth``, ``work_conserving``,
+``latency_class``, ``entry_cap``, ``starve_cap``, ``lc_reserve``,
+``rd_slot_cap``, ``wr_line_cap``) and onto its ``sched`` member
+(``age_cap_lc``, ``age_cap_rd``, ``age_cap_wr``, ``wr_high``, ``wr_low``,
+``wr_min_batch``, ``lc_wait``, ``lc_pass_max``).
+
+12.8 ECC registers
 ------------------
 
 Channel c uses offsets 0x800 + 0x10 c for its mask and 0x880 + 0x10 c for its
@@ -662,27 +1313,145 @@ Offset           Name              Access Reset Fields
 
 Lanes 0 to 63 are data bytes 0 to 63 and lanes 64 to 71 are check bytes 0 to 7.
 
-12 Internal interfaces
+12.9 Power and scrub registers
+------------------------------
+
+The power and scrub registers are live. A write takes effect in the cycle after
+its access phase. POWER_CTRL, PD_IDLE and SR_IDLE form ``stk_power_cfg_t``, and
+SCRUB_CTRL, SCRUB_INTERVAL and SCRUB_RANGE form ``stk_scrub_cfg_t``. Channel c
+uses the offsets given with c. The registers are listed below.
+
+============= ============== ====== =========== ==========================================
+Offset        Name           Access Reset       Fields
+============= ============== ====== =========== ==========================================
+0x900         POWER_CTRL     RW     0           [0] PD_EN, [1] SR_EN (automatic entry),
+                                                [2] SR_REQ (self-refresh held while set)
+0x904         PD_IDLE        RW     0x40        [15:0] idle cycles before power-down
+                                                (1 or more)
+0x908         SR_IDLE        RW     0x10000     [23:0] idle cycles before self-refresh
+                                                (1 or more)
+0x90C         POWER_STATUS   RO     0           [3:0] channel in power-down,
+                                                [7:4] channel in self-refresh
+0x920         SCRUB_CTRL     RW     0           [0] ENABLE
+0x924         SCRUB_INTERVAL RW     0x1000      [23:0] cycles between scrub requests of
+                                                one channel (1 or more)
+0x928         SCRUB_RANGE    RW     0x7FFF0000  [14:0] ROW_FIRST, [30:16] ROW_LAST,
+                                                ROW_FIRST <= ROW_LAST
+0x930 + 4c    SCRUB_PASSES   RO     0           [31:0] completed passes of channel c over
+                                                the whole range, saturating
+============= ============== ====== =========== ==========================================
+
+12.10 Error log and poison record registers
+-------------------------------------------
+
+The error log holds 32 entries. ELOG_ADDR and ELOG_INFO show the oldest entry
+(the head) and read 0 while the log is empty. A write of 1 to ELOG_POP removes
+the head in the cycle after the write, so the next access already sees the
+next entry. ELOG_POP on an empty log does nothing. The registers are listed
+below.
+
+====== ============== ====== ===== ==================================================
+Offset Name           Access Reset Fields
+====== ============== ====== ===== ==================================================
+0x940  ELOG_STATUS    RO     0     [5:0] entries held (0 to 32), [8] head valid
+0x944  ELOG_ADDR      RO     0     Head: [14:0] row, [18:15] column, [20:19] bank,
+                                   [22:21] bank group, [25:24] channel
+0x948  ELOG_INFO      RO     0     Head: [1:0] class (0 clean, 1 corrected,
+                                   2 uncorrectable, 3 poison), [2] read-valid missing,
+                                   [3] scrub read, [4] found in the poison record,
+                                   [11:8] errors, [15:12] erasures
+0x94C  ELOG_POP       WO     -     [0] write 1 removes the head
+0x950  ELOG_DROPS     RW     0     [31:0] events that did not fit in the log,
+                                   saturating, any write clears it
+0x960  POISON_STATUS  RO     0     [3:0] RECORD_COMPLETE per channel,
+                                   [7:4] RECORD_OVERFLOW per channel, held until reset
+0x964  POISON_CTRL    RW     0     [3:0] CLEAN per channel, reads 0 for a channel
+                                   whose record has overflowed
+====== ============== ====== ===== ==================================================
+
+RECORD_COMPLETE of a channel reads 1 when its scrubber finished a whole pass
+as section 9.3 requires, or when its CLEAN bit is set. Software sets CLEAN to
+state that no line stored before the last reset will be read again, for example
+after it has written every line it uses. A record overflow clears CLEAN and
+keeps it clear until reset.
+
+A COMMIT.ERASURE of a mask with exactly 8 lanes is refused whole with PSLVERR
+while RECORD_COMPLETE of that channel is clear (section 12.1). At 8 erased
+lanes the check bytes can no longer carry poison, so such a mask is accepted
+only once the channel's poison record is known to hold every poisoned line.
+
+12.11 Tenant counters and latency histograms
+--------------------------------------------
+
+Each tenant has a 48-bit count of lines read and one of lines written, counted
+when the line is admitted into a channel queue (scrub lines are not counted),
+and a read-latency histogram of 16 bins of 32 bits. A latency sample is the
+number of cycles from acceptance of a read (AR or native request) to its last
+data beat. Every count saturates at its largest value. No sample is dropped,
+whatever the number of ports that complete a read in one cycle.
+
+The counters count in live copies that software cannot read. A write to
+CNT_CTRL with SNAPSHOT set copies every live count to the readable snapshot in
+one cycle. The snapshot holds every event up to the cycle before the CNT_CTRL
+access phase. With CLEAR also set, the live copies restart from zero, and the
+events of the cycle of the access phase are the first of the new interval, so
+no event is lost or counted twice. CLEAR without SNAPSHOT does nothing. Reads
+return the snapshot, and the next APB access after the CNT_CTRL write already
+reads the new snapshot.
+
+A sample goes to the lowest bin i whose HIST_EDGE[i] is at or above it, and to
+bin 15 when no edge is. The edges need not increase. A sample taken in the
+cycle of a HIST_EDGE write is binned with the old edge. Tenant t and bin b use
+the offsets given with them. The registers are listed below.
+
+=================== ============ ====== ======== =========================================
+Offset              Name         Access Reset    Fields
+=================== ============ ====== ======== =========================================
+0xA00 + 0x10t       RD_LINES_LO  RO     0        Snapshot of read lines, bits 31:0
+0xA04 + 0x10t       RD_LINES_HI  RO     0        [15:0] snapshot of read lines, bits 47:32
+0xA08 + 0x10t       WR_LINES_LO  RO     0        Snapshot of written lines, bits 31:0
+0xA0C + 0x10t       WR_LINES_HI  RO     0        [15:0] snapshot of written lines,
+                                                 bits 47:32
+0xA80               CNT_CTRL     WO     -        [0] SNAPSHOT, [1] CLEAR (with SNAPSHOT)
+0xA84 + 4i          HIST_EDGE    RW     24 + 8i  [15:0] inclusive upper bound of bin i in
+                                                 cycles, i from 0 to 14
+0xB00 + 0x40t + 4b  HIST         RO     0        Snapshot of bin b of tenant t
+=================== ============ ====== ======== =========================================
+
+13 Internal interfaces
 ======================
 
 This section fixes the signals between units. Every unit is clocked by
 ``clk_i`` and reset by ``rst_ni``.
 
-12.1 Admission
+13.1 Admission
 --------------
 
-Each port presents one head per channel (``adm_valid_o[c]``, ``adm_req_o[c]`` of
-``stk_chan_req_t``). The channel's arbiter (``stk_qos``) grants at most one
-head per cycle (``adm_grant_i[c]`` back to the port), and only while the
-channel has a free entry (``enq_ready``). The grant is combinational in the
+Each port presents one head per channel and tenant (``adm_valid_o[c][t]``,
+``adm_req_o[c][t]`` of ``stk_chan_req_t``, with ``tenant`` equal to t). The
+channel's arbiter (``stk_qos``) grants at most one head per cycle
+(``adm_grant_i[c]``, one-hot over the tenants, back to the port), and only while
+the channel can enqueue (``enq_ready``). The grant is combinational in the
 cycle, the port pops the head at the clock edge, and the channel enqueues the
-request at the same edge. A port presents a write to at most one channel per
-cycle. It reads its write buffer at that write's index every cycle, so the
-line and strobes (``stk_wdata_t``) are on ``wdata_o`` in the following cycle.
-The core steers them to the granting channel, which writes them into its write
-buffer at the entry taken by the enqueue, exactly one cycle after the enqueue.
+request at the same edge. A port presents at most one write per cycle across
+all its channels and tenants. It reads its write buffer at that write's index
+every cycle, so the line and strobes (``stk_wdata_t``) are on ``wdata_o`` in the
+following cycle. The core steers them to the granting channel, which writes them
+into its write buffer at the entry taken by the enqueue, exactly one cycle after
+the enqueue.
 
-12.2 Channel response
+The scrubber presents one request per channel (``scrub_valid_o[c]``,
+``scrub_req_o[c]`` with ``scrub``, ``write`` and ``partial`` set) and is granted
+by ``scrub_grant_i[c]``. A scrub request has no line, so the core gives the
+channel zero data and zero strobes in the cycle after its enqueue.
+
+The scheduler gives the arbiter its entries per tenant (``tenant_count_o``) and
+its free entries (``free_count_o``). Both are registers that include the
+enqueue of the cycle in which they are written. The buckets (``stk_qos_tokens``,
+one in ``stk_core``) take the granted tenant of every channel (``charge_o``) and
+return a registered has-tokens vector to every channel.
+
+13.2 Channel response
 ---------------------
 
 The channel response buffer keeps one queue per destination port. It shows
@@ -694,7 +1463,7 @@ each channel and gives at most one line to each port (``rsp_take_i``,
 response buffer at its slot (``rsp_valid_i``, ``rsp_i`` on the port). The
 channel returns one read credit to its scheduler per line taken.
 
-12.3 Scheduler and timing checker
+13.3 Scheduler and timing checker
 ---------------------------------
 
 ``stk_bank`` holds the timers. In each cycle it publishes, for every bank and
@@ -714,7 +1483,46 @@ of the previous cycle closed it), and is chosen again later. The column picker s
 of the registered row command when it is a PRE or REFPB, and every bank when it
 is a PREA or REFAB.
 
-12.4 Scheduler, write buffer and read return
+``ready_now`` and ``ready_next`` leave ``stk_bank`` after a short merge of
+registered values. Each timer register is viewed one cycle ahead, so its
+readiness for the next cycle is registered beside it. The commands issued in
+the previous cycle are registered with their spacings already chosen for their
+slot, and their effect is merged in exactly: a command at slot ``s`` with
+spacing ``t`` to a later command makes that command legal in the following
+cycle from slot ``s + t - 4`` when this is below 4, and not legal in it
+otherwise, and for ``ready_next`` from slot ``s + t - 8`` in the same way. The
+spacings that apply are the following.
+
+================= ================================= ==============================
+Previous command  Readiness moved                   Spacing
+================= ================================= ==============================
+RD                RD of the same group, other group T_CCD_L, T_CCD_S
+RD                WR of the same group, other group max(T_CCD_L, T_RD2WR),
+                                                    max(T_CCD_S, T_RD2WR)
+WR                WR of the same group, other group T_CCD_L, T_CCD_S
+WR                RD of the same group, other group max(T_CCD_L, T_WR2RD_L),
+                                                    max(T_CCD_S, T_WR2RD_S)
+RD, WR            PRE of its bank, PREA             T_RD2PRE, T_WR2PRE
+RDA, WRA          ACT and REFPB of its bank, REFAB, hidden PRE + T_RP
+                  MRS, PDE, SRE
+ACT               ACT of the same bank, the same    T_RC, T_RRD_L, T_RRD_S
+                  group, another group
+ACT               RD, WR, PRE of its bank, PREA     T_RCD_RD, T_RCD_WR, T_RAS
+PRE, PREA         ACT and REFPB of its banks,       T_RP
+                  REFAB, MRS, PDE, SRE
+REFPB             ACT and REFPB of its bank, of     T_RFC_PB, T_RREFD
+                  another bank
+REFAB, PDX, SRX   every command                     T_RFC_AB, T_XP, T_XS
+MRS               every command but MRS             T_MOD
+PDE, SRE          PDX, SRX                          T_CKE, max(T_CKE, T_CKESR)
+================= ================================= ==============================
+
+The four-activate window is registered with the ACT of the previous cycle
+already shifted in. Readiness is therefore never later than the timing allows
+and never earlier, so column commands to different banks issue in consecutive
+cycles at their earliest slots.
+
+13.4 Scheduler, write buffer and read return
 --------------------------------------------
 
 At a WR or WRA, the scheduler tells ``stk_rmw`` the entry and, for an RMW, its

@@ -14,18 +14,18 @@ interface with a 1:4 clock ratio. The reference flow is ASAP7 at one 360 MHz
 clock.
 
 ```
- AXI4 ports (4)
-   stk_port_axi + stk_amap ──┐
-   stk_port_axi + stk_amap ──┼── stk_qos admission, one arbiter per channel ──┐
-   ...                       ┘                                               │
-              ┌──────────────── stk_chan, one per pseudo-channel ────────────┴───┐
-              │ stk_sched 64-entry queue ── row and column pickers ── PHY cmd     │
-              │ stk_bank timing checker          stk_ref refresh                  │
-              │ stk_rmw write buffer ── merge ── stk_ecc_enc ── PHY wdata         │
-              │ PHY rdata ── stk_ecc_dec ── channel response buffer ──┐           │
-              └───────────────────────────────────────────────────────┼───────────┘
- port response buffers <──────────── stk_xbar response crossbar ─────┘
- stk_init, stk_regs (APB)
+ AXI4 ports (4, stk_axi) or native ports (8, stk_nat)
+   stk_port + stk_amap, queues per channel and tenant ──┐
+   stk_port + stk_amap, queues per channel and tenant ──┼── stk_qos admission per channel ──┐
+   ...                          stk_scrub patrol scrub ─┘   (shared token buckets)          │
+              ┌──────────────── stk_chan, one per pseudo-channel ───────────────────────────┴─┐
+              │ stk_sched 64-entry queue, policies ── row and column pickers ── PHY cmd (reg) │
+              │ stk_bank timing checker     stk_ref refresh, stk_power power states           │
+              │ stk_rmw write buffer ── merge ── stk_ecc_enc ── PHY wdata (reg)               │
+              │ PHY rdata (reg) ── stk_ecc_dec ── poison record ── channel response buffer ─┐ │
+              └─────────────────────────────────────────────────────────────────────────────┼─┘
+ port response buffers <──────────── stk_xbar response crossbar ───────────────────────────┘
+ stk_init, stk_regs (APB, shadows, counters, histograms), error log
 ```
 
 ## Features
@@ -36,29 +36,32 @@ verification plan (doc/verification.rst).
 | Feature | Units |
 |---|---|
 | stk_axi: four AXI4 slave ports of 512 bits, INCR, WRAP and FIXED bursts of every size, 128 reads and 64 writes outstanding per port, per-ID in-order read release, B after admission | stk_port_axi |
+| stk_nat: eight native ports of 512 bits with request and response credits, tagged out-of-order responses and a poison status | stk_port_nat |
+| Queues per channel and tenant in every port, per-tenant response-slot and write-line caps, one tenant per AXI ID at a time | stk_port_tq, stk_port_txq |
 | Address map with bit selects, XOR hashing, tenant windows, confinement to channels and banks, per-tenant row base and a map conflict check | stk_amap, stk_regs |
-| Admission by deficit-weighted round robin over tenants, one request per channel per cycle | stk_qos |
-| 64-entry channel queue with same-address ordering, open-page reordering, one-cycle-ahead row picker and one column command per cycle | stk_sched |
-| Every DRAM timing a register, checked per bank, bank group and channel with the four-activate window, committed through shadows at a safe point | stk_bank |
-| All-bank refresh with postponement and pull-in, urgent refresh that blocks the affected banks | stk_ref |
+| Admission per channel: starvation caps, latency class, token buckets shared by the channels, deficit-weighted round robin, entry caps and a latency-class reservation, all committed through shadows | stk_qos, stk_qos_tokens |
+| 64-entry channel queue with same-address ordering, age caps per class, column and row priorities, write batching on watermarks, an activate held for latency-class misses and a bank reservation that bounds an age-capped entry's wait | stk_sched |
+| Every DRAM timing a register, checked per bank, bank group and channel with the four-activate window, readiness published from registers with an exact bypass, committed through shadows at a safe point | stk_bank |
+| All-bank and per-bank refresh with postponement and pull-in and a per-bank choice that prefers idle banks, urgent refresh that blocks the affected banks | stk_ref |
+| Power-down and self-refresh, entered after programmed idle times or on request | stk_power |
 | Programmable mode-register sequence and PHY training handshake | stk_init |
-| Partial writes by read-modify-write, poisoned lines never re-encoded as good | stk_rmw |
+| Partial writes by read-modify-write, poisoned lines never re-encoded as good, a per-channel poison record that holds at eight erased lanes | stk_rmw, stk_poison_rec |
 | RS(72,64) errors-and-erasures decoder, fixed latency, reformulated inversionless Berlekamp-Massey with two iterations per stage, poison recognition | stk_ecc_enc, stk_ecc_dec |
+| Patrol scrub of every line with write-back of corrected lines, error log with a four-to-one arbiter and a drop counter | stk_scrub, stk_elog |
 | Per-port channel response queues and a round-robin channel-to-port matching | stk_chan_rsp, stk_xbar |
-| APB registers with PSLVERR checks, interrupts, ECC and PHY error counters, C header (rtl/regs/stk_hbmc_regs.h) | stk_regs |
+| APB registers with PSLVERR checks, interrupts, ECC and PHY error counters, per-tenant line counters and 16-bin read-latency histograms with snapshot and clear, C header (rtl/regs/stk_hbmc_regs.h) | stk_regs |
+| RAM wrappers that map arrays above 4,096 bits to the ASAP7 register-file macros in synthesis | stk_ram_1r1w, stk_ram_tiles |
 
-Not yet built: the stk_nat top and its native port, token buckets, the
-latency-critical class, starvation caps and queue reservations, write batching
-on watermarks, per-bank refresh, power-down and self-refresh, the patrol
-scrubber and error log, and the per-tenant counters and latency histograms.
-doc/known_issues.rst lists these and every open fault.
+Not yet built: `make coverage`, `make pnr` and the gate-level check of the
+netlist. doc/known_issues.rst lists these, every open fault and every missed
+target.
 
 ## Layout
 
 | Folder | Contents |
 |---|---|
-| rtl/ | RTL by unit, file lists rtl/stk_axi.f and rtl/stk_core.f, register header |
-| dv/ | Unit testbenches, the top-level testbench (dv/top), the ordering models (dv/model), the mutant table (dv/mutants) |
+| rtl/ | RTL by unit, file lists rtl/stk_axi.f, rtl/stk_nat.f and rtl/stk_core.f, register header |
+| dv/ | Unit testbenches, the top-level testbenches of stk_axi (dv/top) and stk_nat (dv/top_nat), the ordering models (dv/model), the mutant table (dv/mutants) |
 | doc/ | Specification (interface.rst) and unit datasheets, design review, verification plan, known issues |
 | syn/ | One OpenROAD flow configuration and SDC for every unit |
 
@@ -74,31 +77,37 @@ OpenROAD flow with ASAP7 in `$FLOW_HOME`.
 | `make lint` | Verilator -Wall and slang on each shipped build |
 | `make elab` | Yosys reads the whole design and finds no latch, initial value, loop, undriven or multiply driven net |
 | `make test` | Every unit test and the top-level tests on fixed seeds |
-| `make test-long` | More seeds |
-| `make formal` | SymbiYosys proofs |
-| `make mutants` | The 30 deliberate one-line faults of dv/mutants/mutants.tsv, each against its test |
+| `make test-long` | More seeds and the 200,000-cycle share runs |
+| `make test-top-pending` | Top-level runs that wait on a listed issue, with the tenant counter check |
+| `make formal` | SymbiYosys proofs (the bounded-wait task runs alone by `make formal-sched-live`, see the known issues) |
+| `make mutants` | The deliberate one-line faults of dv/mutants/mutants.tsv, each against its test |
 | `make model` | Murphi models of the ordering protocol, outside CI |
 | `make synth SYN_TOP=<module> SYN_F=<list>` | ASAP7 synthesis and pre-placement timing of one unit |
 
 ## Measured results
 
 Every figure below names the make target that measured it, on the team's
-reference timing set (doc/interface.rst, section 11.3). Synthesis figures are
+reference timing set (doc/interface.rst, section 12.3). Synthesis figures are
 at the slow ASAP7 corner before placement.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | ECC decoder latency | at most 12 cycles | 8 cycles | `make test-ecc` |
-| Streaming-read data-bus utilization, lowest channel | 85 % | 91.0 % | `make test-top` (r10_stream) |
-| Arbiter shares at quanta 4:3:2:1 over 20,000 cycles | within 5 % | 40.00 / 30.00 / 20.00 / 10.00 % | `make test-qos` |
+| Streaming-read data-bus utilization, lowest channel | 85 % | 93.7 % | `make test-top` (r10_stream) |
+| Shares of four saturating tenants at quanta 4:3:2:1 over 200,000 cycles, at the data bus | within 5 % | 40.00 / 30.00 / 20.00 / 10.00 % | `make test-top-long` (fair_share) |
+| Latency-class p99 read latency, idle against three row-thrashing writers | rise of at most 20 % | 82 to 91 cycles, 11.0 % | `make test-top` (lc_isolation) |
+| Random 64-byte 2:1 read/write traffic, lowest channel | 60 % | 57.2 %, missed | `make test-top` (random_util) |
+| stk_nat shares at quanta 4:3:2:1, reads only | within 5 % | 39.70 / 30.07 / 20.10 / 10.13 % | `make test-top-nat-long` (fair_share_read) |
+| stk_nat shares at quanta 4:3:2:1, half writes | within 5 % | 35.17 / 30.41 / 22.22 / 12.20 %, missed | `make test-top-nat` (fair_share_short) |
 | stk_ecc_dec: cells, worst setup slack at 2.78 ns | 0 ps or more | 120,968 cells, +1,047 ps | `make synth SYN_TOP=stk_ecc_dec` |
 | stk_ecc_enc: cells, worst setup slack | 0 ps or more | 9,271 cells, +1,368 ps | `make synth SYN_TOP=stk_ecc_enc` |
-| stk_regs: cells, worst setup slack | 0 ps or more | 25,820 cells, +298 ps | `make synth SYN_TOP=stk_regs SYN_F=rtl/regs/stk_regs.f` |
-| stk_qos: cells, worst setup slack | 0 ps or more | 1,411 cells, +341 ps | `make synth SYN_TOP=stk_qos SYN_F=rtl/qos/stk_qos.f` |
-| stk_sched with stk_bank at 16 entries | 0 ps or more | 50,941 cells, +130 ps | `make synth SYN_TOP=stk_sched_syn_small SYN_F=dv/sched/syn/stk_sched_syn.f` |
+| stk_bank: cells, worst setup slack | 0 ps or more | 29,976 cells, +1,056 ps | `make synth SYN_TOP=stk_bank SYN_F=rtl/bank/stk_bank.f` |
+| stk_regs: cells, worst setup slack | 0 ps or more | 99,880 cells, +177.8 ps | `make synth SYN_TOP=stk_regs SYN_F=rtl/regs/stk_regs.f` |
+| stk_qos at four ports: cells, worst setup slack | 0 ps or more | 9,097 cells, +64.4 ps | `make synth SYN_TOP=stk_qos SYN_F=rtl/qos/stk_qos.f` |
+| stk_sched with stk_bank at 16 entries | 0 ps or more | 49,276 cells, +144.9 ps | `make synth SYN_TOP=stk_sched_syn_small SYN_F=dv/sched/syn/stk_sched_syn.f` |
+| stk_sched with stk_bank at 64 entries | 0 ps or more | 174,714 cells, -140.6 ps (register to register +266.9 ps), missed | `make synth SYN_TOP=stk_sched_syn SYN_F=dv/sched/syn/stk_sched_syn.f SYNTH_HIERARCHICAL=1` |
 
-Not yet measured: the fairness target at the top level over 200,000 cycles,
-the latency-critical p99 rise, random 2:1 utilization, timing of the 64-entry
-scheduler and of the whole block, and coverage. stk_port_axi was synthesized
-only with a stand-in for its RAMs (doc/port.rst). doc/known_issues.rst lists
-these with the open faults.
+Not yet measured: timing of the whole block, stk_port_axi since its per-tenant
+queues, and coverage. The synthesis of stk_qos was run with its inputs given
+30 % of the period as port delay, although they come from registers in the
+block. doc/known_issues.rst lists these with the open faults.
