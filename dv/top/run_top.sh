@@ -4,10 +4,16 @@
 # Runs top-level test:seed pairs and sums up
 # ============================================================================
 
+# The stk_nat testbench uses this script too, with TOP_BENCH=stk_nat_tb_top,
+# TOP_LABEL=top_nat and its own TOP_INIT_TXNS and TOP_TIMEOUT.
 set -u
 build=$1
 shift
 jobs=${TOP_JOBS:-4}
+bench=${TOP_BENCH:-stk_tb_top}
+label=${TOP_LABEL:-top}
+init_txns=${TOP_INIT_TXNS:-150}
+limit=${TOP_TIMEOUT:-1200}
 failed=()
 known=()
 passed=0
@@ -26,10 +32,13 @@ run_one() {
   local seed=${run##*:}
   local log=$build/$test.$seed.log
   local args=(+test=$test +seed=$seed +verilator+seed+$seed)
-  local binary=$build/Vstk_tb_top
+  local binary=$build/V$bench
   case $test in
     selftest) binary=$build/Vstk_tb_selftest; args=(+seed=$seed) ;;
-    random_init) args=(+test=random +seed=$seed +verilator+seed+$seed +verilator+rand+reset+2 +txns=150) ;;
+    random_init) args=(+test=random +seed=$seed +verilator+seed+$seed +verilator+rand+reset+2 +txns=$init_txns) ;;
+    fair_share_short) args=(+test=fair_share +window=20000 +seed=$seed +verilator+seed+$seed) ;;
+    fair_share_read) args=(+test=fair_share +write_percent=0 +seed=$seed +verilator+seed+$seed) ;;
+    fair_share_read_short) args=(+test=fair_share +write_percent=0 +window=20000 +seed=$seed +verilator+seed+$seed) ;;
     r6_refresh_limit_per_bank) args=(+test=r6_refresh_limit +per_bank +periods=8 +seed=$seed +verilator+seed+$seed) ;;
     r3_conflict_all_bank) args=(+test=r3_conflict +all_bank +seed=$seed +verilator+seed+$seed) ;;
     r6_refresh_limit_long) args=(+test=r6_refresh_limit +periods=8 +seed=$seed +verilator+seed+$seed) ;;
@@ -38,7 +47,7 @@ run_one() {
     args+=(+no_counter_check)
   fi
   local start=$SECONDS
-  timeout 1200 "$binary" "${args[@]}" > "$log" 2>&1
+  timeout "$limit" "$binary" "${args[@]}" > "$log" 2>&1
   local status=$?
   if [ $status -eq 0 ] && grep -q "^PASS:" "$log"; then
     echo "PASS $status $((SECONDS - start))" > "$log.result"
@@ -66,16 +75,16 @@ for run in "$@"; do
   read -r verdict status took < "$log.result" || { verdict=FAIL; status=none; took=0; }
   if [ "$verdict" = PASS ]; then
     passed=$((passed + 1))
-    echo "PASS: top $test seed $seed ($took s)"
+    echo "PASS: $label $test seed $seed ($took s)"
     case $known_fail in *" $run "*) echo "NOTE: $run is listed as a known failure but passed" ;; esac
   else
     case $known_fail in
       *" $run "*)
         known+=("$run")
-        echo "XFAIL: top $test seed $seed, known issue (exit $status, see $log)" ;;
+        echo "XFAIL: $label $test seed $seed, known issue (exit $status, see $log)" ;;
       *)
         failed+=("$run")
-        echo "FAIL: top $test seed $seed (exit $status, see $log)" ;;
+        echo "FAIL: $label $test seed $seed (exit $status, see $log)" ;;
     esac
     grep -m 5 -E "^(ERROR|FAIL)|%Error|%Fatal|Assertion" "$log" | sed 's/^/      /'
   fi
@@ -86,7 +95,7 @@ if [ ${#known[@]} -ne 0 ]; then
 fi
 
 if [ ${#failed[@]} -ne 0 ]; then
-  echo "FAIL: test-top, ${#failed[@]} of $# runs failed: ${failed[*]}"
+  echo "FAIL: test-${label//_/-}, ${#failed[@]} of $# runs failed: ${failed[*]}"
   exit 1
 fi
-echo "PASS: test-top, $passed runs"
+echo "PASS: test-${label//_/-}, $passed runs"

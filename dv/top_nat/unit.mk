@@ -51,8 +51,9 @@ $(TOP_NAT_SIM): $(TOP_NAT_RTL) $(TOP_NAT_TB) $(TOP_NAT_INC) rtl/stk_nat.f dv/top
 	  -o ../Vstk_nat_tb_top $(TOP_NAT_RTL) $(TOP_NAT_TB) > $(TOP_NAT_BUILD)/build.log 2>&1 \
 	  || { tail -30 $(TOP_NAT_BUILD)/build.log; echo "FAIL: test-top-nat (build, see $(TOP_NAT_BUILD)/build.log)"; exit 1; }
 
-TOP_NAT_RUN := TOP_NAT_KNOWN_FAIL="$(TOP_NAT_KNOWN_FAIL)" TOP_NAT_JOBS=$(TOP_NAT_JOBS) \
-  dv/top_nat/run_top_nat.sh
+TOP_NAT_ENV := TOP_BENCH=stk_nat_tb_top TOP_LABEL=top_nat TOP_INIT_TXNS=500 TOP_TIMEOUT=1800 \
+  TOP_COUNTER_CHECK=1 TOP_JOBS=$(TOP_NAT_JOBS)
+TOP_NAT_RUN := $(TOP_NAT_ENV) TOP_KNOWN_FAIL="$(TOP_NAT_KNOWN_FAIL)" dv/top/run_top.sh
 
 test-top-nat: $(TOP_NAT_SIM)
 	@$(TOP_NAT_RUN) $(TOP_NAT_BUILD) $(TOP_NAT_CI_RUNS)
@@ -62,5 +63,5 @@ test-top-nat-long: $(TOP_NAT_SIM)
 
 test-top-nat-pending: $(TOP_NAT_SIM)
 	@test -n "$(TOP_NAT_PENDING_RUNS)" || { echo "PASS: test-top-nat-pending, no pending runs"; exit 0; }; \
-	  TOP_NAT_KNOWN_FAIL="" TOP_NAT_JOBS=$(TOP_NAT_JOBS) dv/top_nat/run_top_nat.sh \
+	  $(TOP_NAT_ENV) TOP_KNOWN_FAIL="" dv/top/run_top.sh \
 	  $(TOP_NAT_BUILD) $(TOP_NAT_PENDING_RUNS)
