@@ -716,6 +716,7 @@ package stk_sched_tb_pkg;
     bit             is_read      [];
     bit             lc           [];
     int             tenant       [];
+    bit             scrub_entry  [];
     int             bank         [];
     longint         enq          [];
     bit             aged_q       [];
@@ -745,6 +746,7 @@ package stk_sched_tb_pkg;
       is_read    = new[depth];
       lc         = new[depth];
       tenant     = new[depth];
+      scrub_entry = new[depth];
       bank       = new[depth];
       enq        = new[depth];
       aged_q     = new[depth];
@@ -858,11 +860,12 @@ package stk_sched_tb_pkg;
       exp_free = depth - (enq_entry >= 0 ? 1 : 0);
       foreach (exp_tenant[t]) exp_tenant[t] = 0;
       foreach (exp_bank[b]) exp_bank[b] = 1'b0;
-      if (enq_entry >= 0) exp_tenant[enq_req.tenant]++;
+      // scrub entries belong to no tenant
+      if (enq_entry >= 0 && !enq_req.scrub) exp_tenant[enq_req.tenant]++;
       foreach (pend[e]) begin
         if (alloc[e]) begin
           exp_free--;
-          exp_tenant[tenant[e]]++;
+          if (!scrub_entry[e]) exp_tenant[tenant[e]]++;
         end
         if (pend[e]) begin
           exp_bank[bank[e]] = 1'b1;
@@ -887,6 +890,7 @@ package stk_sched_tb_pkg;
         is_read[enq_entry] = (enq_req.kind == K_READ);
         lc[enq_entry]      = enq_req.lc;
         tenant[enq_entry]  = enq_req.tenant;
+        scrub_entry[enq_entry] = enq_req.scrub;
         bank[enq_entry]    = enq_req.bank;
         enq[enq_entry]     = cycle;
       end
