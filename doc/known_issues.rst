@@ -117,8 +117,9 @@ below with its best figure and the make target that measured it.
      - A hierarchical synthesis of the whole stk_axi (``make synth
        SYN_TOP=stk_axi SYNTH_HIERARCHICAL=1``) of the revision before the
        tenant, power and scrub changes, with the RAMs on register-file macros,
-       was still in technology mapping after more than two hours and did not
-       finish within the session. The units are timed alone (README).
+       was stopped by its 170-minute limit while ABC still mapped the
+       scheduler modules, so no figure was produced. The units are timed
+       alone (README).
        stk_port_axi has not been synthesized since its per-tenant queues.
    * - 360 MHz, 64-entry scheduler with the timing checker
      - -140.6 ps worst setup, +266.9 ps register to register,
