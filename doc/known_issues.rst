@@ -141,7 +141,8 @@ below with its best figure and the make target that measured it.
      - Not measured
      - ``make coverage`` is not built.
    * - CI time of ten minutes for lint, elab and test
-     - Not measured at this revision
+     - 22 minutes for lint, elab, formal and test together, 31 minutes with
+       mutants (``.ci/run`` on a clean clone, 8 cores)
      - The decoders make large C++ models, and both top-level testbenches and
        several unit testbenches build them.
 
