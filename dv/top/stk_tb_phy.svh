@@ -120,6 +120,9 @@ typedef struct {
   stk_word_t    word;
 } stk_tb_phy_seen_t;
 
+// Reopen window of an explicit PRE, in cycles
+localparam int unsigned PRE_REOPEN_CYCLES = 64;
+
 // ---- One pseudo-channel ----------------------------------------------------
 
 class stk_tb_phy_chan;
@@ -187,6 +190,10 @@ class stk_tb_phy_chan;
   longint            refresh_start_late;
   longint            refresh_count               [      NUM_BANKS];
   int unsigned       owed_peak;
+  longint            refpb_issued;
+  int unsigned       owed_refpb_peak;
+  bit                overrun_expected;
+  longint            owed_floor;
 
   // ---- Data pipelines --------------------------------------------------------
   stk_tb_phy_read    read_queue                  [              $];
@@ -214,6 +221,11 @@ class stk_tb_phy_chan;
   longint            busy_cycles;
   longint            window_start;
   longint            count_pre;
+  longint            count_pre_reopen;
+  longint            count_pre_refresh;
+  bit                pre_pending                 [      NUM_BANKS];
+  int unsigned       pre_row                     [      NUM_BANKS];
+  longint            pre_cycle                   [      NUM_BANKS];
   longint            count_pde;
   longint            count_pdx;
   longint            count_sre;
@@ -233,27 +245,39 @@ class stk_tb_phy_chan;
     clear_history();
 
     // Members start random under +verilator+rand+reset
-    garbage_lanes   = '0;
-    error_percent   = 0;
-    error_max       = 0;
-    drop_next       = 0;
-    spurious_next   = 0;
-    count_act       = 0;
-    count_rd        = 0;
-    count_wr        = 0;
-    count_refab     = 0;
-    count_refpb     = 0;
-    count_corrupted = 0;
-    count_spurious  = 0;
-    count_outside   = 0;
-    busy_cycles     = 0;
-    window_start    = 0;
-    sre_cycle       = 0;
+    garbage_lanes    = '0;
+    error_percent    = 0;
+    error_max        = 0;
+    drop_next        = 0;
+    spurious_next    = 0;
+    count_act        = 0;
+    count_rd         = 0;
+    count_wr         = 0;
+    count_refab      = 0;
+    count_refpb      = 0;
+    count_corrupted  = 0;
+    count_spurious   = 0;
+    count_outside    = 0;
+    busy_cycles      = 0;
+    window_start     = 0;
+    sre_cycle        = 0;
+    owed_peak        = 0;
+    refpb_issued     = 0;
+    owed_refpb_peak  = 0;
+    overrun_expected = 0;
+    owed_floor       = 0;
     clear_counts();
   endfunction
 
   function void clear_counts();
     count_pre = 0;
+    count_pre_reopen = 0;
+    count_pre_refresh = 0;
+    foreach (pre_pending[b]) begin
+      pre_pending[b] = 0;
+      pre_row[b]     = 0;
+      pre_cycle[b]   = 0;
+    end
     count_pde = 0;
     count_pdx = 0;
     count_sre = 0;
@@ -364,6 +388,8 @@ class stk_tb_phy_chan;
     refresh_start_late = late_cycle;
     foreach (refresh_count[b]) refresh_count[b] = 0;
     owed_peak = 0;
+    refpb_issued = 0;
+    owed_refpb_peak = 0;
   endfunction
 
   // ---- Timing commit window --------------------------------------------------
@@ -626,6 +652,12 @@ class stk_tb_phy_chan;
     group = cmd.bank / 4;
     case (cmd.kind)
       K_ACT: begin
+        // An explicit PRE whose row is opened again within PRE_REOPEN_CYCLES
+        // met a row hit that waited for it or arrived with it.
+        if (pre_pending[cmd.bank] && pre_row[cmd.bank] == cmd.addr &&
+            cmd.cycle - pre_cycle[cmd.bank] <= PRE_REOPEN_CYCLES)
+          count_pre_reopen++;
+        pre_pending[cmd.bank] = 0;
         open[cmd.bank] = 1;
         open_row[cmd.bank] = cmd.addr;
         auto_pending[cmd.bank] = 0;
@@ -635,6 +667,9 @@ class stk_tb_phy_chan;
         count_act++;
       end
       K_PRE: begin
+        pre_pending[cmd.bank] = 1;
+        pre_row[cmd.bank] = open_row[cmd.bank];
+        pre_cycle[cmd.bank] = cmd.cycle;
         open[cmd.bank] = 0;
         last_pre[cmd.bank] = cmd;
         count_pre++;
@@ -647,13 +682,20 @@ class stk_tb_phy_chan;
         last_prea = cmd;
       end
       K_REFAB: begin
+        foreach (pre_pending[b]) begin
+          if (pre_pending[b]) count_pre_refresh++;
+          pre_pending[b] = 0;
+        end
         last_refab = cmd;
         foreach (refresh_count[b]) refresh_count[b]++;
         count_refab++;
       end
       K_REFPB: begin
-        last_refpb[cmd.bank] = cmd;
+        if (pre_pending[cmd.bank]) count_pre_refresh++;
+        pre_pending[cmd.bank] = 0;
+        last_refpb[cmd.bank]  = cmd;
         refresh_count[cmd.bank]++;
+        refpb_issued++;
         count_refpb++;
       end
       K_MRS:   last_mrs_cmd = cmd;
@@ -681,6 +723,7 @@ class stk_tb_phy_chan;
           refresh_start_early = cmd.cycle - 2;
           refresh_start_late  = cmd.cycle;
           foreach (refresh_count[b]) refresh_count[b] = 0;
+          refpb_issued = 0;
         end
         power = PW_ACTIVE;
         last_srx = cmd;
@@ -1022,7 +1065,8 @@ class stk_tb_phy_chan;
     periods_early = (cycle + 1 - refresh_start_early) * SLOTS / timing[0][T_REFI];
     owed = periods_late - fewest;
     if (owed > longint'(owed_peak)) owed_peak = int'(owed);
-    if (owed > longint'(setup.postpone_max) + 1) begin
+    if (owed < owed_floor) owed_floor = owed;
+    if (!overrun_expected && owed > longint'(setup.postpone_max) + 1) begin
       fail($sformatf(
            "refresh owed %0d exceeds POSTPONE_MAX + 1 = %0d at cycle %0d",
            owed,
@@ -1043,6 +1087,27 @@ class stk_tb_phy_chan;
              ));
         refresh_on = 0;
       end
+    end
+    if (setup.refresh_per_bank) check_refpb_owed(cycle);
+  endfunction
+
+  // In per-bank mode the limit counts REFPB commands, with one credit every
+  // T_REFI / 16 DRAM clocks on average. One credit of slack is allowed,
+  // because only the average rate is specified.
+  function void check_refpb_owed(longint cycle);
+    longint credits;
+    longint owed;
+    credits = (cycle - refresh_start_late) * SLOTS * NUM_BANKS / timing[0][T_REFI];
+    owed = credits - refpb_issued;
+    if (owed > longint'(owed_refpb_peak)) owed_refpb_peak = int'(owed);
+    if (owed > longint'(setup.postpone_max) + 2) begin
+      fail($sformatf(
+           "per-bank refresh owed %0d REFPB exceeds POSTPONE_MAX + 1 = %0d (one credit of slack) at cycle %0d",
+           owed,
+           setup.postpone_max + 1,
+           cycle
+           ));
+      refresh_on = 0;
     end
   endfunction
 

@@ -316,6 +316,25 @@ module stk_tb_selftest;
     wdata = '0;
     for (longint c = 1; c < 5 * 1404; c++) chan.sample(c, phy_cmd, wdata);
     expect_caught("refresh owed 3", "refresh postponed too long");
+
+    // per-bank refresh owed in REFPB commands, one credit every T_REFI / 16
+    setup.refresh_per_bank = 1;
+    chan = fresh(setup);
+    chan.start_refresh(0, 0);
+    for (longint c = 1; c < 2 * 1404; c++) begin
+      phy_cmd = '0;
+      if (c % 80 == 0) begin
+        phy_cmd.row = '{1'b1, ROW_REFPB, 2'((c / 320) % 4), 2'((c / 80) % 4), 16'd0, 2'd0};
+      end
+      chan.sample(c, phy_cmd, wdata);
+    end
+    expect_clean("one REFPB every 80 cycles");
+    chan = fresh(setup);
+    chan.start_refresh(0, 0);
+    phy_cmd = '0;
+    for (longint c = 1; c < 400; c++) chan.sample(c, phy_cmd, wdata);
+    expect_caught("per-bank refresh owed 4", "REFPB postponed too long");
+    setup.refresh_per_bank = 0;
     setup.postpone_max = 8;
 
     // PRE to a precharged bank, explicit or after an auto-precharge

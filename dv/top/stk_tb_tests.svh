@@ -195,6 +195,8 @@ class stk_tb_tests;
       "lc_throttled":             lc_throttled();
       "lc_row_bound":             lc_row_bound();
       "r13_counters":             r13_counters();
+      "refresh_overrun":          refresh_overrun();
+      "reset_apb_mid":            reset_apb_mid();
       default: begin
         stk_tb_log::error({"unknown test ", name});
       end
@@ -406,9 +408,21 @@ class stk_tb_tests;
   endtask
 
   // ---- R6: refresh at its postponement limit while one tenant floods one bank --
+  // Every port sends 16-line bursts to one row of the flooded bank, so the
+  // bank always holds queued hits and refresh is deferred to its limit. The
+  // PHY model fails the run if the owed count passes POSTPONE_MAX + 1. The
+  // run also fails if refresh never reached its limit on channel 0, or if the
+  // flooding tenant completes no burst for longer than one refresh stall: a
+  // row closed, refreshed and opened again, plus the read path.
 
   task r6_refresh_limit();
-    int unsigned cycles;
+    int unsigned   cycles;
+    stk_tb_axi_txn live        [$];
+    longint        last_done;
+    longint        worst_gap;
+    longint        stall_bound;
+    int unsigned   completed;
+    int unsigned   owed_peak;
     env.setup.postpone_max = 1;
     env.setup.refresh_per_bank = $test$plusargs("per_bank");
     env.setup.tenant[0].channel_mask = 2'b11;
@@ -420,21 +434,55 @@ class stk_tb_tests;
     env.start_window();
     if (!$value$plusargs("periods=%d", cycles)) cycles = 4;
     cycles = cycles * env.setup.timing[T_REFI] / SLOTS;
+    stall_bound = (env.setup.timing[T_WR2PRE] + env.setup.timing[T_RP] +
+                   (env.setup.refresh_per_bank ? env.setup.timing[T_RFC_PB] :
+                                                 env.setup.timing[T_RFC_AB]) +
+                   env.setup.timing[T_RCD_RD]) / SLOTS + 256;
     foreach (env.axi[p]) begin
       env.axi[p].r_ready_percent = 100;
       env.axi[p].ar_gap_percent  = 0;
     end
+    last_done = env.clock.cycle;
+    worst_gap = 0;
+    completed = 0;
     while (env.clock.cycle < env.init_done_cycle + cycles) begin
       foreach (env.axi[p]) begin
         if (env.axi[p].queued() < 4) begin
-          env.axi[p].push(make(
-                          p, p == 3 && rng.chance(20), 0, line_at(0, 0, 1, 1, 0, 0), 15, 0, 8'(p)));
+          live.push_back(make(
+                         p, p == 3 && rng.chance(20), 0, line_at(0, 0, 1, 1, 0, 0), 15, 0, 8'(p)));
+          env.axi[p].push(live[$]);
         end
       end
       @(env.clock.tick);
+      for (int i = live.size() - 1; i >= 0; i--) begin
+        if (live[i].done) begin
+          live.delete(i);
+          completed++;
+          last_done = env.clock.cycle;
+        end
+      end
+      if (env.clock.cycle - last_done > worst_gap) worst_gap = env.clock.cycle - last_done;
     end
     env.drain("r6");
     env.report_bus("r6");
+    owed_peak = env.setup.refresh_per_bank ? env.phy.chan[0].owed_refpb_peak :
+                                             env.phy.chan[0].owed_peak;
+    stk_tb_log::info($sformatf(
+                     "r6: %0d bursts of the flooding tenant, longest wait for one %0d cycles (bound %0d), ch0 peak owed %0d",
+                     completed,
+                     worst_gap,
+                     stall_bound,
+                     owed_peak
+                     ));
+    if (worst_gap > stall_bound)
+      stk_tb_log::error($sformatf(
+                        "r6: the flooding tenant completed nothing for %0d cycles", worst_gap));
+    if (owed_peak < env.setup.postpone_max)
+      stk_tb_log::error($sformatf(
+                        "r6: ch0 owed at most %0d refreshes, the postponement limit %0d was not reached",
+                        owed_peak,
+                        env.setup.postpone_max
+                        ));
     env.quiesce();
   endtask
 
@@ -880,4 +928,5 @@ class stk_tb_tests;
   `include "stk_tb_tests_power.svh"
   `include "stk_tb_tests_scrub.svh"
   `include "stk_tb_tests_qos.svh"
+  `include "stk_tb_tests_refresh.svh"
 endclass

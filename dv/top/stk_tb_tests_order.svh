@@ -255,13 +255,11 @@ task p2_rowhit_enqueue();
   env.quiesce();
 endtask
 
-// ---- P3 and P4: explicit precharges meeting row hits and auto-precharges ---------
+// ---- P4: explicit precharges next to auto-precharges ------------------------------
 // Every port keeps reads of one row of one bank per channel queued, so the row
 // stays open with queued hits, and sends a miss to a second row of that bank
 // now and then. Refresh (per-bank, POSTPONE_MAX 1), idle-close and conflict
-// precharges are then registered while hits are the oldest column candidates
-// (P3), and while the last hit issues with auto-precharge (P4, shorter bursts
-// and gaps). P3 adds writes, half of them partial, whose RMW reads never
+// precharges are then registered while the last hit issues with
 // auto-precharge. The PHY model flags a column command to a closed bank, a PRE
 // to a precharged bank and an ACT to an open one. The run fails unless
 // explicit precharges were seen, so the window was reached.
@@ -330,10 +328,135 @@ task precharge_sweep(string what, int unsigned idle_close, int unsigned write_pe
   env.quiesce();
 endtask
 
-task p3_pre_rowhit();
-  precharge_sweep("p3", 2, 30, 15, 4, 5);
-endtask
-
 task p4_pre_after_rda();
   precharge_sweep("p4", 1, 0, 3, 2, 30);
+endtask
+
+// ---- P3: explicit precharges meeting row hits -----------------------------------
+// P3 needs idle-close and refresh PREs in numbers, which plain reads do not
+// give: a read alone on its row carries auto-precharge. A scrub read never
+// does, and a clean scrub retires without a write, so each scrub read of row 0
+// leaves its bank open until the idle timeout. Every RD without
+// auto-precharge seen at the PHY is answered by a row hit to its bank and row,
+// sent after a delay swept across the idle-close window, so hits reach the
+// queue as the idle-close PRE is registered. Per-bank refresh at POSTPONE_MAX
+// 1 closes banks with queued hits, and background reads and partial writes
+// keep every bank of row 0 busy. Short age caps and small write batches keep
+// RMW reads flowing. Besides the eight explicit precharges, the run needs
+// eight whose row the next ACT of the bank opened again, so that row hits met
+// them.
+
+typedef struct {
+  longint      due;
+  int unsigned channel;
+  int unsigned bank;
+} stk_tb_p3_hit_t;
+
+task p3_pre_rowhit();
+  stk_tb_p3_hit_t  hits         [$];
+  longint          seen_rd      [4] [NUM_BANKS];
+  longint          cycles;
+  longint          explicit_pre;
+  longint          reopened;
+  longint          refresh_pre;
+  int unsigned     sent;
+  int unsigned     next_port;
+  longint unsigned line;
+  env.setup.shared_windows(12);
+  env.setup.idle_close = 6;
+  env.setup.postpone_max = 1;
+  env.setup.refresh_per_bank = 1;
+  env.bring_up();
+  env.apb.write(REG_AGE_CAP_RD, 96);
+  env.apb.write(REG_AGE_CAP_WR, 128);
+  env.apb.write(REG_WR_BATCH, 32'h0001_0104);
+  env.apb.write(REG_COMMIT, 32'h2);
+  scrub_start(env.setup.tenant[0].row_base, env.setup.tenant[0].row_base, 40);
+  env.start_window();
+  foreach (env.axi[p]) begin
+    env.axi[p].aw_gap_percent  = 0;
+    env.axi[p].ar_gap_percent  = 0;
+    env.axi[p].r_ready_percent = 100;
+    env.axi[p].b_ready_percent = 100;
+  end
+  foreach (seen_rd[c, b]) seen_rd[c][b] = env.phy.chan[c].last_rd[b].cycle;
+  sent = 0;
+  next_port = 0;
+  cycles = 6 * env.setup.timing[T_REFI] / SLOTS;
+  for (longint n = 0; n < cycles; n++) begin
+    // an RD without auto-precharge leaves its row open for the idle timeout
+    foreach (seen_rd[c, b]) begin
+      stk_tb_cmd_t rd;
+      rd = env.phy.chan[c].last_rd[b];
+      if (rd.valid && rd.cycle != seen_rd[c][b]) begin
+        seen_rd[c][b] = rd.cycle;
+        if (rd.kind == K_RD && env.phy.chan[c].open[b] && env.phy.chan[c].open_row[b] ==
+            env.setup.tenant[0].row_base) begin
+          stk_tb_p3_hit_t hit;
+          hit.due = env.clock.cycle + longint'(rng.below(env.setup.idle_close + 10));
+          hit.channel = c;
+          hit.bank = b;
+          hits.push_back(hit);
+        end
+      end
+    end
+    for (int i = 0; i < hits.size(); i++) begin
+      if (hits[i].due <= env.clock.cycle && env.axi[next_port].queued() < 4) begin
+        int unsigned bank;
+        bank = hits[i].bank;
+        line = line_at(0, hits[i].channel, bank / 4, bank % 4, 0, rng.below(16));
+        env.axi[next_port].push(make(next_port, 0, 0, line, 0, 0, 8'(4 + rng.below(4))));
+        next_port = (next_port + 1) % 4;
+        hits.delete(i);
+        sent++;
+        i--;
+      end
+    end
+
+    // background on row 0 of every bank, with row misses now and then
+    if (rng.chance(25)) begin
+      int unsigned port;
+      int unsigned row;
+      port = rng.below(4);
+      row  = rng.chance(10) ? 1 : 0;
+      if (env.axi[port].queued() < 4) begin
+        if (rng.chance(30)) begin
+          line = line_at(0, rng.below(4), rng.below(4), rng.below(4), row, rng.below(16));
+          env.axi[port].push(make(port, 1, 0, line, 0, 50));
+        end else begin
+          line = line_at(0, rng.below(4), rng.below(4), rng.below(4), row, 0);
+          env.axi[port].push(make(port, 0, 0, line, rng.below(16), 0, 8'(rng.below(4))));
+        end
+      end
+    end
+    @(env.clock.tick);
+  end
+  env.apb.write(REG_SCRUB_CTRL, 32'h0);
+  env.drain("p3");
+  explicit_pre = 0;
+  reopened = 0;
+  refresh_pre = 0;
+  foreach (env.phy.chan[c]) begin
+    explicit_pre += env.phy.chan[c].count_pre;
+    reopened += env.phy.chan[c].count_pre_reopen;
+    refresh_pre += env.phy.chan[c].count_pre_refresh;
+    stk_tb_log::info($sformatf(
+                     "p3 ch%0d: %0d explicit PRE (%0d reopened, %0d before a refresh), %0d ACT, %0d REFPB",
+                     c,
+                     env.phy.chan[c].count_pre,
+                     env.phy.chan[c].count_pre_reopen,
+                     env.phy.chan[c].count_pre_refresh,
+                     env.phy.chan[c].count_act,
+                     env.phy.chan[c].count_refpb
+                     ));
+  end
+  stk_tb_log::info($sformatf("p3: %0d row hits sent after an RD without auto-precharge", sent));
+  if (explicit_pre < 8)
+    stk_tb_log::error(
+        $sformatf("p3: only %0d explicit precharges, the window was not reached", explicit_pre));
+  if (reopened < 8)
+    stk_tb_log::error(
+        $sformatf(
+        "p3: only %0d explicit precharges met a row hit, the window was not reached", reopened));
+  env.quiesce();
 endtask
