@@ -7,34 +7,36 @@ class stk_nat_tb_env;
   localparam int unsigned NUM_PORTS = 8;
   localparam int unsigned RESET_RELEASE_CYCLES = 2;
 
-  stk_tb_clock       clock;
-  stk_tb_rng         rng;
-  stk_tb_setup       setup;
-  stk_tb_map         map;
-  stk_nat_tb_sb      sb;
-  stk_tb_phy_stack   phy;
-  stk_tb_apb         apb;
-  stk_nat_tb_master  nat                [NUM_PORTS];
-  stk_nat_tb_traffic traffic            [NUM_PORTS];
-  int unsigned       traffic_left       [NUM_PORTS];
-  int unsigned       traffic_depth;
+  stk_tb_clock        clock;
+  stk_tb_rng          rng;
+  stk_tb_setup        setup;
+  stk_tb_map          map;
+  stk_nat_tb_sb       sb;
+  stk_nat_tb_counters counters;
+  stk_tb_phy_stack    phy;
+  stk_tb_apb          apb;
+  stk_nat_tb_master   nat                [NUM_PORTS];
+  stk_nat_tb_traffic  traffic            [NUM_PORTS];
+  int unsigned        traffic_left       [NUM_PORTS];
+  int unsigned        traffic_depth;
 
   // ---- Port configuration ----------------------------------------------------
-  bit                port_from_field    [NUM_PORTS];
-  int unsigned       port_tenant        [NUM_PORTS];
+  bit                 port_from_field    [NUM_PORTS];
+  int unsigned        port_tenant        [NUM_PORTS];
 
   // ---- Reset and opening -------------------------------------------------------
-  bit                reset_asserted;
-  longint            release_cycle;
-  longint            status_clear_cycle;
-  longint            init_done_cycle;
-  longint            first_credit_cycle;
-  bit                ports_known_open;
-  bit                check_opening;
+  bit                 reset_asserted;
+  longint             release_cycle;
+  longint             status_clear_cycle;
+  longint             init_done_cycle;
+  longint             first_credit_cycle;
+  bit                 ports_known_open;
+  bit                 check_opening;
 
-  longint            watchdog_limit;
-  longint            max_cycles;
-  logic              irq;
+  longint             watchdog_limit;
+  longint             max_cycles;
+  logic               irq;
+  bit                 counter_check;
 
   function new(longint unsigned seed);
     clock = new();
@@ -44,6 +46,8 @@ class stk_nat_tb_env;
     sb    = new(map);
     phy   = new(setup, rng);
     apb   = new(clock);
+    counters = new(apb);
+    sb.counters = counters;
     foreach (nat[p]) begin
       nat[p]             = new(p, rng.seed_for(p), sb);
       traffic[p]         = new();
@@ -62,6 +66,7 @@ class stk_nat_tb_env;
     watchdog_limit     = 20000;
     max_cycles         = 400000;
     irq                = 0;
+    counter_check      = !$test$plusargs("no_counter_check");
   endfunction
 
   // The block ignores the native request fields until it leaves reset, two
@@ -104,7 +109,9 @@ class stk_nat_tb_env;
   function void sample (longint cycle, stk_nat_rsp_t nat_rsp[8], stk_apb_rsp_t apb_rsp,
                         logic irq_value, stk_phy_cmd_t cmd[4], stk_phy_wdata_t wdata[4],
                         logic init_req);
+    int unsigned read_responses;
     irq = irq_value;
+    read_responses = 0;
     foreach (nat[p]) begin
       bit any;
       any = nat_rsp[p].rd_credit || nat_rsp[p].wr_credit || nat_rsp[p].valid;
@@ -117,8 +124,10 @@ class stk_nat_tb_env;
         if ((nat_rsp[p].rd_credit || nat_rsp[p].wr_credit) && first_credit_cycle < 0)
           first_credit_cycle = cycle;
         nat[p].sample(cycle, nat_rsp[p]);
+        if (nat_rsp[p].valid && !nat_rsp[p].write) read_responses++;
       end
     end
+    counters.note_cycle(read_responses);
     if (!reset_asserted) apb.sample(cycle, apb_rsp);
     phy.sample(cycle, reset_asserted, cmd, wdata, init_req);
     foreach (phy.chan[c]) begin
@@ -187,6 +196,7 @@ class stk_nat_tb_env;
     apb.host_reset();
     phy.host_reset();
     sb.host_reset();
+    counters.host_reset();
     clock.wait_cycles(cycles);
     reset_asserted = 0;
     release_cycle  = clock.cycle + 1;
@@ -451,6 +461,13 @@ class stk_nat_tb_env;
     end
     stk_tb_log::info($sformatf("backdoor: %0d settled lines compared with the stack", checked));
   endfunction
+
+  // ---- Tenant counters and histograms ------------------------------------------------
+
+  task check_counters(string what);
+    drain("counter check");
+    counters.check_end(what);
+  endtask
 
   function void report_bus(string what);
     foreach (phy.chan[c]) begin

@@ -15,8 +15,9 @@ package stk_nat_tb_pkg;
   `include "stk_tb_phy.svh"
   `include "stk_tb_apb.svh"
 
-  // Native agents, scoreboard, environment and tests
+  // Native agents, scoreboard, counter model, environment and tests
   `include "stk_nat_tb_sb.svh"
+  `include "stk_nat_tb_counters.svh"
   `include "stk_nat_tb_master.svh"
   `include "stk_nat_tb_env.svh"
   `include "stk_nat_tb_tests.svh"

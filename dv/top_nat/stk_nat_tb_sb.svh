@@ -4,6 +4,8 @@
 // ============================================================================
 
 typedef class stk_nat_tb_rcheck;
+typedef class stk_nat_tb_crec;
+typedef class stk_nat_tb_counters;
 
 // ---- One native request ----------------------------------------------------
 
@@ -26,6 +28,7 @@ class stk_nat_tb_req;
   stk_nat_status_e        status;
   stk_data_t              rdata;
   stk_nat_tb_rcheck       check;
+  stk_nat_tb_crec         crec;
 
   function new();
     port         = 0;
@@ -46,6 +49,7 @@ class stk_nat_tb_req;
     status       = NAT_OK;
     rdata        = '0;
     check        = null;
+    crec         = null;
   endfunction
 
   function string text();
@@ -106,19 +110,20 @@ endclass
 // ---- Scoreboard --------------------------------------------------------------
 
 class stk_nat_tb_sb;
-  stk_tb_map        map;
-  stk_nat_tb_lstate lines[longint unsigned];
-  stk_nat_tb_lstate by_cell[longint unsigned];
-  bit               dirty[longint unsigned];
-  stk_nat_tb_lstate fold_list                 [          $];
+  stk_tb_map          map;
+  stk_nat_tb_lstate   lines[longint unsigned];
+  stk_nat_tb_lstate   by_cell[longint unsigned];
+  bit                 dirty[longint unsigned];
+  stk_nat_tb_lstate   fold_list                 [          $];
 
-  longint           count_read_lines;
-  longint           count_write_lines;
-  longint           count_checked_bytes;
-  longint           count_poison;
-  longint           count_decerr;
-  longint           count_fault;
-  int unsigned      latency                   [NUM_TENANTS] [$];
+  longint             count_read_lines;
+  longint             count_write_lines;
+  longint             count_checked_bytes;
+  longint             count_poison;
+  longint             count_decerr;
+  longint             count_fault;
+  int unsigned        latency                   [NUM_TENANTS] [$];
+  stk_nat_tb_counters counters;
 
   function new(stk_tb_map map);
     this.map            = map;
@@ -128,6 +133,7 @@ class stk_nat_tb_sb;
     count_poison        = 0;
     count_decerr        = 0;
     count_fault         = 0;
+    counters            = null;
   endfunction
 
   function longint unsigned index_of(int unsigned tenant, longint unsigned line);
@@ -182,6 +188,7 @@ class stk_nat_tb_sb;
 
   function void sent(stk_nat_tb_req req);
     stk_nat_tb_lstate state;
+    if (counters != null) req.crec = counters.sent(req);
     if (!req.phys.in_window) return;
     state = state_of(req.tenant, req.line, req.phys);
     if (req.write) begin
@@ -260,6 +267,7 @@ class stk_nat_tb_sb;
 
   function void response(stk_nat_tb_req req, stk_nat_rsp_t rsp, longint cycle);
     stk_nat_tb_lstate state;
+    if (req.crec != null) req.crec.rsp = cycle;
     if (!req.phys.in_window) begin
       count_decerr++;
       if (rsp.status != NAT_DECERR)

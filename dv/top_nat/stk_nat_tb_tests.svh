@@ -139,13 +139,18 @@ class stk_nat_tb_tests;
 
   task run(string name);
     case (name)
-      "smoke":      smoke();
-      "random":     random_traffic();
-      "order":      order();
-      "poison":     poison();
-      "decerr":     decerr();
-      "reset_mid":  reset_mid();
-      "fair_share": fair_share();
+      "smoke":           smoke();
+      "random":          random_traffic();
+      "order":           order();
+      "poison":          poison();
+      "decerr":          decerr();
+      "reset_mid":       reset_mid();
+      "fair_share":      fair_share();
+      "r13_counters":    r13_counters();
+      "counters_snap":   counters_snap();
+      "counters_reset":  counters_reset();
+      "latency_limit":   latency_limit();
+      "counters_closed": counters_closed();
       default: begin
         stk_tb_log::error({"unknown test ", name});
       end
@@ -633,4 +638,6 @@ class stk_nat_tb_tests;
     foreach (env.nat[p]) env.traffic_left[p] = 0;
     env.quiesce();
   endtask
+
+  `include "stk_nat_tb_tests_counters.svh"
 endclass

@@ -133,6 +133,10 @@ module stk_nat_tb_top;
       stk_tb_log::error($sformatf("%0d requests without a response at the end", open_requests));
       env.report_pending();
     end
+    if (!env.counter_check) $display("NOTE    tenant counter check not run (+no_counter_check)");
+    else if (open_requests != 0)
+      stk_tb_log::error("tenant counter check not run, requests are still open");
+    else env.check_counters(name);
     env.backdoor_check();
     foreach (env.phy.chan[c]) begin
       if (!env.phy.chan[c].idle())

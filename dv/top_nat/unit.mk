@@ -20,10 +20,11 @@ TOP_NAT_CFLAGS := --output-split-cfuncs 2000 --output-split 20000 \
 # Each entry is test:seed. random_init is random under
 # +verilator+rand+reset+2. fair_share_short is the share check over 20,000
 # cycles with half of the requests full writes, and the _read variants send
-# reads only.
+# reads only. Every run ends with the tenant counter check.
 TOP_NAT_CI_RUNS := \
   smoke:1 random:1 random:2 random_init:3 order:1 poison:1 decerr:1 reset_mid:1 \
-  fair_share_short:1 fair_share_read_short:1
+  fair_share_short:1 fair_share_read_short:1 r13_counters:1 counters_snap:1 \
+  counters_reset:1 counters_closed:1
 
 # Runs that fail at this revision. With half of the requests writes, the
 # tenants at quanta 4:3:2:1 receive 35.6, 30.6, 22.1 and 11.8 % of the data-bus
@@ -36,10 +37,11 @@ TOP_NAT_PENDING_RUNS :=
 TOP_NAT_JOBS ?= 2
 
 # fair_share measures the shares over 200,000 cycles, which takes longer
-# than two minutes.
+# than two minutes, and latency_limit holds its responses for 66,000 cycles.
 TOP_NAT_LONG_RUNS := $(TOP_NAT_CI_RUNS) \
   random:3 random:4 random:5 random_init:8 order:2 order:3 poison:2 decerr:2 \
-  reset_mid:2 reset_mid:3 fair_share:1 fair_share_read:1
+  reset_mid:2 reset_mid:3 fair_share:1 fair_share_read:1 r13_counters:2 counters_snap:2 \
+  counters_snap:3 counters_reset:2 latency_limit:1
 
 .PHONY: test-top-nat test-top-nat-long test-top-nat-pending
 
