@@ -16,32 +16,42 @@ module tb_amap;
   // Clock, reset and DUT
   // ==========================================================================
 
+  typedef struct packed {
+    logic [15:0] serial;
+    logic [15:0] payload;
+  } side_t;
+
   logic            clk = 1'b0;
   logic            rst_n = 1'b0;
   logic            valid;
   stk_line_addr_t  line;
   stk_tenant_t     tenant;
+  side_t           side;
   stk_map_cfg_t    map_cfg;
   stk_tenant_cfg_t tenant_cfg   [NUM_TENANTS];
   logic            valid_out;
   stk_phys_addr_t  phys;
   logic            in_window;
+  side_t           side_out;
 
   always #5 clk = ~clk;
 
   stk_amap #(
-      .CFG(STK_CFG_AXI)
+      .CFG   (STK_CFG_AXI),
+      .side_t(side_t)
   ) u_dut (
       .clk_i       (clk),
       .rst_ni      (rst_n),
       .valid_i     (valid),
       .line_i      (line),
       .tenant_i    (tenant),
+      .side_i      (side),
       .map_cfg_i   (map_cfg),
       .tenant_cfg_i(tenant_cfg),
       .valid_o     (valid_out),
       .phys_o      (phys),
-      .in_window_o (in_window)
+      .in_window_o (in_window),
+      .side_o      (side_out)
   );
 
   // ==========================================================================
@@ -51,6 +61,7 @@ module tb_amap;
   typedef struct {
     bit             in_window;
     stk_phys_addr_t phys;
+    side_t          side;
   } expect_t;
 
   function automatic expect_t reference(stk_line_addr_t addr, stk_map_cfg_t map,
@@ -134,6 +145,7 @@ module tb_amap;
   expect_t expected_q[$];
   int unsigned errors = 0;
   int unsigned checked = 0;
+  logic [15:0] serial = '0;
 
   always @(posedge clk) begin
     if (rst_n && valid_out) begin
@@ -148,6 +160,12 @@ module tb_amap;
           if (errors < 10) begin
             $display("FAIL: map mismatch got win=%0d %p expected win=%0d %p", in_window, phys,
                      exp_item.in_window, exp_item.phys);
+          end
+          errors++;
+        end
+        if (side_out !== exp_item.side) begin
+          if (errors < 10) begin
+            $display("FAIL: side payload got %h expected %h", side_out, exp_item.side);
           end
           errors++;
         end
@@ -170,11 +188,23 @@ module tb_amap;
 
   // Inputs change on the falling edge, away from the sampling edge
   task automatic lookup(stk_line_addr_t addr, stk_tenant_t t);
+    expect_t exp_item;
     @(negedge clk);
     valid  = 1'b1;
     line   = addr;
     tenant = t;
-    expected_q.push_back(reference(addr, map_cfg, tenant_cfg[t]));
+    side   = {serial, 16'($urandom)};
+    serial++;
+    exp_item = reference(addr, map_cfg, tenant_cfg[t]);
+    exp_item.side = side;
+    expected_q.push_back(exp_item);
+  endtask
+
+  // A cycle without a lookup, with a side payload that must not be taken
+  task automatic bubble();
+    @(negedge clk);
+    valid = 1'b0;
+    side  = side_t'($urandom);
   endtask
 
   task automatic drain();
@@ -485,6 +515,9 @@ module tb_amap;
         end else begin
           addr = stk_line_addr_t'({$urandom, $urandom});
         end
+        if ($urandom_range(0, 3) == 0) begin
+          bubble();
+        end
         lookup(addr, t);
       end
       drain();
@@ -500,6 +533,7 @@ module tb_amap;
     valid = 1'b0;
     line = '0;
     tenant = '0;
+    side = '0;
     map_cfg = reset_map(1'b0);
     foreach (tenant_cfg[t]) tenant_cfg[t] = '0;
     repeat (3) @(posedge clk);

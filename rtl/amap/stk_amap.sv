@@ -4,33 +4,33 @@
 // ============================================================================
 
 module stk_amap #(
-    parameter stk_pkg::stk_cfg_t CFG = stk_pkg::STK_CFG_AXI
+    parameter stk_pkg::stk_cfg_t CFG = stk_pkg::STK_CFG_AXI,
+    parameter type side_t = logic
 ) (
     input  logic                     clk_i,
     input  logic                     rst_ni,
     input  logic                     valid_i,
     input  stk_pkg::stk_line_addr_t  line_i,
     input  stk_pkg::stk_tenant_t     tenant_i,
+    input  side_t                    side_i,
     input  stk_pkg::stk_map_cfg_t    map_cfg_i,
     input  stk_pkg::stk_tenant_cfg_t tenant_cfg_i[stk_pkg::NUM_TENANTS],
     output logic                     valid_o,
     output stk_pkg::stk_phys_addr_t  phys_o,
-    output logic                     in_window_o
+    output logic                     in_window_o,
+    output side_t                    side_o
 );
 
   import stk_pkg::*;
   import stk_amap_pkg::*;
 
-  localparam int unsigned LATENCY = AMAP_LATENCY;
   localparam int unsigned NUM_TEN = CFG.num_tenants;
 
   // ==========================================================================
   // Per-tenant map, precomputed from the registers
   // ==========================================================================
-  // The registers are static while traffic flows, so everything that depends
-  // only on them is computed off the request path and registered. A register
-  // write therefore takes effect one cycle late, which the MAP access rule
-  // (writes only while idle) already covers.
+  // A register write takes effect one cycle late, which the MAP access rule
+  // (writes only while idle) allows.
 
   typedef logic [ROW_W-1:0][SRC_W-1:0] row_src_t;
 
@@ -188,14 +188,15 @@ module stk_amap #(
     end
   end
 
-  logic             s1_valid_q;
-  logic             s1_in_window_q;
-  logic [ CH_W-1:0] s1_channel_q;
-  logic [ BG_W-1:0] s1_bank_group_q;
-  logic [ BA_W-1:0] s1_bank_q;
-  logic [COL_W-1:0] s1_column_q;
-  logic [ROW_W-1:0] s1_row_offset_q;
-  logic [ROW_W-1:0] s1_row_base_q;
+  logic              s1_valid_q;
+  logic              s1_in_window_q;
+  logic  [ CH_W-1:0] s1_channel_q;
+  logic  [ BG_W-1:0] s1_bank_group_q;
+  logic  [ BA_W-1:0] s1_bank_q;
+  logic  [COL_W-1:0] s1_column_q;
+  logic  [ROW_W-1:0] s1_row_offset_q;
+  logic  [ROW_W-1:0] s1_row_base_q;
+  side_t             s1_side_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -214,6 +215,7 @@ module stk_amap #(
       s1_column_q     <= column;
       s1_row_offset_q <= row_offset;
       s1_row_base_q   <= tm.row_base;
+      s1_side_q       <= side_i;
     end
   end
 
@@ -224,6 +226,7 @@ module stk_amap #(
   logic           s2_valid_q;
   logic           s2_in_window_q;
   stk_phys_addr_t s2_phys_q;
+  side_t          s2_side_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -241,27 +244,33 @@ module stk_amap #(
       s2_phys_q.bank       <= s1_bank_q;
       s2_phys_q.column     <= s1_column_q;
       s2_phys_q.row        <= s1_row_base_q + s1_row_offset_q;
+      s2_side_q            <= s1_side_q;
     end
   end
 
   assign valid_o     = s2_valid_q;
   assign phys_o      = s2_phys_q;
   assign in_window_o = s2_in_window_q;
+  assign side_o      = s2_side_q;
 
   // ==========================================================================
   // Assertions
   // ==========================================================================
 `ifndef SYNTHESIS
-  initial assert (LATENCY == 2);
+  initial assert (AMAP_LATENCY == 2);
   initial assert (NUM_TEN <= NUM_TENANTS);
 
   a_latency :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> ##LATENCY valid_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> ##AMAP_LATENCY valid_o);
   a_no_spurious_valid :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_o |-> $past(valid_i, LATENCY));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_o |-> $past(valid_i, AMAP_LATENCY));
   a_outputs_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) valid_o |-> !$isunknown(
       {in_window_o, phys_o}
+  ));
+  a_side_follows :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_o |-> side_o === $past(
+      side_i, AMAP_LATENCY
   ));
 `endif
 

@@ -12,30 +12,30 @@ module stk_core #(
     localparam int unsigned       NUM_PORTS    = CFG.num_ports,
     localparam int unsigned       NUM_CHANNELS = CFG.num_channels
 ) (
-    input  logic                     clk_i,
-    input  logic                     rst_ni,
-    input  stk_pkg::stk_apb_req_t    apb_req_i,
-    output stk_pkg::stk_apb_rsp_t    apb_rsp_o,
-    output logic                     irq_o,
-    output stk_pkg::stk_phy_cmd_t    phy_cmd_o       [        NUM_CHANNELS],
-    output stk_pkg::stk_phy_wdata_t  phy_wdata_o     [        NUM_CHANNELS],
-    input  stk_pkg::stk_phy_rdata_t  phy_rdata_i     [        NUM_CHANNELS],
-    output logic                     phy_init_req_o,
-    input  logic                     phy_init_done_i,
-    input  logic                     phy_init_error_i,
-    output logic                     open_o,
-    output stk_pkg::stk_map_cfg_t    map_cfg_o,
-    output stk_pkg::stk_tenant_cfg_t tenant_cfg_o    [stk_pkg::NUM_TENANTS],
-    output stk_pkg::stk_port_cfg_t   port_cfg_o      [           NUM_PORTS],
-    output stk_pkg::stk_qos_cfg_t    qos_cfg_o,
-    input  logic [stk_pkg::NUM_TENANTS-1:0] adm_valid_i[NUM_PORTS][NUM_CHANNELS],
-    input  req_t                     adm_req_i       [           NUM_PORTS][NUM_CHANNELS][stk_pkg::NUM_TENANTS],
+    input logic clk_i,
+    input logic rst_ni,
+    input stk_pkg::stk_apb_req_t apb_req_i,
+    output stk_pkg::stk_apb_rsp_t apb_rsp_o,
+    output logic irq_o,
+    output stk_pkg::stk_phy_cmd_t phy_cmd_o[NUM_CHANNELS],
+    output stk_pkg::stk_phy_wdata_t phy_wdata_o[NUM_CHANNELS],
+    input stk_pkg::stk_phy_rdata_t phy_rdata_i[NUM_CHANNELS],
+    output logic phy_init_req_o,
+    input logic phy_init_done_i,
+    input logic phy_init_error_i,
+    output logic open_o,
+    output stk_pkg::stk_map_cfg_t map_cfg_o,
+    output stk_pkg::stk_tenant_cfg_t tenant_cfg_o[stk_pkg::NUM_TENANTS],
+    output stk_pkg::stk_port_cfg_t port_cfg_o[NUM_PORTS],
+    output stk_pkg::stk_qos_cfg_t qos_cfg_o,
+    input logic [stk_pkg::NUM_TENANTS-1:0] adm_valid_i[NUM_PORTS][NUM_CHANNELS],
+    input req_t adm_req_i[NUM_PORTS][NUM_CHANNELS][stk_pkg::NUM_TENANTS],
     output logic [stk_pkg::NUM_TENANTS-1:0] adm_grant_o[NUM_PORTS][NUM_CHANNELS],
-    input  wdata_t                   wdata_i         [           NUM_PORTS],
-    output logic                     rsp_valid_o     [           NUM_PORTS],
-    output rsp_t                     rsp_o           [           NUM_PORTS],
-    input  logic                     port_idle_i     [           NUM_PORTS],
-    input  stk_pkg::stk_lat_sample_t lat_sample_i    [           NUM_PORTS]
+    input wdata_t wdata_i[NUM_PORTS],
+    output logic rsp_valid_o[NUM_PORTS],
+    output rsp_t rsp_o[NUM_PORTS],
+    input logic port_idle_i[NUM_PORTS],
+    input stk_pkg::stk_lat_sample_t lat_sample_i[NUM_PORTS]
 );
 
   import stk_pkg::*;
@@ -44,72 +44,72 @@ module stk_core #(
 
   // ---- Registers ---------------------------------------------------------------
 
-  stk_timing_t                        timing_shadow;
-  logic                               timing_commit;
-  logic            [NUM_CHANNELS-1:0] timing_pending;
-  stk_chan_ctrl_t                     chan_ctrl;
-  logic                               init_start;
-  stk_init_entry_t                    init_table     [CFG.init_table_depth];
-  logic            [             5:0] init_len;
-  logic            [            31:0] train_timeout;
-  logic                               init_busy;
-  logic                               init_done;
-  logic                               init_fail;
-  logic                               map_conflict;
-  logic                               block_idle;
-  stk_qos_cfg_t                       qos_cfg;
-  stk_lane_mask_t                     erasure_mask   [        NUM_CHANNELS];
-  logic            [NUM_CHANNELS-1:0] erasure_load;
-  logic            [NUM_CHANNELS-1:0] erasure_busy;
-  logic            [NUM_CHANNELS-1:0] erasure_full;
-  stk_ecc_evt_t                       ecc_evt        [        NUM_CHANNELS];
-  logic            [NUM_CHANNELS-1:0] phy_missing;
-  logic            [NUM_CHANNELS-1:0] phy_spurious;
-  stk_bw_evt_t                        bw_evt         [        NUM_CHANNELS];
-  stk_power_cfg_t                     power_cfg;
-  stk_scrub_cfg_t                     scrub_cfg;
-  logic                               elog_pop;
-  logic                               elog_drops_clear;
-  stk_power_state_e                   power_state    [        NUM_CHANNELS];
-  logic            [NUM_CHANNELS-1:0] ref_overrun;
-  logic            [NUM_CHANNELS-1:0] scrub_pass;
-  logic            [NUM_CHANNELS-1:0] record_complete;
-  logic            [NUM_CHANNELS-1:0] record_overflow;
-  stk_elog_entry_t                    elog_head;
-  logic            [             5:0] elog_count;
-  logic            [            31:0] elog_drops;
-  logic                               elog_overflow;
+  stk_timing_t                         timing_shadow;
+  logic                                timing_commit;
+  logic             [NUM_CHANNELS-1:0] timing_pending;
+  stk_chan_ctrl_t                      chan_ctrl;
+  logic                                init_start;
+  stk_init_entry_t                     init_table       [CFG.init_table_depth];
+  logic             [             5:0] init_len;
+  logic             [            31:0] train_timeout;
+  logic                                init_busy;
+  logic                                init_done;
+  logic                                init_fail;
+  logic                                map_conflict;
+  logic                                block_idle;
+  stk_qos_cfg_t                        qos_cfg;
+  stk_lane_mask_t                      erasure_mask     [        NUM_CHANNELS];
+  logic             [NUM_CHANNELS-1:0] erasure_load;
+  logic             [NUM_CHANNELS-1:0] erasure_busy;
+  logic             [NUM_CHANNELS-1:0] erasure_full;
+  stk_ecc_evt_t                        ecc_evt          [        NUM_CHANNELS];
+  logic             [NUM_CHANNELS-1:0] phy_missing;
+  logic             [NUM_CHANNELS-1:0] phy_spurious;
+  stk_bw_evt_t                         bw_evt           [        NUM_CHANNELS];
+  stk_power_cfg_t                      power_cfg;
+  stk_scrub_cfg_t                      scrub_cfg;
+  logic                                elog_pop;
+  logic                                elog_drops_clear;
+  stk_power_state_e                    power_state      [        NUM_CHANNELS];
+  logic             [NUM_CHANNELS-1:0] ref_overrun;
+  logic             [NUM_CHANNELS-1:0] scrub_pass;
+  logic             [NUM_CHANNELS-1:0] record_complete;
+  logic             [NUM_CHANNELS-1:0] record_overflow;
+  stk_elog_entry_t                     elog_head;
+  logic             [             5:0] elog_count;
+  logic             [            31:0] elog_drops;
+  logic                                elog_overflow;
 
   stk_regs #(
       .CFG(CFG)
   ) u_regs (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .apb_req_i       (apb_req_i),
-      .apb_rsp_o       (apb_rsp_o),
-      .irq_o           (irq_o),
-      .timing_shadow_o (timing_shadow),
-      .timing_commit_o (timing_commit),
-      .timing_pending_i(timing_pending),
-      .chan_ctrl_o     (chan_ctrl),
-      .init_start_o    (init_start),
-      .init_table_o    (init_table),
-      .init_len_o      (init_len),
-      .train_timeout_o (train_timeout),
-      .init_busy_i     (init_busy),
-      .init_done_i     (init_done),
-      .init_fail_i     (init_fail),
-      .map_cfg_o       (map_cfg_o),
-      .tenant_cfg_o    (tenant_cfg_o),
-      .port_cfg_o      (port_cfg_o),
-      .map_conflict_o  (map_conflict),
-      .idle_i          (block_idle),
-      .qos_cfg_o       (qos_cfg),
-      .erasure_mask_o  (erasure_mask),
-      .erasure_load_o  (erasure_load),
-      .erasure_busy_i  (erasure_busy),
-      .erasure_full_i  (erasure_full),
-      .ecc_evt_i       (ecc_evt),
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .apb_req_i         (apb_req_i),
+      .apb_rsp_o         (apb_rsp_o),
+      .irq_o             (irq_o),
+      .timing_shadow_o   (timing_shadow),
+      .timing_commit_o   (timing_commit),
+      .timing_pending_i  (timing_pending),
+      .chan_ctrl_o       (chan_ctrl),
+      .init_start_o      (init_start),
+      .init_table_o      (init_table),
+      .init_len_o        (init_len),
+      .train_timeout_o   (train_timeout),
+      .init_busy_i       (init_busy),
+      .init_done_i       (init_done),
+      .init_fail_i       (init_fail),
+      .map_cfg_o         (map_cfg_o),
+      .tenant_cfg_o      (tenant_cfg_o),
+      .port_cfg_o        (port_cfg_o),
+      .map_conflict_o    (map_conflict),
+      .idle_i            (block_idle),
+      .qos_cfg_o         (qos_cfg),
+      .erasure_mask_o    (erasure_mask),
+      .erasure_load_o    (erasure_load),
+      .erasure_busy_i    (erasure_busy),
+      .erasure_full_i    (erasure_full),
+      .ecc_evt_i         (ecc_evt),
       .phy_missing_i     (phy_missing),
       .phy_spurious_i    (phy_spurious),
       .power_cfg_o       (power_cfg),
@@ -156,9 +156,9 @@ module stk_core #(
 
   // ---- Patrol scrub and error log --------------------------------------------
 
-  logic                               scrub_valid     [NUM_CHANNELS];
-  req_t                               scrub_req       [NUM_CHANNELS];
-  logic                               scrub_grant     [NUM_CHANNELS];
+  logic scrub_valid[NUM_CHANNELS];
+  req_t scrub_req  [NUM_CHANNELS];
+  logic scrub_grant[NUM_CHANNELS];
 
   stk_scrub #(
       .CFG  (CFG),
@@ -194,8 +194,8 @@ module stk_core #(
 
   // ---- Token buckets ---------------------------------------------------------
 
-  logic [NUM_TENANTS-1:0] token_charge[NUM_CHANNELS];
-  logic [NUM_TENANTS-1:0] has_tokens  [NUM_CHANNELS];
+  logic [ NUM_TENANTS-1:0]                 token_charge   [NUM_CHANNELS];
+  logic [ NUM_TENANTS-1:0]                 has_tokens     [NUM_CHANNELS];
 
   stk_qos_tokens #(
       .CFG(CFG)
@@ -209,9 +209,9 @@ module stk_core #(
   );
 
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_chan
-    logic        [  NUM_TENANTS-1:0] req_valid   [NUM_PORTS];
-    req_t                            req         [NUM_PORTS][NUM_TENANTS];
-    logic        [  NUM_TENANTS-1:0] grant       [NUM_PORTS];
+    logic        [  NUM_TENANTS-1:0] req_valid   [  NUM_PORTS];
+    req_t                            req         [  NUM_PORTS] [NUM_TENANTS];
+    logic        [  NUM_TENANTS-1:0] grant       [  NUM_PORTS];
     logic        [ENTRY_COUNT_W-1:0] tenant_count[NUM_TENANTS];
     logic        [ENTRY_COUNT_W-1:0] free_count;
     logic                            enq_valid;
@@ -295,42 +295,42 @@ module stk_core #(
         .rsp_t  (rsp_t),
         .tag_t  (tag_t)
     ) u_chan (
-        .clk_i           (clk_i),
-        .rst_ni          (rst_ni),
-        .enable_i        (init_done),
-        .init_busy_i     (init_busy),
-        .init_cmd_i      (init_cmd),
-        .timing_shadow_i (timing_shadow),
-        .timing_commit_i (timing_commit),
-        .timing_pending_o(timing_pending[c]),
-        .chan_ctrl_i     (chan_ctrl),
-        .power_cfg_i     (power_cfg),
-        .sched_cfg_i     (qos_cfg.sched),
-        .tenant_count_o  (tenant_count),
-        .free_count_o    (free_count),
-        .power_state_o   (power_state[c]),
-        .ref_overrun_o   (ref_overrun[c]),
-        .enq_valid_i     (enq_valid),
-        .enq_req_i       (enq_req),
-        .enq_ready_o     (enq_ready),
-        .wdata_i         (wdata),
-        .erasure_mask_i  (erasure_mask[c]),
-        .erasure_load_i  (erasure_load[c]),
-        .erasure_busy_o  (erasure_busy[c]),
-        .erasure_full_o  (erasure_full[c]),
-        .ecc_evt_o       (ecc_evt[c]),
+        .clk_i            (clk_i),
+        .rst_ni           (rst_ni),
+        .enable_i         (init_done),
+        .init_busy_i      (init_busy),
+        .init_cmd_i       (init_cmd),
+        .timing_shadow_i  (timing_shadow),
+        .timing_commit_i  (timing_commit),
+        .timing_pending_o (timing_pending[c]),
+        .chan_ctrl_i      (chan_ctrl),
+        .power_cfg_i      (power_cfg),
+        .sched_cfg_i      (qos_cfg.sched),
+        .tenant_count_o   (tenant_count),
+        .free_count_o     (free_count),
+        .power_state_o    (power_state[c]),
+        .ref_overrun_o    (ref_overrun[c]),
+        .enq_valid_i      (enq_valid),
+        .enq_req_i        (enq_req),
+        .enq_ready_o      (enq_ready),
+        .wdata_i          (wdata),
+        .erasure_mask_i   (erasure_mask[c]),
+        .erasure_load_i   (erasure_load[c]),
+        .erasure_busy_o   (erasure_busy[c]),
+        .erasure_full_o   (erasure_full[c]),
+        .ecc_evt_o        (ecc_evt[c]),
         .record_overflow_o(record_overflow[c]),
-        .phy_missing_o   (phy_missing[c]),
-        .phy_spurious_o  (phy_spurious[c]),
-        .rsp_avail_o     (rsp_avail[c]),
-        .rsp_take_i      (rsp_take[c]),
-        .rsp_take_port_i (rsp_take_port[c]),
-        .rsp_valid_o     (rsp_valid),
-        .rsp_o           (rsp),
-        .phy_cmd_o       (phy_cmd_o[c]),
-        .phy_wdata_o     (phy_wdata_o[c]),
-        .phy_rdata_i     (phy_rdata_i[c]),
-        .idle_o          (chan_idle[c])
+        .phy_missing_o    (phy_missing[c]),
+        .phy_spurious_o   (phy_spurious[c]),
+        .rsp_avail_o      (rsp_avail[c]),
+        .rsp_take_i       (rsp_take[c]),
+        .rsp_take_port_i  (rsp_take_port[c]),
+        .rsp_valid_o      (rsp_valid),
+        .rsp_o            (rsp),
+        .phy_cmd_o        (phy_cmd_o[c]),
+        .phy_wdata_o      (phy_wdata_o[c]),
+        .phy_rdata_i      (phy_rdata_i[c]),
+        .idle_o           (chan_idle[c])
     );
 
     assign chan_rsp_valid[c] = rsp_valid;

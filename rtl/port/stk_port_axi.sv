@@ -42,7 +42,6 @@ module stk_port_axi #(
   localparam int unsigned WBUF_W = $clog2(WBUF_LINES);
   localparam int unsigned CH_N = CFG.num_channels;
   localparam int unsigned CH_IW = (CH_N <= 1) ? 1 : $clog2(CH_N);
-  localparam int unsigned MAP_LATENCY = stk_amap_pkg::AMAP_LATENCY;
   localparam int unsigned RD_HELD_W = RSP_SLOT_W + 1;
   localparam int unsigned WR_HELD_W = WBUF_IDX_W + 1;
   localparam int unsigned ROOM_W = BEATS_W + 2;
@@ -306,6 +305,7 @@ module stk_port_axi #(
   stk_line_addr_t map_line;
   stk_tenant_t    map_tenant;
   map_side_t      map_side;
+  map_side_t      out_side;
   logic           map_out_valid;
   stk_phys_addr_t map_phys;
   logic           map_in_window;
@@ -337,36 +337,28 @@ module stk_port_axi #(
   assign map_side.tracker = wdone.tracker;
 
   stk_amap #(
-      .CFG(CFG)
+      .CFG   (CFG),
+      .side_t(map_side_t)
   ) u_amap (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .valid_i     (map_valid),
       .line_i      (map_line),
       .tenant_i    (map_tenant),
+      .side_i      (map_side),
       .map_cfg_i   (map_cfg_i),
       .tenant_cfg_i(tenant_cfg_i),
       .valid_o     (map_out_valid),
       .phys_o      (map_phys),
-      .in_window_o (map_in_window)
+      .in_window_o (map_in_window),
+      .side_o      (out_side)
   );
 
-  map_side_t side_q[MAP_LATENCY];
+  logic out_read_ok;
+  logic out_read_decerr;
+  logic out_write_ok;
+  logic out_write_decerr;
 
-  always_ff @(posedge clk_i) begin
-    side_q[0] <= map_side;
-    for (int unsigned i = 1; i < MAP_LATENCY; i++) begin
-      side_q[i] <= side_q[i-1];
-    end
-  end
-
-  map_side_t out_side;
-  logic      out_read_ok;
-  logic      out_read_decerr;
-  logic      out_write_ok;
-  logic      out_write_decerr;
-
-  assign out_side         = side_q[MAP_LATENCY-1];
   assign out_read_ok      = map_out_valid && !out_side.write && map_in_window;
   assign out_read_decerr  = map_out_valid && !out_side.write && !map_in_window;
   assign out_write_ok     = map_out_valid && out_side.write && map_in_window;
@@ -657,39 +649,23 @@ module stk_port_axi #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    idle_o |-> voq_empty && slot_used == '0 && wbuf_used == '0);
 
-  // ---- AXI master rules ------------------------------------------------------
-  a_ar_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   axi_req_i.ar_valid && !axi_rsp_o.ar_ready |=>
-                   axi_req_i.ar_valid && $stable(
-      axi_req_i.ar
-  ));
-  a_aw_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   axi_req_i.aw_valid && !axi_rsp_o.aw_ready |=>
-                   axi_req_i.aw_valid && $stable(
-      axi_req_i.aw
-  ));
-  a_w_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   axi_req_i.w_valid && !axi_rsp_o.w_ready |=>
-                   axi_req_i.w_valid && $stable(
-      axi_req_i.w
-  ));
+  // ---- AXI handshake rules ---------------------------------------------------
+  property p_held(valid, ready, payload);
+    @(posedge clk_i) disable iff (!rst_ni) valid && !ready |=> valid && $stable(
+        payload
+    );
+  endproperty
 
-  // ---- AXI slave rules -------------------------------------------------------
+  a_ar_held :
+  assert property (p_held(axi_req_i.ar_valid, axi_rsp_o.ar_ready, axi_req_i.ar));
+  a_aw_held :
+  assert property (p_held(axi_req_i.aw_valid, axi_rsp_o.aw_ready, axi_req_i.aw));
+  a_w_held :
+  assert property (p_held(axi_req_i.w_valid, axi_rsp_o.w_ready, axi_req_i.w));
   a_r_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   axi_rsp_o.r_valid && !axi_req_i.r_ready |=>
-                   axi_rsp_o.r_valid && $stable(
-      axi_rsp_o.r
-  ));
+  assert property (p_held(axi_rsp_o.r_valid, axi_req_i.r_ready, axi_rsp_o.r));
   a_b_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   axi_rsp_o.b_valid && !axi_req_i.b_ready |=>
-                   axi_rsp_o.b_valid && $stable(
-      axi_rsp_o.b
-  ));
+  assert property (p_held(axi_rsp_o.b_valid, axi_req_i.b_ready, axi_rsp_o.b));
   a_no_exokay_r :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    axi_rsp_o.r_valid |-> axi_rsp_o.r.resp != RESP_EXOKAY);

@@ -47,7 +47,6 @@ module stk_port_nat_front #(
   localparam int unsigned WBUF_W = $clog2(WR_N);
   localparam int unsigned RD_COUNT_W = $clog2(RD_N + 1);
   localparam int unsigned WR_COUNT_W = $clog2(WR_N + 1);
-  localparam int unsigned MAP_LATENCY = stk_amap_pkg::AMAP_LATENCY;
   localparam int unsigned OWNER_W = TENANT_W + NAT_TAG_W;
 
   // ==========================================================================
@@ -207,6 +206,7 @@ module stk_port_nat_front #(
   } map_side_t;
 
   map_side_t      map_side;
+  map_side_t      out_side;
   logic           map_out_valid;
   stk_phys_addr_t map_phys;
   logic           map_in_window;
@@ -219,34 +219,26 @@ module stk_port_nat_front #(
   assign map_side.tag     = acc_q.tag;
 
   stk_amap #(
-      .CFG(CFG)
+      .CFG   (CFG),
+      .side_t(map_side_t)
   ) u_amap (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .valid_i     (acc_q.valid),
       .line_i      (acc_q.line),
       .tenant_i    (acc_q.tenant),
+      .side_i      (map_side),
       .map_cfg_i   (map_cfg_i),
       .tenant_cfg_i(tenant_cfg_i),
       .valid_o     (map_out_valid),
       .phys_o      (map_phys),
-      .in_window_o (map_in_window)
+      .in_window_o (map_in_window),
+      .side_o      (out_side)
   );
 
-  map_side_t side_q[MAP_LATENCY];
+  logic out_pass;
+  logic out_refuse;
 
-  always_ff @(posedge clk_i) begin
-    side_q[0] <= map_side;
-    for (int unsigned i = 1; i < MAP_LATENCY; i++) begin
-      side_q[i] <= side_q[i-1];
-    end
-  end
-
-  map_side_t out_side;
-  logic      out_pass;
-  logic      out_refuse;
-
-  assign out_side   = side_q[MAP_LATENCY-1];
   assign out_pass   = map_out_valid && map_in_window && !out_side.refuse;
   assign out_refuse = map_out_valid && !(map_in_window && !out_side.refuse);
 
