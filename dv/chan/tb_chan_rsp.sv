@@ -57,13 +57,18 @@ module tb_chan_rsp;
 
   // ---- Reference model -------------------------------------------------------
 
+  // Buffer lines are modelled too, because the datasheet takes the lowest
+  // free line at each push. The line written is seen on the RAM's write port.
   class rsp_model;
-    stk_line_rsp_t queue[NUM_PORTS][$];
-    stk_line_rsp_t taken[$];
-    int unsigned credits;
-    int unsigned errors;
-    int unsigned lines_in;
-    int unsigned lines_out;
+    stk_line_rsp_t queue       [NUM_PORTS] [$];
+    stk_line_rsp_t taken       [        $];
+    int unsigned   line_of     [NUM_PORTS] [$];
+    bit            line_free   [    DEPTH];
+    int unsigned   lowest_free;
+    int unsigned   credits;
+    int unsigned   errors;
+    int unsigned   lines_in;
+    int unsigned   lines_out;
 
     function new();
       errors = 0;
@@ -75,7 +80,10 @@ module tb_chan_rsp;
     function void clear();
       for (int p = 0; p < NUM_PORTS; p++) begin
         queue[p].delete();
+        line_of[p].delete();
       end
+      foreach (line_free[i]) line_free[i] = 1'b1;
+      lowest_free = 0;
       taken.delete();
       credits = DEPTH;
     endfunction
@@ -93,14 +101,34 @@ module tb_chan_rsp;
       if (errors <= 10) $display("ERROR %0t: %s", $time, what);
     endfunction
 
+    // Lowest free line before this cycle's push and take
+    function void find_free();
+      lowest_free = DEPTH;
+      for (int i = DEPTH - 1; i >= 0; i--) begin
+        if (line_free[i]) lowest_free = i;
+      end
+    endfunction
+
     function void push(int unsigned port, stk_line_rsp_t line);
       queue[port].push_back(line);
+      line_of[port].push_back(lowest_free);
+      line_free[lowest_free] = 1'b0;
       credits--;
       lines_in++;
     endfunction
 
+    // A line freed by a take can be taken again from the next cycle
     function void take(int unsigned port);
       taken.push_back(queue[port].pop_front());
+      line_free[line_of[port].pop_front()] = 1'b1;
+    endfunction
+
+    function void check_write(logic push_seen, logic write_seen, int unsigned line_seen);
+      if (write_seen != push_seen) begin
+        error($sformatf("buffer write %0b for push %0b", write_seen, push_seen));
+      end else if (push_seen && line_seen != lowest_free) begin
+        error($sformatf("push wrote line %0d, lowest free line is %0d", line_seen, lowest_free));
+      end
     endfunction
 
     // Outputs seen after the clock edge that followed the inputs
@@ -198,6 +226,7 @@ module tb_chan_rsp;
     int unsigned   resets;
     int unsigned   reset_at;
     int unsigned   port;
+    int unsigned   port_pushed;
     int unsigned   first;
     stk_line_rsp_t line;
 
@@ -221,13 +250,13 @@ module tb_chan_rsp;
       if (cycle % 500 == 0) driver.new_phase();
 
       idle_inputs();
+      model.find_free();
       if (model.credits != 0 && $urandom_range(99, 0) < driver.push_percent) begin
-        port = driver.pick_port();
+        port_pushed = driver.pick_port();
         line = driver.random_line();
         push_valid = 1'b1;
-        push_port = PORT_IDX_W'(port);
+        push_port = PORT_IDX_W'(port_pushed);
         push_rsp = line;
-        model.push(port, line);
       end
       if (avail != '0 && $urandom_range(99, 0) < driver.take_percent) begin
         first = $urandom_range(NUM_PORTS - 1, 0);
@@ -241,6 +270,9 @@ module tb_chan_rsp;
         end
       end
 
+      #1;
+      model.check_write(push_valid, dut.u_ram.wr_en_i, int'(dut.u_ram.wr_addr_i));
+      if (push_valid) model.push(port_pushed, push_rsp);
       @(negedge clk);
       if (credit_return) model.credits++;
       if (model.credits > DEPTH) model.error("credits above depth");

@@ -35,9 +35,8 @@ def copy_tree(target):
     shutil.copytree(ROOT, target, ignore=shutil.ignore_patterns("build", ".git"))
 
 
-def run_one(row, timeout):
-    target = WORK / row["id"]
-    copy_tree(target)
+def apply_row(row, target):
+    """Applies one row to the copy at target. Returns False when its line is gone."""
     path = target / row["file"]
     lines = path.read_text().splitlines(keepends=True)
     index = int(row["line"]) - 1
@@ -46,10 +45,18 @@ def run_one(row, timeout):
         # where its text is unique in the file.
         matches = [number for number, text in enumerate(lines) if row["old"] in text]
         if len(matches) != 1:
-            return row["id"], "line-gone", ""
+            return False
         index = matches[0]
     lines[index] = lines[index].replace(row["old"], row["new"], 1)
     path.write_text("".join(lines))
+    return True
+
+
+def run_one(row, timeout, work):
+    target = work / row["id"]
+    copy_tree(target)
+    if not apply_row(row, target):
+        return row["id"], "line-gone", ""
 
     lint = subprocess.run(["verilator", "--lint-only", *LINT_WAIVERS, "-f", "rtl/stk_axi.f",
                            "--top-module", "stk_axi"], cwd=target, capture_output=True,
@@ -71,25 +78,34 @@ def main():
     parser.add_argument("--units", nargs="*", default=[])
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--timeout", type=int, default=600)
+    parser.add_argument("--work", type=Path, default=WORK)
     parser.add_argument("--known-survivors", nargs="*", default=[],
                         help="rows that survive at this revision, each a known issue")
+    parser.add_argument("--equivalent", nargs="*", default=[],
+                        help="rows that make mutants-equiv proves equivalent")
     args = parser.parse_args()
 
     rows = load_rows(args.units)
     if not rows:
         sys.exit("FAIL: no mutant rows selected")
-    WORK.mkdir(parents=True, exist_ok=True)
+    work = args.work.resolve()
+    work.mkdir(parents=True, exist_ok=True)
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        results = list(pool.map(lambda row: run_one(row, args.timeout), rows))
+        results = list(pool.map(lambda row: run_one(row, args.timeout, work), rows))
 
     failed = False
     for (ident, outcome, detail), row in zip(results, rows):
         known = outcome == "survived" and ident in args.known_survivors
-        note = " (known issue)" if known else ""
+        equivalent = outcome == "survived" and ident in args.equivalent
+        note = " (known issue)" if known else " (proved equivalent)" if equivalent else ""
         print(f"{ident}\t{row['unit']}\t{row['kind']}\t{row['test']}\t{outcome}{note}")
         if outcome == "killed" and ident in args.known_survivors:
             print(f"NOTE: {ident} is listed as a known survivor but was killed")
-        if outcome != "killed" and not known:
+        # A test that fails on a mutant proved equivalent contradicts the proof
+        if outcome == "killed" and ident in args.equivalent:
+            print(f"ERROR: {ident} is proved equivalent but its test failed")
+            failed = True
+        if outcome != "killed" and not known and not equivalent:
             failed = True
             if detail:
                 print(detail)

@@ -487,6 +487,144 @@ module tb_port;
     bus.qos_cfg = STK_QOS_CFG_RESET;
   endtask
 
+  // ---- Exact cap count --------------------------------------------------------
+  // Tenant 0 is never granted, so the slots (lines) it holds are exactly the
+  // line requests of the bursts already cut. A filler on channel 0 leaves
+  // room for a probe burst on channel 1 of exactly its line requests, or one
+  // less. The probe must start in the first case and wait in the second. Its
+  // start shows as a tenant 0 head on channel 1.
+
+  localparam int unsigned EXACT_RD_CAP = 8;
+  localparam int unsigned EXACT_WR_CAP = 6;
+  localparam int unsigned EXACT_WAIT = 300;
+
+  typedef struct {
+    bit [1:0]    kind;
+    int unsigned size;
+    int unsigned len;
+    int unsigned offset;
+  } shape_t;
+
+  function automatic axi_burst exact_burst(bit write, int unsigned channel, int unsigned index,
+                                           bit [7:0] id, shape_t shape);
+    axi_burst b;
+    b = master.random_burst(write);
+    b.tenant = 0;
+    b.id = id;
+    b.kind = shape.kind;
+    b.size = shape.size;
+    b.len = shape.len;
+    b.addr = (windows[0].base + (longint'(index) << 6) + (longint'(channel) << 4)) * LINE_BYTES +
+        longint'(shape.offset);
+    if (write) b.make_payload();
+    return b;
+  endfunction
+
+  function automatic int unsigned line_requests(axi_burst b);
+    visit_t list[$];
+    b.visits(list);
+    return list.size();
+  endfunction
+
+  task automatic wait_head(int unsigned channel, int unsigned limit, output bit seen);
+    seen = 0;
+    for (int unsigned i = 0; i < limit && !seen; i++) begin
+      @(posedge clk);
+      seen = bus.adm_valid[channel][0];
+    end
+  endtask
+
+  task automatic cap_exact_case(bit write, shape_t shape, bit over, int unsigned index);
+    axi_burst    filler;
+    axi_burst    probe;
+    int unsigned cap;
+    int unsigned lines;
+    bit          seen;
+    string       name;
+    string       direction;
+    cap = write ? EXACT_WR_CAP : EXACT_RD_CAP;
+    direction = "read";
+    if (write) direction = "write";
+    probe = exact_burst(write, 1, index, 8'd231, shape);
+    lines = line_requests(probe);
+    name = $sformatf(
+        "cap exact: %s burst=%0d size=%0d len=%0d offset=%0d (%0d lines)",
+        direction,
+        shape.kind,
+        shape.size,
+        shape.len,
+        shape.offset,
+        lines
+    );
+    if (lines >= cap) begin
+      sb.fail({name, ": shape does not leave room for a filler"});
+      return;
+    end
+
+    bus.tenant_hold = NUM_TENANTS'(1);
+    filler = exact_burst(write, 0, index, 8'd230, '{AXI_BURST_INCR, 6, cap - lines - 1 + over, 0});
+    if (write) master.queue_write(filler);
+    else master.queue_read(filler);
+    wait_head(0, EXACT_WAIT, seen);
+    if (!seen) sb.fail({name, ": the filler was not cut"});
+    repeat (40) @(posedge clk);
+
+    if (write) master.queue_write(probe);
+    else master.queue_read(probe);
+    wait_head(1, EXACT_WAIT, seen);
+    if (!over && !seen)
+      sb.fail({name, ": did not start with exactly its lines free under the cap"});
+    if (over && seen) sb.fail({name, ": started with one line too few free under the cap"});
+    bus.tenant_hold = '0;
+    drain("cap exact");
+  endtask
+
+  task automatic phase_cap_exact();
+    shape_t reads[$];
+    shape_t writes[$];
+    int unsigned index;
+    $display("port: caps count the line requests of each burst shape exactly");
+    default_knobs();
+    master.r_stall_pct = 0;
+    master.b_stall_pct = 0;
+    bus.qos_cfg.rd_slot_cap[0] = 8'(EXACT_RD_CAP);
+    bus.qos_cfg.wr_line_cap[0] = 7'(EXACT_WR_CAP);
+
+    reads = '{
+        '{AXI_BURST_INCR, 6, 0, 0},
+        '{AXI_BURST_INCR, 6, 3, 0},
+        '{AXI_BURST_INCR, 3, 15, 32},
+        '{AXI_BURST_INCR, 0, 15, 8},
+        '{AXI_BURST_FIXED, 6, 2, 0},
+        '{AXI_BURST_FIXED, 2, 4, 4},
+        '{AXI_BURST_FIXED, 0, 6, 9},
+        '{AXI_BURST_WRAP, 6, 3, 64},
+        '{AXI_BURST_WRAP, 5, 3, 32},
+        '{AXI_BURST_WRAP, 4, 1, 16}
+    };
+    writes = '{
+        '{AXI_BURST_INCR, 6, 0, 0},
+        '{AXI_BURST_INCR, 6, 3, 0},
+        '{AXI_BURST_INCR, 4, 7, 0},
+        '{AXI_BURST_INCR, 2, 31, 60},
+        '{AXI_BURST_FIXED, 6, 3, 0},
+        '{AXI_BURST_FIXED, 3, 7, 8},
+        '{AXI_BURST_WRAP, 5, 3, 32},
+        '{AXI_BURST_WRAP, 6, 1, 0}
+    };
+
+    index = 100;
+    foreach (reads[i]) begin
+      for (int over = 0; over < 2; over++) cap_exact_case(0, reads[i], over[0], index++);
+    end
+    foreach (writes[i]) begin
+      for (int over = 0; over < 2; over++) cap_exact_case(1, writes[i], over[0], index++);
+    end
+    $display("  %0d read and %0d write shapes, each at the cap and one line over", reads.size(),
+             writes.size());
+    bus.qos_cfg = STK_QOS_CFG_RESET;
+  endtask
+
   // One ID used by tenant 0, which is held, and then by tenant 3. The second
   // AR (AW) is accepted only after the first has left. For writes both
   // tenants share a window, so both writes go to the same line and the
@@ -780,6 +918,7 @@ module tb_port;
     phase_caps();
     phase_cap_reads_other();
     phase_cap_writes_other();
+    phase_cap_exact();
     phase_id_tenant();
     phase_write_rotation();
     phase_partial_split();

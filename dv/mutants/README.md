@@ -28,4 +28,36 @@ above, and its rows were not changed after that run.
 test, the testbench's cycle watchdog included, kills the mutant. A build error
 or a wall-clock time-out is not a kill. The run fails unless every mutant is
 killed, except the rows named in MUTANT_KNOWN_SURVIVORS (mutants.mk), each of
-which is a known issue until a new test kills it or eqy proves it equivalent.
+which is a known issue until a new test kills it or a proof shows it
+equivalent, and the rows named in MUTANT_EQUIVALENT.
+
+## Equivalence proofs
+
+A row in MUTANT_EQUIVALENT has a hand-written proof in equiv/ that the mutated
+RTL behaves exactly as the original. `make mutants-equiv` (`equiv.py`) copies
+rtl/ twice into `$(BUILD)/mutants-equiv/<id>/`, once unchanged as `gold` and
+once with the row applied as `gate`, copies the row's proof files beside them
+and runs the proof there. A `<id>.eqy` file is run by eqy and a `<id>.sby` file
+by SymbiYosys. The row counts as proved only when the tool ends with PASS.
+FAIL, UNKNOWN, a time-out, a tool error, a missing proof file or a line that is
+gone fail the target. `make mutants` runs `mutants-equiv` first and still runs
+the test of every proved row. A test that fails on a proved row fails the run,
+because the test and the proof then disagree.
+
+The proofs are listed below.
+
+| Row | Files | Method | Extent |
+|---|---|---|---|
+| m03 | m03.eqy | eqy on stk_amap, registers matched by name, one partition per matched net, abc pdr on each partition | Unbounded, at the stk_axi configuration |
+| m44 | m44.eqy | eqy on stk_port_wmerge, as for m03 | Unbounded, at the default parameters |
+| m37 | m37.sby, m37_miter.sv | Miter of both copies of stk_power on shared inputs, reset forced low in the first cycle, outputs asserted equal in every cycle, abc pdr | Unbounded, from reset |
+
+m03 and m44 move a loop bound one past the end of an array. The extra pass
+writes outside the array, which has no effect, so both netlists are the same.
+m37 changes the reset value of `by_request_q`. The flag is read only in the
+entry and self-refresh states, and every path to them passes through the
+active state, where the flag is written. The miter's registers start from
+arbitrary values, and the forced reset puts both copies in their reset state.
+
+`make mutants-equiv` takes about five minutes on this machine, most of it in
+the stk_amap proof.
