@@ -5,7 +5,8 @@
 # ============================================================================
 
 # The stk_nat testbench uses this script too, with TOP_BENCH=stk_nat_tb_top,
-# TOP_LABEL=top_nat and its own TOP_INIT_TXNS and TOP_TIMEOUT.
+# TOP_LABEL=top_nat and its own TOP_INIT_TXNS and TOP_TIMEOUT. With
+# TOP_COVERAGE=1 every run writes its coverage data to TEST.SEED.dat.
 set -u
 build=$1
 shift
@@ -45,6 +46,10 @@ run_one() {
   esac
   if [ "${TOP_COUNTER_CHECK:-1}" = 0 ] && [ "$test" != selftest ]; then
     args+=(+no_counter_check)
+  fi
+  if [ "${TOP_COVERAGE:-0}" = 1 ]; then
+    rm -f "$build/$test.$seed.dat"
+    args+=(+verilator+coverage+file+$build/$test.$seed.dat)
   fi
   local start=$SECONDS
   timeout "$limit" "$binary" "${args[@]}" > "$log" 2>&1
