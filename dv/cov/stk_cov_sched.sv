@@ -60,7 +60,7 @@ bind stk_sched stk_cov_sched #(
     .rst_ni(rst_ni),
     .col_grant(col_grant),
     .col_level(col_level),
-    .row_grant(age_grant[SEL_ROW]),
+    .row_grant(row_grant),
     .lc(lc_q),
     .aged(aged),
     .row_entry_taken(u_row.cmd_next.valid && u_row.entry_valid_i && !u_row.ref_choice.valid &&

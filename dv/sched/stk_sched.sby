@@ -1,39 +1,66 @@
 # ============================================================================
 # stk_sched.sby
-# Scheduler order, loss and bounded-wait proofs at four entries
+# Scheduler order, loss and bounded-wait proofs
 # ============================================================================
+#
+# prove  Order, loss and duplication at four entries (stk_sched_fv). abc pdr,
+#        an unbounded proof.
+# cover  Reachability of the order cases, BMC to depth 16.
+# live   Bounded wait (stk_sched_live_fv) at two entries, one old-data slot
+#        and one response credit. Requests go to banks 0 and 1 of group 0,
+#        rows 0 and 1 and columns 0 and 1. Every command is always ready, the
+#        bank state follows the issued commands, there is no refresh, hold or
+#        power state, a credit returns in the cycle after its read, and an old
+#        line or a written write-buffer line comes back within 2 cycles of
+#        being owed. Caps 2, 4 and 6 cycles, LC_WAIT 3, LC_PASS_MAX 1,
+#        WR_BATCH 3, 1, 2, T_FAW 8, rl_i 2, IDLE_CLOSE 0. The bound is
+#        C_max + 3 + Q * S = 6 + 3 + 2 * 12 = 33 cycles. abc pdr, an unbounded
+#        proof when it ends, with a 45-minute limit.
+# live_k The live task by k-induction (smtbmc), k = 28, with the
+#        strengthening invariants of stk_sched_live_fv.
 
 [tasks]
 prove
-live
 cover
+live
+live_k
 
 [options]
 prove: mode prove
-live: mode prove
-live: timeout 1800
 cover: mode cover
 cover: depth 16
+live: mode prove
+live: timeout 2700
+live_k: mode prove
+live_k: depth 28
+live_k: timeout 1800
 
 [engines]
 prove: abc pdr
-live: abc pdr
 cover: smtbmc yices
+live: abc pdr
+live_k: smtbmc yices
 
 [script]
-~live: read_slang stk_pkg.sv stk_fifo.sv stk_sched_age.sv stk_sched_rdret.sv stk_sched_row.sv stk_sched_policy.sv stk_sched_resv.sv stk_sched_cand.sv stk_sched_pick.sv stk_sched.sv stk_sched_fv.sv --top stk_sched_fv
-live: read_slang stk_pkg.sv stk_fifo.sv stk_sched_age.sv stk_sched_rdret.sv stk_sched_row.sv stk_sched_policy.sv stk_sched_resv.sv stk_sched_cand.sv stk_sched_pick.sv stk_sched.sv stk_sched_fv.sv --top stk_sched_fv -G LIVE=1
-prep -top stk_sched_fv
+prove: read_slang stk_pkg.sv stk_fifo.sv stk_sched_age.sv stk_sched_rdret.sv stk_sched_row.sv stk_sched_policy.sv stk_sched_resv.sv stk_sched_cand.sv stk_sched_pick.sv stk_sched.sv stk_sched_fv.sv --top stk_sched_fv
+cover: read_slang stk_pkg.sv stk_fifo.sv stk_sched_age.sv stk_sched_rdret.sv stk_sched_row.sv stk_sched_policy.sv stk_sched_resv.sv stk_sched_cand.sv stk_sched_pick.sv stk_sched.sv stk_sched_fv.sv --top stk_sched_fv
+live: read_slang -D FORMAL stk_pkg.sv stk_fifo.sv stk_sched_age.sv stk_sched_rdret.sv stk_sched_row.sv stk_sched_policy.sv stk_sched_resv.sv stk_sched_cand.sv stk_sched_pick.sv stk_sched.sv stk_sched_live_fv.sv --top stk_sched_live_fv -G QUEUE_DEPTH=2 -G RMW_SLOTS=1 -G RSP_CREDITS=1
+live_k: read_slang -D FORMAL stk_pkg.sv stk_fifo.sv stk_sched_age.sv stk_sched_rdret.sv stk_sched_row.sv stk_sched_policy.sv stk_sched_resv.sv stk_sched_cand.sv stk_sched_pick.sv stk_sched.sv stk_sched_live_fv.sv --top stk_sched_live_fv -G QUEUE_DEPTH=2 -G RMW_SLOTS=1 -G RSP_CREDITS=1
+prove: prep -top stk_sched_fv
+cover: prep -top stk_sched_fv
+live: prep -top stk_sched_live_fv
+live_k: prep -top stk_sched_live_fv
 
 [files]
-stk_pkg.sv         rtl/common/stk_pkg.sv
-stk_fifo.sv        rtl/common/stk_fifo.sv
-stk_sched_age.sv   rtl/sched/stk_sched_age.sv
-stk_sched_rdret.sv rtl/sched/stk_sched_rdret.sv
-stk_sched_row.sv   rtl/sched/stk_sched_row.sv
-stk_sched_policy.sv rtl/sched/stk_sched_policy.sv
-stk_sched_resv.sv  rtl/sched/stk_sched_resv.sv
-stk_sched_cand.sv  rtl/sched/stk_sched_cand.sv
-stk_sched_pick.sv  rtl/sched/stk_sched_pick.sv
-stk_sched.sv       rtl/sched/stk_sched.sv
-stk_sched_fv.sv    dv/sched/stk_sched_fv.sv
+stk_pkg.sv           rtl/common/stk_pkg.sv
+stk_fifo.sv          rtl/common/stk_fifo.sv
+stk_sched_age.sv     rtl/sched/stk_sched_age.sv
+stk_sched_rdret.sv   rtl/sched/stk_sched_rdret.sv
+stk_sched_row.sv     rtl/sched/stk_sched_row.sv
+stk_sched_policy.sv  rtl/sched/stk_sched_policy.sv
+stk_sched_resv.sv    rtl/sched/stk_sched_resv.sv
+stk_sched_cand.sv    rtl/sched/stk_sched_cand.sv
+stk_sched_pick.sv    rtl/sched/stk_sched_pick.sv
+stk_sched.sv         rtl/sched/stk_sched.sv
+stk_sched_fv.sv      dv/sched/stk_sched_fv.sv
+stk_sched_live_fv.sv dv/sched/formal/stk_sched_live_fv.sv

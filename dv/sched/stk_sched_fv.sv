@@ -5,10 +5,7 @@
 
 module stk_sched_fv
   import stk_pkg::*;
-#(
-    // 1 adds the environment of the bounded-wait check
-    parameter bit LIVE = 1'b0
-) (
+(
     input logic                  clk_i,
     input logic                  rst_ni,
     input logic                  enable_i,
@@ -60,37 +57,19 @@ module stk_sched_fv
     SH_RMW   = 2'd2
   } sh_kind_e;
 
-  logic                               enq_ready;
-  logic           [      ENTRY_W-1:0] enq_entry;
-  stk_row_cmd_t                       row_cmd;
-  stk_col_cmd_t                       col_cmd;
-  stk_wr_issue_t                      wr_issue;
-  stk_rmw_evt_t                       rmw_free;
-  logic                               rd_return_valid;
-  stk_rd_tag_t                        rd_return_tag;
-  logic                               idle;
-  logic                               busy;
-  logic           [    NUM_BANKS-1:0] bank_pending;
-  logic           [ENTRY_COUNT_W-1:0] tenant_count    [NUM_TENANTS];
-  logic           [ENTRY_COUNT_W-1:0] free_count;
-  stk_sched_cfg_t                     sched_cfg;
-  logic           [              7:0] t_faw;
-
-  // The order checks take any policy setting, changing in any cycle. The
-  // bounded-wait check fixes small caps.
-  localparam stk_sched_cfg_t LIVE_CFG = '{
-      age_cap_lc   : 12'd2,
-      age_cap_rd   : 12'd4,
-      age_cap_wr   : 12'd6,
-      wr_high      : 7'd3,
-      wr_low       : 7'd1,
-      wr_min_batch : 7'd2,
-      lc_wait      : 12'd3,
-      lc_pass_max  : 4'd1
-  };
-
-  assign sched_cfg = LIVE ? LIVE_CFG : sched_cfg_i;
-  assign t_faw     = LIVE ? 8'd8 : t_faw_i;
+  logic                              enq_ready;
+  logic          [      ENTRY_W-1:0] enq_entry;
+  stk_row_cmd_t                      row_cmd;
+  stk_col_cmd_t                      col_cmd;
+  stk_wr_issue_t                     wr_issue;
+  stk_rmw_evt_t                      rmw_free;
+  logic                              rd_return_valid;
+  stk_rd_tag_t                       rd_return_tag;
+  logic                              idle;
+  logic                              busy;
+  logic          [    NUM_BANKS-1:0] bank_pending;
+  logic          [ENTRY_COUNT_W-1:0] tenant_count    [NUM_TENANTS];
+  logic          [ENTRY_COUNT_W-1:0] free_count;
 
   stk_sched #(
       .CFG  (CFG),
@@ -115,8 +94,8 @@ module stk_sched_fv
       .col_cmd_o          (col_cmd),
       .idle_close_i       (8'd0),
       .rl_i               (6'd2),
-      .sched_cfg_i        (sched_cfg),
-      .t_faw_i            (t_faw),
+      .sched_cfg_i        (sched_cfg_i),
+      .t_faw_i            (t_faw_i),
       .rsp_credit_return_i(rsp_credit_return_i),
       .rmw_free_i         (rmw_free),
       .wbuf_free_i        (wbuf_free_i),
@@ -353,106 +332,6 @@ module stk_sched_fv
         a_row_act_closed : assert (!bank_state_i[{row_cmd.bank_group, row_cmd.bank}].open);
       end
     end
-  end
-
-  // ==========================================================================
-  // Bounded wait
-  // ==========================================================================
-  // With LIVE set, every command is always ready, the bank state follows the
-  // issued commands, nothing holds or refreshes, a response credit returns in
-  // the cycle after its read, and an old line or a written write-buffer line
-  // that is owed for LIVE_DELAY cycles comes back at once. Every entry must
-  // then issue its final command (or be skipped) within WAIT_BOUND cycles of
-  // its enqueue. WAIT_BOUND is the datasheet bound for these settings at
-  // four entries (Channel Scheduler datasheet, section 8.4).
-
-  // W = C_max + 3 + Q * S with S = (P + 1)(G + 1) + R + D + F + M + 3, where
-  // every command is always ready (G = R = D = 0), F = floor((8 + 2) / 4) and
-  // M = rl_i + LIVE_DELAY + 1.
-  localparam int unsigned LIVE_DELAY = 2;
-  localparam int unsigned WAIT_W = 8;
-  localparam int unsigned LIVE_S = (LIVE_CFG.lc_pass_max + 1) * 1 + 0 + 0 + 2 + (2 + LIVE_DELAY + 1) + 3;
-  localparam int unsigned WAIT_BOUND = LIVE_CFG.age_cap_wr + 3 + DEPTH * LIVE_S;
-
-  logic [NUM_BANKS-1:0] live_open_q;
-  logic [    ROW_W-1:0] live_row_q   [NUM_BANKS];
-  logic [   WAIT_W-1:0] wait_q       [    DEPTH];
-  logic [          2:0] owed_done_q  [    DEPTH];
-  logic [          2:0] owed_free_q  [    DEPTH];
-  logic                 done_overdue;
-  logic                 free_overdue;
-  logic [BANK_ID_W-1:0] row_bank;
-  logic [BANK_ID_W-1:0] col_bank;
-
-  assign row_bank = {row_cmd.bank_group, row_cmd.bank};
-  assign col_bank = {col_cmd.bank_group, col_cmd.bank};
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      live_open_q <= '0;
-      for (int unsigned b = 0; b < NUM_BANKS; b++) begin
-        live_row_q[b] <= '0;
-      end
-      for (int unsigned e = 0; e < DEPTH; e++) begin
-        wait_q[e]      <= '0;
-        owed_done_q[e] <= '0;
-        owed_free_q[e] <= '0;
-      end
-    end else begin
-      if (row_cmd.valid && (row_cmd.op == ROW_ACT)) begin
-        live_open_q[row_bank] <= 1'b1;
-        live_row_q[row_bank]  <= row_cmd.addr[ROW_W-1:0];
-      end
-      if (row_cmd.valid && (row_cmd.op == ROW_PRE)) begin
-        live_open_q[row_bank] <= 1'b0;
-      end
-      if (row_cmd.valid && (row_cmd.op == ROW_PREA)) begin
-        live_open_q <= '0;
-      end
-      if (col_fire && ((col_cmd.op == COL_RDA) || (col_cmd.op == COL_WRA))) begin
-        live_open_q[col_bank] <= 1'b0;
-      end
-      for (int unsigned e = 0; e < DEPTH; e++) begin
-        wait_q[e] <= (enq_fire && (32'(enq_index) == e)) ? '0 :
-            (sh_pend_q[e] && (wait_q[e] != '1)) ? wait_q[e] + 1'b1 : wait_q[e];
-        owed_done_q[e] <= (sh_pend_q[e] && sh_rmw_read_q[e] && !sh_merged_q[e] &&
-                           (owed_done_q[e] != '1)) ? owed_done_q[e] + 1'b1 : '0;
-        owed_free_q[e] <= (sh_held_q[e] && !sh_pend_q[e] && (sh_kind_q[e] != SH_READ) &&
-                           (owed_free_q[e] != '1)) ? owed_free_q[e] + 1'b1 : '0;
-      end
-    end
-  end
-
-  always_comb begin
-    done_overdue = 1'b0;
-    free_overdue = 1'b0;
-    for (int unsigned e = 0; e < DEPTH; e++) begin
-      done_overdue = done_overdue || (32'(owed_done_q[e]) >= LIVE_DELAY);
-      free_overdue = free_overdue || (32'(owed_free_q[e]) >= LIVE_DELAY);
-    end
-  end
-
-  always_comb begin
-    if (LIVE && rst_ni) begin
-      assume (enable_i && !hold_i && !ref_req_i.valid);
-      assume (chan_now_i.prea.ok && chan_now_i.refab.ok && chan_next_i.prea.ok &&
-              chan_next_i.refab.ok);
-      for (int unsigned b = 0; b < NUM_BANKS; b++) begin
-        assume (ready_now_i[b].act.ok && ready_now_i[b].pre.ok && ready_now_i[b].rd.ok &&
-                ready_now_i[b].wr.ok && ready_next_i[b].act.ok && ready_next_i[b].pre.ok &&
-                ready_next_i[b].rd.ok && ready_next_i[b].wr.ok);
-        assume (bank_state_i[b].open == live_open_q[b] &&
-                (!live_open_q[b] || bank_state_i[b].row == live_row_q[b]));
-      end
-      assume (rsp_credit_return_i == (sh_reads_q != '0));
-      assume (!done_overdue || rmw_done_i.valid);
-      assume (!free_overdue || wbuf_free_i.valid);
-    end
-  end
-
-  for (genvar e = 0; e < DEPTH; e++) begin : g_wait
-    a_bounded_wait :
-    assert property (@(posedge clk_i) !rst_ni || !LIVE || (32'(wait_q[e]) <= WAIT_BOUND));
   end
 
   // ---- Reachability ----------------------------------------------------------

@@ -1498,10 +1498,20 @@ package stk_sched_tb_pkg;
       return policy.enq[a] < policy.enq[b];
     endfunction
 
-    // Row priority of the model: latency class, age-capped, then age
-    function bit row_better(int a, int b);
+    // Row priority of the model: latency class, age-capped, then age. Entries
+    // that are neither go first when outside the bank group of the ACT chosen
+    // just before, and then when in the batch direction.
+    function bit row_better(int a, int b, int busy_group);
+      bit other_a = (policy.bank[a] >> BA_W) != busy_group;
+      bit other_b = (policy.bank[b] >> BA_W) != busy_group;
+      bit dir_a = policy.mode_q ? !policy.is_read[a] : policy.is_read[a];
+      bit dir_b = policy.mode_q ? !policy.is_read[b] : policy.is_read[b];
       if (policy.lc[a] != policy.lc[b]) return policy.lc[a];
       if (policy.aged_q[a] != policy.aged_q[b]) return policy.aged_q[a];
+      if (!policy.lc[a] && !policy.aged_q[a]) begin
+        if (other_a != other_b) return other_a;
+        if (dir_a != dir_b) return dir_a;
+      end
       return policy.enq[a] < policy.enq[b];
     endfunction
 
@@ -1601,38 +1611,37 @@ package stk_sched_tb_pkg;
     endtask
 
     // ---- Row priority levels ------------------------------------------------
-    task automatic row_priority_phase();
-      stk_sched_cfg_t sc = quiet_policy();
-      sched_req       list                [$];
-      int             expect_bank         [$];
-      int             order_entry         [$];
-      sc.age_cap_wr = 12'd20;
-      directed_setup("rowprio", sc);
-      list.push_back(directed_req(K_READ, 0, 3, 0, 1'b0));
-      list.push_back(directed_req(K_WRITE, 1, 3, 0, 1'b0));
-      list.push_back(directed_req(K_READ, 2, 3, 0, 1'b1));
-      list.push_back(directed_req(K_READ, 3, 3, 0, 1'b0));
-      list.push_back(directed_req(K_WRITE, 4, 3, 0, 1'b1));
+    // Misses to closed banks are queued while issue is disabled, and the ACT
+    // order must follow the model's row priority. Every ACT is chosen while the
+    // one before it is registered, so its bank group is the busy one.
+    task automatic act_order_phase(string name, stk_sched_cfg_t sc, sched_req list[$]);
+      int expect_bank[$];
+      int order_entry[$];
+      int busy_group = -1;
+      directed_setup(name, sc);
       enqueue_held(list);
       repeat (40) cycle();
       foreach (policy.pend[e]) if (policy.pend[e]) order_entry.push_back(e);
-      // selection sort by the model's row priority
       while (order_entry.size() > 0) begin
         int best = 0;
-        foreach (order_entry[i]) if (row_better(order_entry[i], order_entry[best])) best = i;
+        foreach (order_entry[i]) begin
+          if (row_better(order_entry[i], order_entry[best], busy_group)) best = i;
+        end
         expect_bank.push_back(policy.bank[order_entry[best]]);
+        busy_group = policy.bank[order_entry[best]] >> BA_W;
         order_entry.delete(best);
       end
       disable_left = 0;
       drain(2000);
       if (act_log_bank.size() != expect_bank.size()) begin
         log.fail($sformatf(
-                 "rowprio: %0d ACTs, expected %0d", act_log_bank.size(), expect_bank.size()));
+                 "%s: %0d ACTs, expected %0d", name, act_log_bank.size(), expect_bank.size()));
       end else begin
         foreach (expect_bank[i]) begin
           if (act_log_bank[i] != expect_bank[i]) begin
             log.fail($sformatf(
-                     "rowprio: ACT %0d to bank %0d, model expects bank %0d",
+                     "%s: ACT %0d to bank %0d, model expects bank %0d",
+                     name,
                      i,
                      act_log_bank[i],
                      expect_bank[i]
@@ -1640,7 +1649,69 @@ package stk_sched_tb_pkg;
           end
         end
       end
-      $display("phase %-8s ACT order %p", cfg.name, act_log_bank);
+      $display("phase %-8s ACT order %p", name, act_log_bank);
+    endtask
+
+    task automatic row_priority_phase();
+      stk_sched_cfg_t sc = quiet_policy();
+      sched_req       list[$];
+      sc.age_cap_wr = 12'd20;
+      list.push_back(directed_req(K_READ, 0, 3, 0, 1'b0));
+      list.push_back(directed_req(K_WRITE, 1, 3, 0, 1'b0));
+      list.push_back(directed_req(K_READ, 2, 3, 0, 1'b1));
+      list.push_back(directed_req(K_READ, 3, 3, 0, 1'b0));
+      list.push_back(directed_req(K_WRITE, 4, 3, 0, 1'b1));
+      act_order_phase("rowprio", sc, list);
+    endtask
+
+    // ---- Bank groups of consecutive ACTs ------------------------------------
+    // Three misses in bank group 0, two in group 1 and one in group 2, oldest
+    // first. Age alone gives banks 0, 1, 2, 4, 5, 8, and the group rule gives
+    // 0, 4, 1, 5, 2, 8.
+    task automatic row_group_phase();
+      sched_req list[$];
+      int       banks_by_age[6] = '{0, 1, 2, 4, 5, 8};
+      int       expect_order[6] = '{0, 4, 1, 5, 2, 8};
+      foreach (banks_by_age[i]) list.push_back(directed_req(K_READ, banks_by_age[i], 3, i, 1'b0));
+      act_order_phase("rowgrp", quiet_policy(), list);
+      if (act_log_bank.size() != 6) begin
+        log.fail($sformatf("rowgrp: %0d ACTs, expected 6", act_log_bank.size()));
+      end else begin
+        foreach (expect_order[i]) begin
+          if (act_log_bank[i] != expect_order[i]) begin
+            log.fail($sformatf("rowgrp: ACT order %p, expected %p", act_log_bank, expect_order));
+            break;
+          end
+        end
+      end
+    endtask
+
+    // ---- Batch direction of ACTs --------------------------------------------
+    // Two writes and two reads in four bank groups. In write mode (HIGH of 2)
+    // the two younger writes are activated first. In read mode a read is
+    // queued first, so that the channel never sees writes alone, and the
+    // youngest entry, a read, is activated second.
+    task automatic row_direction_phase(bit write_first);
+      stk_sched_cfg_t sc = quiet_policy();
+      sched_req       list[$];
+      if (write_first) begin
+        sc.wr_high = 7'd2;
+        list.push_back(directed_req(K_READ, 0, 3, 0, 1'b0));
+        list.push_back(directed_req(K_READ, 4, 3, 1, 1'b0));
+        list.push_back(directed_req(K_WRITE, 8, 3, 2, 1'b0));
+        list.push_back(directed_req(K_WRITE, 12, 3, 3, 1'b0));
+      end else begin
+        list.push_back(directed_req(K_READ, 0, 3, 0, 1'b0));
+        list.push_back(directed_req(K_WRITE, 4, 3, 1, 1'b0));
+        list.push_back(directed_req(K_WRITE, 8, 3, 2, 1'b0));
+        list.push_back(directed_req(K_READ, 12, 3, 3, 1'b0));
+      end
+      act_order_phase(write_first ? "rowdirw" : "rowdirr", sc, list);
+      if (act_log_bank.size() != 4 || act_log_bank[0] != (write_first ? 8 : 0) ||
+          act_log_bank[1] != 12) begin
+        log.fail($sformatf("%s: ACT order %p, expected %0d and %0d first", cfg.name, act_log_bank,
+                           write_first ? 8 : 0, 12));
+      end
     endtask
 
     // ---- Row commands back to back ------------------------------------------
@@ -1916,6 +1987,9 @@ package stk_sched_tb_pkg;
       col_priority_phase(1'b0);
       col_priority_phase(1'b1);
       row_priority_phase();
+      row_group_phase();
+      row_direction_phase(1'b0);
+      row_direction_phase(1'b1);
       row_stream_phase();
       lc_act_phase();
       bounded_phase();

@@ -11,7 +11,7 @@ SCHED_SEED  ?= 1
 UNIT_TESTS     += test-sched
 FORMAL_TARGETS += formal-sched
 
-.PHONY: test-sched formal-sched formal-sched-live
+.PHONY: test-sched test-sched-live formal-sched formal-sched-live
 
 # ---- Unit testbench ----------------------------------------------------------
 
@@ -29,12 +29,14 @@ test-sched: $(SCHED_BUILD)/Vtb_sched
 
 # ---- Formal ------------------------------------------------------------------
 
-# The bounded-wait task (live) has not been decided within 30 minutes, so it
-# runs only by its own target, outside make formal, and is a known issue.
+# The bounded-wait tasks (live, live_k) have not been decided within
+# make formal's time, so they run only by their own target and are a known
+# issue. The same properties run in simulation by test-sched-live.
 SCHED_FORMAL_TASKS ?= prove cover
+SCHED_LIVE_TASKS   ?= live live_k
 
 formal-sched-live:
-	@$(MAKE) --no-print-directory formal-sched SCHED_FORMAL_TASKS=live
+	@$(MAKE) --no-print-directory formal-sched SCHED_FORMAL_TASKS="$(SCHED_LIVE_TASKS)"
 
 formal-sched:
 	@mkdir -p $(SCHED_BUILD)/formal
@@ -47,3 +49,50 @@ formal-sched:
 	    || { echo "FAIL: formal-sched $$task"; exit 1; }; \
 	done
 	@echo "PASS: formal-sched"
+
+# ---- Bounded-wait harness in simulation ----------------------------------------
+# The assertions of stk_sched_live_fv under random legal stimulus at two
+# entries (the proof's size) and at three, each with one old-data slot, and
+# the directed old-data slot case.
+
+SCHED_LIVE_FV     := dv/sched/formal/stk_sched_live_fv.sv
+SCHED_LIVE_DEPTHS := 2 3
+SCHED_LIVE_SEEDS  := 1 2 3
+SCHED_LIVE_VFLAGS := --binary --timing --assert -O2 --x-assign unique --x-initial unique \
+  --build-jobs 2 -Wno-SYNCASYNCNET
+
+$(SCHED_BUILD)/live%/Vtb_sched_live: $(SCHED_RTL) $(SCHED_LIVE_FV) dv/sched/formal/tb_sched_live.sv \
+    rtl/sched/stk_sched.f dv/sched/unit.mk
+	@mkdir -p $(SCHED_BUILD)/live$*
+	$(VERILATOR) $(SCHED_LIVE_VFLAGS) --top-module tb_sched_live -GQUEUE_DEPTH=$* -GRMW_SLOTS=1 \
+	  -GRSP_CREDITS=1 -Mdir $(SCHED_BUILD)/live$*/obj -o ../Vtb_sched_live $(SCHED_RTL) \
+	  $(SCHED_LIVE_FV) dv/sched/formal/tb_sched_live.sv > $(SCHED_BUILD)/live$*/build.log 2>&1 \
+	  || { tail -40 $(SCHED_BUILD)/live$*/build.log; echo "FAIL: test-sched-live (build)"; exit 1; }
+
+$(SCHED_BUILD)/livelock/Vtb_sched_slot_livelock: $(SCHED_RTL) $(SCHED_LIVE_FV) \
+    dv/sched/formal/tb_sched_slot_livelock.sv rtl/sched/stk_sched.f dv/sched/unit.mk
+	@mkdir -p $(SCHED_BUILD)/livelock
+	$(VERILATOR) $(SCHED_LIVE_VFLAGS) --top-module tb_sched_slot_livelock \
+	  -Mdir $(SCHED_BUILD)/livelock/obj -o ../Vtb_sched_slot_livelock $(SCHED_RTL) \
+	  $(SCHED_LIVE_FV) dv/sched/formal/tb_sched_slot_livelock.sv \
+	  > $(SCHED_BUILD)/livelock/build.log 2>&1 \
+	  || { tail -40 $(SCHED_BUILD)/livelock/build.log; echo "FAIL: test-sched-live (build)"; exit 1; }
+
+test-sched-live: $(foreach depth,$(SCHED_LIVE_DEPTHS),$(SCHED_BUILD)/live$(depth)/Vtb_sched_live) \
+    $(SCHED_BUILD)/livelock/Vtb_sched_slot_livelock
+	@$(SCHED_BUILD)/livelock/Vtb_sched_slot_livelock > $(SCHED_BUILD)/livelock/test.log 2>&1; \
+	  grep '^PASS\|^FAIL\|Error' $(SCHED_BUILD)/livelock/test.log | head -3
+	@grep -q '^PASS: tb_sched_slot_livelock' $(SCHED_BUILD)/livelock/test.log \
+	  || { echo "FAIL: test-sched-live (slot livelock)"; exit 1; }
+	@for depth in $(SCHED_LIVE_DEPTHS); do \
+	  for seed in $(SCHED_LIVE_SEEDS); do \
+	    log=$(SCHED_BUILD)/live$$depth/test.$$seed.log; \
+	    $(SCHED_BUILD)/live$$depth/Vtb_sched_live +seed=$$seed +cycles=50000 > $$log 2>&1; \
+	    grep '^tb_sched_live\|^FAIL\|Error' $$log | head -3; \
+	    grep -q '^PASS: tb_sched_live' $$log \
+	      || { echo "FAIL: test-sched-live (depth $$depth, seed $$seed)"; exit 1; }; \
+	  done; \
+	done
+	@echo "PASS: test-sched-live"
+
+test-sched: test-sched-live

@@ -64,10 +64,10 @@ module stk_sched
   localparam int unsigned RSP_CREDITS = CFG.chan_rsp_depth;
   localparam int unsigned CREDIT_W = $clog2(RSP_CREDITS + 1);
   localparam int unsigned MAX_RL = 33;
-  localparam int unsigned SEL_ROW = 0;
-  localparam int unsigned SEL_RESV = 1;
-  localparam int unsigned SELECTS = 2;
+  localparam int unsigned SEL_RESV = 0;
+  localparam int unsigned SELECTS = 1;
   localparam int unsigned LEVEL_W = 2;
+  localparam int unsigned ROW_LEVEL_W = 4;
 
   typedef logic [BANK_ID_W-1:0] bank_id_t;
   typedef logic [DEPTH-1:0] entry_vec_t;
@@ -354,45 +354,53 @@ module stk_sched
   // Row picker
   // ==========================================================================
 
-  entry_vec_t                            row_request;
-  logic                                  row_entry_valid;
-  bank_id_t                              row_entry_bank;
-  logic       [    ROW_W-1:0]            row_entry_row;
-  logic                                  row_entry_pass;
-  logic                                  act_fire;
-  bank_id_t                              act_bank;
-  logic       [    ROW_W-1:0]            act_row;
-  logic       [NUM_BANKS-1:0]            row_close;
-  logic       [NUM_BANKS-1:0]            col_block;
-  logic       [NUM_BANKS-1:0]            pick_block;
-  logic       [  SELECTS-1:0][DEPTH-1:0] age_request;
-  logic       [  SELECTS-1:0][DEPTH-1:0] age_grant;
-  entry_vec_t                            age_first        [DEPTH];
-  entry_vec_t                            entry_col_masked;
-  entry_vec_t                            entry_row_masked;
-  entry_vec_t                            entry_keep;
+  entry_vec_t                              row_request;
+  entry_vec_t                              row_grant;
+  logic       [ROW_LEVEL_W-1:0]            row_level        [DEPTH];
+  entry_vec_t                              entry_group_busy;
+  logic       [       BG_W-1:0]            act_group;
+  logic                                    row_entry_valid;
+  bank_id_t                                row_entry_bank;
+  logic       [      ROW_W-1:0]            row_entry_row;
+  logic                                    row_entry_pass;
+  logic                                    act_fire;
+  bank_id_t                                act_bank;
+  logic       [      ROW_W-1:0]            act_row;
+  logic       [  NUM_BANKS-1:0]            row_close;
+  logic       [  NUM_BANKS-1:0]            col_block;
+  logic       [  NUM_BANKS-1:0]            pick_block;
+  logic       [    SELECTS-1:0][DEPTH-1:0] age_request;
+  logic       [    SELECTS-1:0][DEPTH-1:0] age_grant;
+  entry_vec_t                              age_first        [DEPTH];
+  entry_vec_t                              entry_col_masked;
+  entry_vec_t                              entry_row_masked;
+  entry_vec_t                              entry_keep;
+
+  // Bank group of the registered ACT, for the row levels
+  assign act_group = act_bank[BANK_ID_W-1:BA_W];
 
   always_comb begin
     for (int unsigned i = 0; i < DEPTH; i++) begin
       entry_col_masked[i] = col_block[bank_q[i]];
       entry_row_masked[i] = pick_block[bank_q[i]];
       entry_keep[i]       = bank_keep[bank_q[i]];
+      entry_group_busy[i] = act_chosen && (bank_q[i][BANK_ID_W-1:BA_W] == act_group);
     end
   end
 
   always_comb begin
-    row_entry_valid = |age_grant[SEL_ROW];
+    row_entry_valid = |row_grant;
     row_entry_bank  = '0;
     row_entry_row   = '0;
     for (int unsigned i = 0; i < DEPTH; i++) begin
-      if (age_grant[SEL_ROW][i]) begin
+      if (row_grant[i]) begin
         row_entry_bank = row_entry_bank | bank_q[i];
         row_entry_row  = row_entry_row | row_q[i];
       end
     end
   end
 
-  assign row_entry_pass = |(age_grant[SEL_ROW] & resv_row_pass);
+  assign row_entry_pass = |(row_grant & resv_row_pass);
 
   stk_sched_row u_row (
       .clk_i          (clk_i),
@@ -464,9 +472,11 @@ module stk_sched
       .bank_keep_i     (entry_keep),
       .act_next_i      (entry_act_next),
       .pre_next_i      (entry_pre_next),
+      .group_busy_i    (entry_group_busy),
       .col_request_o   (col_request),
       .col_level_o     (col_level),
-      .row_request_o   (row_request)
+      .row_request_o   (row_request),
+      .row_level_o     (row_level)
   );
 
   // An RMW read keeps its row open for its own write.
@@ -476,7 +486,6 @@ module stk_sched
     end
   end
 
-  assign age_request[SEL_ROW]  = row_request;
   assign age_request[SEL_RESV] = aged & pend_q & settled_q;
 
   stk_sched_age #(
@@ -502,6 +511,18 @@ module stk_sched
       .level_i  (col_level),
       .first_i  (age_first),
       .grant_o  (col_grant)
+  );
+
+  stk_sched_pick #(
+      .DEPTH  (DEPTH),
+      .LEVEL_W(ROW_LEVEL_W)
+  ) u_row_pick (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .request_i(row_request),
+      .level_i  (row_level),
+      .first_i  (age_first),
+      .grant_o  (row_grant)
   );
 
   // ---- Picked entry ----------------------------------------------------------
@@ -909,7 +930,7 @@ module stk_sched
   a_col_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(col_grant));
   a_row_pick_onehot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(age_grant[SEL_ROW]));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(row_grant));
   a_col_pick_when_request :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (|col_request) |-> col_fire);
   a_col_not_masked :
@@ -938,7 +959,7 @@ module stk_sched
   a_col_resv_block :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (col_grant & resv_col_block) == '0);
   a_row_resv_block :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (age_grant[SEL_ROW] & resv_row_block) == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (row_grant & resv_row_block) == '0);
   a_resv_oldest :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (age_request[SEL_RESV] != '0) |-> (age_grant[SEL_RESV] != '0));

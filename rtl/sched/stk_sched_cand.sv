@@ -35,10 +35,12 @@ module stk_sched_cand #(
     input  logic [DEPTH-1:0] bank_keep_i,
     input  logic [DEPTH-1:0] act_next_i,
     input  logic [DEPTH-1:0] pre_next_i,
+    input  logic [DEPTH-1:0] group_busy_i,
     // requests to the selects
     output logic [DEPTH-1:0] col_request_o,
     output logic [      1:0] col_level_o     [DEPTH],
-    output logic [DEPTH-1:0] row_request_o
+    output logic [DEPTH-1:0] row_request_o,
+    output logic [      3:0] row_level_o     [DEPTH]
 );
 
   typedef logic [DEPTH-1:0] entry_vec_t;
@@ -88,34 +90,41 @@ module stk_sched_cand #(
   // Row candidates
   // ==========================================================================
   // An entry asks for an ACT when its bank is closed, or for a PRE when its
-  // bank is open on a row that no queued entry able to issue hits.
+  // bank is open on a row that no queued entry able to issue hits. An RMW read
+  // asks for neither while no old-data slot is free, because it would take
+  // the bank from the RMW write that holds the slot, and the two would trade
+  // the row for ever.
 
   entry_vec_t row_cand;
-  entry_vec_t row_lc;
-  entry_vec_t row_aged;
 
   always_comb begin
     for (int unsigned i = 0; i < DEPTH; i++) begin
       row_cand[i] = pend_i[i] && settled_i[i] && dep_clear_i[i] && !hit_i[i] &&
-          !phase_wait_i[i] && !row_masked_i[i] && !resv_row_block_i[i] &&
+          !phase_wait_i[i] && !(rmw_i[i] && phase_read_i[i] && !rmw_slot_avail_i) &&
+          !row_masked_i[i] && !resv_row_block_i[i] &&
           (bank_open_i[i] ? (!bank_keep_i[i] && pre_next_i[i]) :
                             (act_next_i[i] && !(act_hold_i && !lc_i[i])));
     end
   end
 
-  // ---- Row priority ----------------------------------------------------------
-  // Urgent refresh is ahead of all of these in the row picker.
+  assign row_request_o = row_cand;
 
-  assign row_lc   = row_cand & lc_i;
-  assign row_aged = row_cand & aged_i;
+  // ---- Row priority ----------------------------------------------------------
+  // Latency class, age-capped, then for other entries a bank group other than
+  // that of the registered ACT and then the batch direction. The row select
+  // ranks by level and then by age, and urgent refresh is ahead of all of
+  // these in the row picker. An ACT in the group of the registered ACT would
+  // fall within T_RRD_L of it and be dropped, so another group goes first.
+  // Latency-class and age-capped entries keep plain age order, so the wait
+  // bound of the bank reservation is unchanged.
 
   always_comb begin
-    if (row_lc != '0) begin
-      row_request_o = row_lc;
-    end else if (row_aged != '0) begin
-      row_request_o = row_aged;
-    end else begin
-      row_request_o = row_cand;
+    for (int unsigned i = 0; i < DEPTH; i++) begin
+      logic plain;
+      logic in_direction;
+      plain = !lc_i[i] && !aged_i[i];
+      in_direction = write_mode_i ? phase_write_i[i] : phase_read_i[i];
+      row_level_o[i] = {lc_i[i], aged_i[i], plain && !group_busy_i[i], plain && in_direction};
     end
   end
 

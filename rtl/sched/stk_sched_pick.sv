@@ -1,6 +1,6 @@
 // ============================================================================
 // stk_sched_pick.sv
-// Column select by priority level, then age
+// Select by priority level, then age
 // ============================================================================
 
 module stk_sched_pick #(
