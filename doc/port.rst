@@ -229,7 +229,10 @@ write whose tenant admission never takes therefore holds back no other write
 of the port. A write head that is not chosen holds its
 ``adm_valid_o`` bit low, so a bit can fall without a grant. The write buffer
 is read at the chosen line every cycle and the line appears on ``wdata_o`` in
-the next cycle. The line is freed at its grant.
+the next cycle. The line is freed at its grant. Admission serves a shown write
+head ahead of tenants that show only reads, and carries the deficit of a tenant
+whose head is hidden when a round ends (Admission Arbiter datasheet, section
+3), so the hidden cycles do not lower the tenant's share.
 
 6.3 Tenant caps
 ---------------
@@ -380,13 +383,44 @@ use and the R and B output queues are empty.
 10.1 Pipeline
 -------------
 
-``stk_amap`` has a fixed latency of two cycles (``LATENCY``). The first cycle
-compares the window and selects the column, channel, bank group, bank and row
-offset bits. The second adds ``ROW_BASE``. Everything that depends only on the
-map registers is computed into registers: per tenant the window mask, the
-confinement and the source bit of each row-offset bit. A register write
-therefore takes effect for lookups from the second cycle after it, which the
-MAP access rule allows because such writes are made only while idle.
+``stk_amap`` has a fixed latency of two cycles (``AMAP_LATENCY`` in
+``stk_amap_pkg``). The first cycle compares the window and selects the column,
+channel, bank group, bank and row offset bits. The second adds ``ROW_BASE``.
+Everything that depends only on the map registers is computed into registers:
+per tenant the window mask, the confinement and the source bit of each
+row-offset bit. A register write therefore takes effect for lookups from the
+second cycle after it, which the MAP access rule allows because such writes are
+made only while idle.
+
+Each lookup carries a side payload of the type parameter ``side_t`` (packed)
+through the same two stages, each stage loaded only with a valid lookup, so
+``side_o`` belongs to the lookup that ``valid_o`` marks. Both front ends pass
+their request fields this way and keep no delay line of their own. The AXI
+port sends the kind, partial flag, tenant, slot or write-buffer line and
+tracker, and the native port the kind, partial flag, refusal, tenant, slot or
+line and tag. While ``valid_o`` is low, ``side_o`` holds the last lookup's
+payload. The payload registers are not reset, so ``side_o`` is undefined until
+the first lookup.
+
+The ports of ``stk_amap`` are listed below. ``CFG`` is ``stk_pkg::stk_cfg_t``
+and ``side_t`` is logic unless the instance sets it.
+
+======================= ==== ============================== ==========================================
+Port                    Dir  Type                           Meaning
+======================= ==== ============================== ==========================================
+``clk_i``               in   logic                          Controller clock
+``rst_ni``              in   logic                          Asynchronous reset, active low
+``valid_i``             in   logic                          Lookup this cycle
+``line_i``              in   ``stk_line_addr_t``            Line address
+``tenant_i``            in   ``stk_tenant_t``               Tenant whose window and map apply
+``side_i``              in   ``side_t``                     Payload returned with the lookup
+``map_cfg_i``           in   ``stk_map_cfg_t``              Map selects and XOR enable
+``tenant_cfg_i[t]``     in   ``stk_tenant_cfg_t``           Window, confinement and row base
+``valid_o``             out  logic                          Result, two cycles after ``valid_i``
+``phys_o``              out  ``stk_phys_addr_t``            Channel, bank group, bank, row, column
+``in_window_o``         out  logic                          Line inside its tenant's enabled window
+``side_o``              out  ``side_t``                     ``side_i`` of the same lookup
+======================= ==== ============================== ==========================================
 
 10.2 Rows reached
 -----------------
@@ -437,6 +471,15 @@ Cap, writes and others      Tenant 0 is never granted and holds its cap of two
                             lines. 40 writes of tenant 3 ahead of tenant 0's
                             next write in W order must complete, and the 10
                             after it must wait until tenant 0 is granted.
+Cap, exact count            Tenant 0 is never granted, with a read cap of 8
+                            slots and a write cap of 6 lines, and R and B never
+                            stall. For 10 read and 8 write shapes (INCR, FIXED
+                            and WRAP, several sizes, lengths and offsets) a
+                            burst on channel 0 leaves room under the cap for
+                            exactly the line requests of a probe burst on
+                            channel 1, or for one fewer. The probe's head must
+                            reach channel 1 within 300 cycles in the first case
+                            and must not reach it in the second.
 One tenant per ID           With tenant 0 held, an AR of tenant 3 on an ID
                             with a read of tenant 0 outstanding is not taken
                             in 300 cycles. Eight pairs of writes of tenants 0

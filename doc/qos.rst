@@ -22,8 +22,10 @@ served first. Tenants of the latency class that hold tokens come next, then
 every tenant that holds tokens, and last the work-conserving tenants that have
 run out of tokens. The first tier that has a candidate is served by
 deficit-weighted round robin over tenants, with round robin among the ports of
-the winning tenant. The scrubber is served when no head is admissible, or when
-it is starving. Every admitted request is one line, so every grant costs its
+the winning tenant. Tenants that show a write head go ahead of the others in
+that round robin, and a tenant whose head was hidden when a round ended keeps
+its credit, because a port shows each write head only in some cycles. The
+scrubber is served when no head is admissible, or when it is starving. Every admitted request is one line, so every grant costs its
 tenant one line of deficit and one line of tokens.
 
 The grant is combinational. ``grant_o``, ``enq_valid_o`` and ``enq_req_o`` are
@@ -105,7 +107,7 @@ Port               Dir   Type                           Meaning
 3.1 State
 ---------
 
-The arbiter of a channel keeps, for every tenant t, a deficit ``D[t]`` of 8 bits
+The arbiter of a channel keeps, for every tenant t, a deficit ``D[t]`` of 10 bits
 and a port pointer ``P[t]``. It keeps one tenant pointer, one starvation pointer
 over all requesters, and a 16-bit wait count ``W[r]`` with a starving flag for
 every requester r. The requesters are numbered r = t * P + p for port p and
@@ -131,8 +133,13 @@ Tier 2                Ready tenants with tokens and LATENCY_CLASS set
 Tier 3                Ready tenants with tokens
 Tier 4                Ready tenants without tokens
 Candidates            The first of tiers 2, 3 and 4 that is not empty
+Members               The admissible tenants that would belong to the tier of the
+                      candidates if they presented a head
 Replenish             Some candidate exists and no candidate has ``D[t] > 0``
 Eligible ``t``        t is a candidate, and ``D[t] > 0`` or the cycle replenishes
+Writing ``t``         t presents a head with ``write`` set on some port
+Picked                The eligible tenants that are writing, or every eligible
+                      tenant when none of them is writing
 Starving ``r``        The flag of r is set, r presents a request, and r is admissible (its
                       tenant for a head, an open reserve for the scrubber)
 ===================== ====================================================================
@@ -145,7 +152,7 @@ requester or tenant at or after pointer X, wrapping after the last.
 
 1. When some requester is starving, the first starving requester in order from
    the starvation pointer.
-2. Otherwise, when some tenant is eligible, the first eligible tenant in order
+2. Otherwise, when some tenant is eligible, the first picked tenant in order
    from the tenant pointer, and of that tenant the first presenting port in
    order from ``P[t]``.
 3. Otherwise, the scrubber, when it presents a request and the reserve is open.
@@ -160,9 +167,11 @@ requester is admissible.
 
 The state changes at the end of the cycle as follows.
 
-1. In a replenishing cycle the deficit of every candidate is set to its
-   quantum, whether or not anything is granted. Deficits of other tenants are
-   kept.
+1. In a replenishing cycle every member with ``D[t] < 2 Q[t]`` gains its
+   quantum ``Q[t]``, whether or not it presents a head and whether or not
+   anything is granted. Deficits of other tenants are kept. A candidate of a
+   replenishing cycle holds no credit, so it starts the round with exactly
+   ``Q[t]``.
 2. A granted head lowers its tenant's deficit by one unless it is zero, whichever
    step of section 3.3 chose it.
 3. A grant of step 1 moves the starvation pointer past the winner. A grant of
@@ -178,8 +187,9 @@ The state changes at the end of the cycle as follows.
    channels that granted tenant t in the cycle (0 to 4). The result is limited
    to at most 256 TOKEN_DEPTH[t] and at least -1,024 (one line per channel).
 
-Because replenishment sets rather than adds, a tenant never holds more than one
-quantum of deficit. Because a charge is applied in the cycle of the grant and
+Because a quantum is added only below two quanta, a tenant never holds more
+than ``3 Q[t] - 1`` lines of deficit, counted in the quantum in force when it
+was added. Because a charge is applied in the cycle of the grant and
 the has-tokens flag is registered from the new level, a tenant with tokens can
 be charged on every channel in its last cycle with tokens, so its level can fall
 to at most four lines below zero. The floor keeps the debt that a
@@ -191,7 +201,20 @@ work-conserving tenant builds while it borrows to those four lines.
 When every tenant of a set saturates its heads with tokens in hand, each round
 of replenishment gives tenant t exactly ``Q[t]`` grants in a channel, so its
 share of the channel is ``Q[t]`` divided by the sum of the quanta of the set.
-This holds under any pattern of ``enq_ready_i``. A non-work-conserving tenant
+This holds under any pattern of ``enq_ready_i``.
+
+A port shows a write head only in the cycles in which its one write-buffer read
+serves the head's channel (AXI Host Port datasheet, section 6.2), so a
+saturating tenant is often not presenting when a round ends. Its remaining
+credit is then carried by the refill of step 1 of section 3.4, and the
+write-first pick lets it spend the credit in the cycles in which its write is
+shown. Without the two rules a tenant at quantum 4 among quanta 4:3:2:1
+received 34.79 % of the grants in the eight-port test of section 8 that models
+this presentation, and with them it receives 39.98 %. The shares are exact only while
+no tenant reaches the carry limit, which a tenant can do if its heads stay
+hidden for several rounds.
+
+A non-work-conserving tenant
 starting from a full bucket receives at most TOKEN_DEPTH[t] + 4 +
 TOKEN_RATE[t] N / 256 lines over N cycles across the four channels, and no more
 than two lines fewer when it saturates its heads and nothing else competes. A work-conserving tenant without tokens is
@@ -241,7 +264,8 @@ every one of those cycles.
    without condition.
 
 With more than one latency-class tenant, the deficit round robin among them adds
-at most the sum of their quanta per round to these bounds.
+to these bounds at most the deficits that the other latency-class tenants can
+hold, ``3 Q[u] - 1`` lines for each other tenant u.
 
 6 Configuration changes
 =======================
@@ -274,10 +298,16 @@ known, so the late grant only clears the flag. The has-tokens vector is a
 register of ``stk_qos_tokens``. Each bucket computes its new level for every
 possible number of charges (0 to 4) from registered state, and the charges of
 the cycle only select one, so the grant path does not pass through an adder.
-The tiers are each evaluated with their own replenish term, and the first
-non-empty tier is selected after that. The tenant, port and starvation choices
-use ``stk_rr_arb``. The per-tenant request is selected by the port grant in
-parallel with the tenant choice.
+The tiers are each evaluated with their own replenish term and their own
+write-first pick, and the first non-empty tier is selected after that. The
+test for an eligible writing tenant is split into a credit term, formed beside
+the replenish term, and a replenish term, so the write-first pick adds one
+AND-OR and a 2:1 multiplexer per tier between the replenish decision and the
+tier selection, on the path from the head and count inputs to ``grant_o``. The
+refill of every tenant (the compare with two quanta and the sum) is computed
+from registers and only selected in the cycle. The tenant, port and starvation
+choices use ``stk_rr_arb``. The per-tenant request is selected by the port
+grant in parallel with the tenant choice.
 
 The RTL carries these properties as concurrent assertions: one grant per cycle,
 no grant without ``enq_ready_i`` or without a request, ``enq_valid_o`` equal to
@@ -285,8 +315,10 @@ a grant, ``charge_o`` one-hot and zero for a scrub, the tenant field of every
 head equal to its slot, no grant at or above an entry cap, no grant into the
 reserve outside the latency class, no grant without tokens outside a
 work-conserving tenant, a starving requester first, work conservation, the
-class bit of ``enq_req_o``, legal quanta, and in the buckets a level never below
-the floor and a has-tokens flag equal to a positive level.
+class bit of ``enq_req_o``, a writing tenant first when one is eligible, a
+member holding at least its quantum after a replenishment, legal quanta, and in
+the buckets a level never below the floor and a has-tokens flag equal to a
+positive level.
 
 8 Verification
 ==============
@@ -300,7 +332,11 @@ bit, ``charge_o`` and every has-tokens flag). The testbench models the channel
 queues that drive ``tenant_count_i``, ``free_count_i`` and ``enq_ready_i``, and
 checks independently that no grant passes an entry cap or the reservation.
 Heads carry a random class bit that the arbiter must replace. Runs with hidden
-heads, random ``enq_ready_i`` and commits under traffic exercise section 6.
+heads, random ``enq_ready_i`` and commits under traffic exercise section 6. The
+runs with one write shown per port model the presentation of ``stk_port_tq``:
+every port shows its read heads and one write head per cycle, rotating over its
+queues whose head is a write, and tenant t sends from the ports p with
+p % 4 = t.
 
 The runs and their results with ``QOS_SEED=1`` are listed below. Seeds 2 and 3
 also pass. The share limit
@@ -312,6 +348,12 @@ Run                                      Cycles    Result, 4 ports / 8 ports
 Shares at quanta 4:3:2:1, saturating     200,000   40.00 / 30.00 / 20.00 / 10.00 % on every channel,
                                                    both builds
 Shares with ``enq_ready_i`` at 60 %      20,000    40.00 / 30.00 / 20.00 / 10.00 % (within 0.01 %)
+Shares with one write shown per port     100,000   8 ports: 39.98 / 30.00 / 20.01 / 10.01 %,
+                                                   4 ports: 38.45 / 29.18 / 20.97 / 11.41 %
+                                                   (reported, not checked)
+Same with ``enq_ready_i`` at 35 %        100,000   8 ports: 39.91 / 30.01 / 20.04 / 10.03 %,
+                                                   4 ports: 36.00 / 30.42 / 21.83 / 11.74 %
+                                                   (reported, not checked)
 Bucket at rate 300/256, depth 64         20,000    23,504 lines against 23,501.5
 Bucket at rate 40/256, depth 16          20,000    3,144 lines against 3,141.0
 Burst of a 64-line bucket at rate 0      64        16 cycles of four charges, 64 lines
@@ -331,6 +373,13 @@ Random traffic with commits              100,000   Equal to the model
 Reset under traffic                      300       Equal to the model from the first cycle
 ======================================== ========= ===================================================
 
+The four-port runs with one write shown per port are reported and not checked.
+Each tenant then has a single port, whose one shown write is granted only when
+its channel is ready in that cycle, and at ``enq_ready_i`` of 35 % this limits
+the tenant of quantum 4 to about 36 % whatever the arbiter does. The same runs
+under the rule of the previous revision (deficits set at replenishment and no
+write-first pick) gave 34.79 / 30.37 / 22.36 / 12.48 % at 8 ports and ready 100 %.
+
 Note that the model and the tests were written alongside the RTL from this
 document, not by a separate author. The 40/30/20/10 target of the requirements
 is measured at the arbiter, not at the top level.
@@ -347,15 +396,21 @@ before placement. The results are listed below.
 Build            Requesters Cells  Area      Setup slack  Worst path
 ================ ========== ====== ========= ============ ==========================================
 stk_qos, AXI     33         9,097  1,130 um2 +64.4 ps     LC_RESERVE through the tiers to ``grant_o``
-stk_qos, native  65         17,005 2,122 um2 +90.9 ps     LC_RESERVE through the tiers to ``grant_o``
+stk_qos, native  65         18,127 2,245 um2 -10.5 ps     ``req_valid_i`` through the tiers and the
+                                                          write-first pick to ``grant_o``
 stk_qos_tokens   4 channels 8,908  977 um2   +896.1 ps    ``charge_i`` to the level registers
 ================ ========== ====== ========= ============ ==========================================
 
-The AXI row is measured by ``make synth SYN_TOP=stk_qos SYN_F=rtl/qos/stk_qos.f``
+The native row is of this revision. The same build of the revision before the
+write-first pick and the carried deficit gave 17,005 cells and +90.9 ps, so the
+two rules cost 138 ps on the input-to-output path, which misses its budget by
+10.5 ps while register-to-register paths keep +1,631 ps. The AXI row is of the
+revision before them and was not run again. The AXI row is measured by
+``make synth SYN_TOP=stk_qos SYN_F=rtl/qos/stk_qos.f``
 and the native row by the same command with
 ``VERILOG_TOP_PARAMS="CFG stk_pkg::STK_CFG_NAT"`` in a separate ``BUILD``
 folder, because the flow does not rebuild when only a parameter changes. The
 buckets are measured with ``SYN_TOP=stk_qos_tokens``. The worst paths run from
-the configuration and count inputs, which the constraints give 30 % of the
-period although they come from registers of the neighbouring units. Timing
+the head, configuration and count inputs, which the constraints give 30 % of
+the period although they come from registers of the neighbouring units. Timing
 after placement and routing has not been run.

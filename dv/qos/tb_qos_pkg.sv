@@ -46,6 +46,7 @@ package tb_qos_pkg;
 
     // Inputs of the cycle
     bit          in_valid     [NUM_CHANNELS] [NUM_PORTS] [NUM_TEN];
+    bit          in_write     [NUM_CHANNELS] [NUM_PORTS] [NUM_TEN];
     bit          in_scrub     [NUM_CHANNELS];
     int unsigned in_count     [NUM_CHANNELS] [  NUM_TEN];
     int unsigned in_free      [NUM_CHANNELS];
@@ -85,6 +86,9 @@ package tb_qos_pkg;
         bit admissible        [NUM_TEN];
         bit present           [NUM_TEN];
         bit candidate         [NUM_TEN];
+        bit member            [NUM_TEN];
+        bit shows_write       [NUM_TEN];
+        bit any_write = 0;
         bit any_latency = 0;
         bit any_tokens = 0;
         bit any_candidate = 0;
@@ -101,7 +105,11 @@ package tb_qos_pkg;
           admissible[t] = (in_count[c][t] < cfg.entry_cap[t]) &&
               (cfg.latency_class[t] || reserve_ok) && (tokens[t] || cfg.work_conserving[t]);
           present[t] = 0;
-          for (int unsigned p = 0; p < NUM_PORTS; p++) present[t] |= in_valid[c][p][t];
+          shows_write[t] = 0;
+          for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+            present[t] |= in_valid[c][p][t];
+            shows_write[t] |= in_valid[c][p][t] && in_write[c][p][t];
+          end
         end
 
         // 1. Starving requesters, round robin
@@ -126,18 +134,24 @@ package tb_qos_pkg;
         end
         for (int unsigned t = 0; t < NUM_TEN; t++) begin
           bit ready_tenant = present[t] && admissible[t];
-          if (any_latency) candidate[t] = ready_tenant && tokens[t] && cfg.latency_class[t];
-          else if (any_tokens) candidate[t] = ready_tenant && tokens[t];
-          else candidate[t] = ready_tenant && !tokens[t];
+          if (any_latency) member[t] = admissible[t] && tokens[t] && cfg.latency_class[t];
+          else if (any_tokens) member[t] = admissible[t] && tokens[t];
+          else member[t] = admissible[t] && !tokens[t];
+          candidate[t] = present[t] && member[t];
           any_candidate |= candidate[t];
           any_credit |= candidate[t] && (deficit[c][t] > 0);
         end
         replenish = any_candidate && !any_credit;
 
+        // Eligible tenants that show a write head go first
+        for (int unsigned t = 0; t < NUM_TEN; t++) begin
+          any_write |= candidate[t] && (replenish || deficit[c][t] > 0) && shows_write[t];
+        end
         if (!starve_path) begin
           for (int unsigned i = 0; i < NUM_TEN; i++) begin
             int unsigned t = (tenant_next[c] + i) % NUM_TEN;
-            if (candidate[t] && (replenish || deficit[c][t] > 0)) begin
+            if (candidate[t] && (replenish || deficit[c][t] > 0) && (!any_write || shows_write[t]))
+            begin
               win_tenant = int'(t);
               break;
             end
@@ -160,10 +174,11 @@ package tb_qos_pkg;
         granted[c]       = winner;
         by_starvation[c] = starve_path && winner >= 0;
 
-        // Deficits
+        // Deficits. Every member of the served tier gains a quantum, shown or
+        // not, while it holds less than two.
         if (replenish) begin
           for (int unsigned t = 0; t < NUM_TEN; t++) begin
-            if (candidate[t]) deficit[c][t] = cfg.quantum[t];
+            if (member[t] && deficit[c][t] < 2 * cfg.quantum[t]) deficit[c][t] += cfg.quantum[t];
           end
         end
         if (winner >= 0 && winner != int'(SCRUB)) begin
@@ -220,6 +235,9 @@ package tb_qos_pkg;
     int unsigned       scrub_left     [NUM_CHANNELS];
     stk_chan_req_t     scrub_head     [NUM_CHANNELS];
     int unsigned       hide_percent;
+    bit                rotate_writes;
+    bit                write_shown    [NUM_CHANNELS] [NUM_PORTS] [NUM_TEN];
+    int unsigned       write_next     [   NUM_PORTS];
 
     // Channel queues: tenant of every entry, -1 for a scrub
     int                entries        [NUM_CHANNELS] [        $];
@@ -337,6 +355,7 @@ package tb_qos_pkg;
       vif.rst_ni <= 1'b1;
       model.reset();
       foreach (model.in_valid[c, p, t]) model.in_valid[c][p][t] = 0;
+      foreach (model.in_write[c, p, t]) model.in_write[c][p][t] = 0;
       foreach (model.in_count[c, t]) model.in_count[c][t] = 0;
       foreach (model.in_scrub[c]) model.in_scrub[c] = 0;
       foreach (model.in_free[c]) model.in_free[c] = QUEUE_DEPTH;
@@ -357,6 +376,31 @@ package tb_qos_pkg;
     // the model just after it. Blocking assignments keep the simulator from
     // forking a process for every input.
 
+    // Heads shown by a port that presents one write per cycle, rotating over
+    // its queues whose head is a write as stk_port_tq does. Reads are shown.
+    function void show_one_write();
+      localparam int unsigned LISTS = NUM_CHANNELS * NUM_TEN;
+      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+        int chosen = -1;
+        for (int unsigned i = 0; i < LISTS; i++) begin
+          int unsigned l = (write_next[p] + i) % LISTS;
+          int unsigned c = l / NUM_TEN;
+          int unsigned t = l % NUM_TEN;
+          if (pending[c][p][t] > 0 && head[c][p][t].write) begin
+            chosen = int'(l);
+            break;
+          end
+        end
+        if (chosen >= 0) write_next[p] = (chosen + 1) % LISTS;
+        for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+          for (int unsigned t = 0; t < NUM_TEN; t++) begin
+            write_shown[c][p][t] = (pending[c][p][t] > 0) &&
+                (!head[c][p][t].write || chosen == int'(c * NUM_TEN + t));
+          end
+        end
+      end
+    endfunction
+
     task automatic cycle();
       int expected  [NUM_CHANNELS];
       bit tokens_now[     NUM_TEN];
@@ -364,16 +408,19 @@ package tb_qos_pkg;
 
       @(negedge vif.clk_i);
       vif.qos_cfg = cfg;
+      if (rotate_writes) show_one_write();
       for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
         int unsigned occupancy = entries[c].size();
         bit          ready = (occupancy < QUEUE_DEPTH) && ($urandom_range(99, 0) < ready_percent);
         for (int unsigned p = 0; p < NUM_PORTS; p++) begin
           logic [NUM_TEN-1:0] valid_vec = '0;
           for (int unsigned t = 0; t < NUM_TEN; t++) begin
-            shown[c][p][t] = (pending[c][p][t] > 0) && ($urandom_range(99, 0) >= hide_percent);
+            if (rotate_writes) shown[c][p][t] = write_shown[c][p][t];
+            else shown[c][p][t] = (pending[c][p][t] > 0) && ($urandom_range(99, 0) >= hide_percent);
             valid_vec[t] = shown[c][p][t];
             vif.req[c][p][t] = shown[c][p][t] ? head[c][p][t] : stk_chan_req_t'({$urandom, $urandom});
             model.in_valid[c][p][t] = shown[c][p][t];
+            model.in_write[c][p][t] = shown[c][p][t] && head[c][p][t].write;
           end
           vif.req_valid[c][p] = valid_vec;
         end
@@ -503,6 +550,8 @@ package tb_qos_pkg;
     endfunction
 
     function void start(int unsigned hide, int unsigned ready, int unsigned retire);
+      rotate_writes = 1'b0;
+      foreach (write_next[p]) write_next[p] = 0;
       hide_percent   = hide;
       ready_percent  = ready;
       retire_percent = retire;
@@ -551,6 +600,44 @@ package tb_qos_pkg;
       if (ready == 100) begin
         `QOS_CHECK(total == longint'(length) * NUM_CHANNELS,
                    "idle channel cycles under saturation");
+      end
+    endtask
+
+    // Tenant t sends from every port p with p % 4 == t, and each port shows one
+    // write head per cycle as stk_port_tq does, so a tenant is often not shown
+    // on a channel when a round ends. With eight ports every tenant has two
+    // ports, as in the stk_nat share test, and the shares are checked. With
+    // four ports every tenant has one port, whose single shown write limits the
+    // tenant of the largest share before the arbiter does, so the shares are
+    // only reported.
+    task automatic test_shares_hidden(int unsigned length, int unsigned ready);
+      int unsigned     weight    [4] = '{4, 3, 2, 1};
+      longint unsigned total = 0;
+
+      default_cfg();
+      for (int unsigned t = 0; t < NUM_TEN; t++) cfg.quantum[t] = (t < 4) ? 8'(weight[t]) : 8'd1;
+      clear_traffic();
+      start(0, ready, 100);
+      rotate_writes = 1'b1;
+      reset_dut();
+      for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+        for (int unsigned p = 0; p < NUM_PORTS; p++) add_lines(c, p, p % 4, length);
+      end
+      run_cycles(length);
+
+      for (int unsigned t = 0; t < 4; t++) total += tenant_total(t);
+      `QOS_CHECK(total > 0, "no grants with hidden writes");
+      for (int unsigned t = 0; t < 4; t++) begin
+        real share = real'(tenant_total(t)) / real'(total);
+        real target = real'(weight[t]) / 10.0;
+        real deviation = (share - target) / target;
+        $display(
+            "shares with one write shown per port (ready %0d%%, %0d cycles): tenant %0d %0d of %0d lines, %.4f against %.2f",
+            ready, length, t, tenant_total(t), total, share, target);
+        if (NUM_PORTS >= 8) begin
+          `QOS_CHECK(deviation < 0.01 && deviation > -0.01, $sformatf(
+                     "hidden writes: tenant %0d share %.4f, target %.2f", t, share, target));
+        end
       end
     endtask
 
@@ -918,6 +1005,8 @@ package tb_qos_pkg;
       foreach (scrub_head[c]) scrub_head[c] = '0;
       test_shares(200000, 100);
       test_shares(20000, 60);
+      test_shares_hidden(100000, 100);
+      test_shares_hidden(100000, 35);
       test_bucket_rate(300, 64, 20000);
       test_bucket_rate(40, 16, 20000);
       test_bucket_burst(64);

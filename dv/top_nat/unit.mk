@@ -26,10 +26,8 @@ TOP_NAT_CI_RUNS := \
   fair_share_short:1 fair_share_read_short:1 r13_counters:1 counters_snap:1 \
   counters_reset:1 counters_closed:1
 
-# Runs that fail at this revision. With half of the requests writes, the
-# tenants at quanta 4:3:2:1 receive 35.6, 30.6, 22.1 and 11.8 % of the data-bus
-# cycles, outside the 5 % limit, while reads alone meet it.
-TOP_NAT_KNOWN_FAIL := fair_share_short:1 fair_share:1
+# Runs that fail at this revision, each listed in doc/known_issues.rst
+TOP_NAT_KNOWN_FAIL :=
 
 # Runs of features not yet in the RTL. Each fails until its feature lands.
 TOP_NAT_PENDING_RUNS :=

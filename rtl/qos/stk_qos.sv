@@ -119,21 +119,33 @@ module stk_qos #(
   // ==========================================================================
   // The latency class with tokens goes first, then tenants with tokens, then
   // work-conserving tenants without. One deficit round robin serves the first
-  // tier that has a candidate.
+  // tier that has a candidate. Tier membership does not depend on a head being
+  // shown, because a port hides write heads for some cycles and a tenant must
+  // not lose its round while its write waits to be shown.
 
+  localparam int unsigned DEFICIT_W = QUANTUM_W + 2;
+
+  logic [NUM_TENANTS-1:0]                member_latency;
+  logic [NUM_TENANTS-1:0]                member_tokens;
+  logic [NUM_TENANTS-1:0]                member_borrow;
   logic [NUM_TENANTS-1:0]                tier_latency;
   logic [NUM_TENANTS-1:0]                tier_tokens;
   logic [NUM_TENANTS-1:0]                tier_borrow;
-  logic [NUM_TENANTS-1:0]                candidate;
+  logic [NUM_TENANTS-1:0]                member;
   logic [NUM_TENANTS-1:0]                eligible;
+  logic [NUM_TENANTS-1:0]                pick;
   logic                                  replenish;
-  logic [NUM_TENANTS-1:0][QUANTUM_W-1:0] deficit_q;
-  logic [NUM_TENANTS-1:0][QUANTUM_W-1:0] deficit_d;
+  logic [NUM_TENANTS-1:0][DEFICIT_W-1:0] deficit_q;
+  logic [NUM_TENANTS-1:0][DEFICIT_W-1:0] deficit_d;
+  logic [NUM_TENANTS-1:0][DEFICIT_W-1:0] refill;
   logic [NUM_TENANTS-1:0]                credit_q;
 
-  assign tier_latency = present & admissible & tokens & qos_cfg_i.latency_class;
-  assign tier_tokens  = present & admissible & tokens;
-  assign tier_borrow  = present & admissible & ~tokens;
+  assign member_latency = admissible & tokens & qos_cfg_i.latency_class;
+  assign member_tokens  = admissible & tokens;
+  assign member_borrow  = admissible & ~tokens;
+  assign tier_latency   = present & member_latency;
+  assign tier_tokens    = present & member_tokens;
+  assign tier_borrow    = present & member_borrow;
 
   // A round ends when no candidate has credit left, and the grant of that
   // cycle already sees the new deficits. Each tier is evaluated on its own and
@@ -153,19 +165,64 @@ module stk_qos #(
   assign tokens_eligible   = tokens_replenish ? tier_tokens : (tier_tokens & credit_q);
   assign borrow_eligible   = borrow_replenish ? tier_borrow : (tier_borrow & credit_q);
 
+  // Write heads first. A port shows a write head only in the cycles in which
+  // its one write-buffer read serves this channel, while a read head stays
+  // shown until it is granted. Taking an eligible write while it is shown lets
+  // its tenant spend its deficit before the round ends. The write-first sets
+  // are formed per tier beside the plain ones.
+  logic [NUM_TENANTS-1:0][NUM_PORTS-1:0] port_write;
+  logic [NUM_TENANTS-1:0]                present_write;
+
+  always_comb begin
+    for (int unsigned t = 0; t < NUM_TENANTS; t++) begin
+      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+        port_write[t][p] = req_valid_i[p][t] && req_i[p][t].write;
+      end
+      present_write[t] = |port_write[t];
+    end
+  end
+
+  // The writing test of a tier is split into a credit term and a replenish
+  // term, so that only one AND-OR follows the replenish decision.
+  logic [NUM_TENANTS-1:0] latency_write;
+  logic [NUM_TENANTS-1:0] tokens_write;
+  logic [NUM_TENANTS-1:0] borrow_write;
+  logic                   latency_any_write;
+  logic                   tokens_any_write;
+  logic                   borrow_any_write;
+  logic [NUM_TENANTS-1:0] latency_pick;
+  logic [NUM_TENANTS-1:0] tokens_pick;
+  logic [NUM_TENANTS-1:0] borrow_pick;
+
+  assign latency_write = tier_latency & present_write;
+  assign tokens_write = tier_tokens & present_write;
+  assign borrow_write = tier_borrow & present_write;
+  assign latency_any_write = ((latency_write & credit_q) != '0) ||
+                             (latency_replenish && (latency_write != '0));
+  assign tokens_any_write  = ((tokens_write & credit_q) != '0) ||
+                             (tokens_replenish && (tokens_write != '0));
+  assign borrow_any_write  = ((borrow_write & credit_q) != '0) ||
+                             (borrow_replenish && (borrow_write != '0));
+  assign latency_pick = latency_any_write ? (latency_eligible & present_write) : latency_eligible;
+  assign tokens_pick = tokens_any_write ? (tokens_eligible & present_write) : tokens_eligible;
+  assign borrow_pick = borrow_any_write ? (borrow_eligible & present_write) : borrow_eligible;
+
   always_comb begin
     if (tier_latency != '0) begin
-      candidate = tier_latency;
+      member    = member_latency;
       replenish = latency_replenish;
       eligible  = latency_eligible;
+      pick      = latency_pick;
     end else if (tier_tokens != '0) begin
-      candidate = tier_tokens;
+      member    = member_tokens;
       replenish = tokens_replenish;
       eligible  = tokens_eligible;
+      pick      = tokens_pick;
     end else begin
-      candidate = tier_borrow;
+      member    = member_borrow;
       replenish = borrow_replenish;
       eligible  = borrow_eligible;
+      pick      = borrow_pick;
     end
   end
 
@@ -180,7 +237,7 @@ module stk_qos #(
   ) u_tenant_arb (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .req_i        (eligible),
+      .req_i        (pick),
       .advance_i    (enq_ready_i && !starve_any),
       .grant_o      (tenant_grant),
       .grant_idx_o  (tenant_idx),
@@ -310,10 +367,23 @@ module stk_qos #(
   // ==========================================================================
   // Deficit update
   // ==========================================================================
+  // A replenishment adds a quantum to every member of the served tier, shown or
+  // not, so a tenant whose write head was hidden when the round ended keeps
+  // the credit it had left. A quantum is added only below two quanta, so a
+  // deficit stays below three. The refill is computed from registers only.
+
+  for (genvar t = 0; t < NUM_TENANTS; t++) begin : g_refill
+    logic [DEFICIT_W-1:0] quantum;
+    logic [DEFICIT_W-1:0] carry_limit;
+
+    assign quantum     = DEFICIT_W'(qos_cfg_i.quantum[t]);
+    assign carry_limit = quantum << 1;
+    assign refill[t]   = (deficit_q[t] < carry_limit) ? (deficit_q[t] + quantum) : deficit_q[t];
+  end
 
   always_comb begin
     for (int unsigned t = 0; t < NUM_TENANTS; t++) begin
-      deficit_d[t] = (replenish && candidate[t]) ? qos_cfg_i.quantum[t] : deficit_q[t];
+      deficit_d[t] = (replenish && member[t]) ? refill[t] : deficit_q[t];
       if (charge_o[t] && (deficit_d[t] != '0)) begin
         deficit_d[t] = deficit_d[t] - 1'b1;
       end
@@ -348,6 +418,8 @@ module stk_qos #(
   logic granted_starving_ok;
   logic quantum_zero;
   logic any_admissible;
+  logic refill_ok;
+  logic write_first_ok;
 
   always_comb begin
     tenant_fields_ok    = 1'b1;
@@ -357,8 +429,18 @@ module stk_qos #(
     granted_starving_ok = 1'b1;
     quantum_zero        = 1'b0;
     any_admissible      = scrub_valid_i && reserve_ok;
+    refill_ok           = 1'b1;
+    write_first_ok      = 1'b1;
+    if (enq_ready_i && !starve_any && ((eligible & present_write) != '0) &&
+        ((tenant_grant & present_write) == '0)) begin
+      write_first_ok = 1'b0;
+    end
     for (int unsigned t = 0; t < NUM_TENANTS; t++) begin
       quantum_zero = quantum_zero || (qos_cfg_i.quantum[t] == '0);
+      if (replenish && member[t] && (32'(deficit_d[t]) + 32'(charge_o[t]) <
+                                     32'(qos_cfg_i.quantum[t]))) begin
+        refill_ok = 1'b0;
+      end
       for (int unsigned p = 0; p < NUM_PORTS; p++) begin
         if (req_valid_i[p][t] && (32'(req_i[p][t].tenant) != t)) begin
           tenant_fields_ok = 1'b0;
@@ -412,6 +494,10 @@ module stk_qos #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    enq_valid_o |-> (enq_req_o.lc == (!scrub_grant_o &&
                                                      qos_cfg_i.latency_class[enq_req_o.tenant])));
+  a_write_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) write_first_ok);
+  a_member_refilled :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) refill_ok);
   a_quantum_legal :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !quantum_zero);
 `endif
