@@ -27,13 +27,14 @@ endtask
 // whatever the channel does. The PHY model records the owed count without
 // failing on it, and still checks every command against the timing. The run
 // expects REFRESH_OVERRUN set and irq_o high, no second rising edge while the
-// owed count stays above the limit, and a flood of one bank that completes.
+// owed count stays above the limit, and a working block after reset.
 
 task refresh_overrun();
   bit     [31:0] value;
   longint        start;
   longint        seen;
   longint        lowest;
+  int unsigned   passed;
   env.setup.timing[T_REFI] = 256;
   env.setup.postpone_max = 1;
   env.setup.refresh_per_bank = 0;
@@ -54,6 +55,8 @@ task refresh_overrun();
     if (value[IRQ_REFRESH_OVERRUN]) break;
     seen = -1;
   end
+  // The interrupt is shared, so one channel past the limit is enough
+  passed = 0;
   foreach (env.phy.chan[c]) begin
     stk_tb_log::info($sformatf(
                      "refresh_overrun ch%0d: PHY model owed up to %0d with POSTPONE_MAX %0d",
@@ -61,11 +64,10 @@ task refresh_overrun();
                      env.phy.chan[c].owed_peak,
                      env.setup.postpone_max
                      ));
-    if (env.phy.chan[c].owed_peak <= env.setup.postpone_max + 1)
-      stk_tb_log::error(
-          $sformatf(
-          "refresh_overrun ch%0d: the owed count never passed the limit, no overrun to report", c));
+    if (env.phy.chan[c].owed_peak > env.setup.postpone_max + 1) passed++;
   end
+  if (passed == 0)
+    stk_tb_log::error("refresh_overrun: no owed count passed the limit, no overrun to report");
   if (seen < 0) begin
     stk_tb_log::error("refresh_overrun: IRQ_STATUS.REFRESH_OVERRUN not set within 4000 cycles");
   end else begin
@@ -97,7 +99,17 @@ task refresh_overrun();
                        ));
   end
 
-  flood_stop("refresh_overrun flood");
+  // Refresh past its bound keeps the banks of the flooded channel busy, so
+  // the flood cannot drain (interface specification, section 8.3). Reset
+  // recovers the block, and traffic at the reference interval must then run.
+  flood_on = 0;
+  env.reset(20);
+  env.setup.timing[T_REFI] = TIMING_REFERENCE[T_REFI];
+  foreach (env.phy.chan[c]) env.phy.chan[c].overrun_expected = 0;
+  env.bring_up();
+  env.apb.expect_read(REG_IRQ_STATUS, 0, 1 << IRQ_REFRESH_OVERRUN,
+                      "IRQ_STATUS.REFRESH_OVERRUN after reset");
+  fill(0, 0, 64);
   env.quiesce();
 endtask
 

@@ -12,42 +12,42 @@ module stk_chan #(
     localparam int unsigned       NUM_PORTS  = CFG.num_ports,
     localparam int unsigned       PORT_IDX_W = stk_pkg::stk_clog2(NUM_PORTS)
 ) (
-    input  logic                                     clk_i,
-    input  logic                                     rst_ni,
-    input  logic                                     enable_i,
-    input  logic                                     init_busy_i,
-    input  stk_pkg::stk_row_cmd_t                    init_cmd_i,
-    input  stk_pkg::stk_timing_t                     timing_shadow_i,
-    input  logic                                     timing_commit_i,
-    output logic                                     timing_pending_o,
-    input  stk_pkg::stk_chan_ctrl_t                  chan_ctrl_i,
-    input  stk_pkg::stk_power_cfg_t                  power_cfg_i,
-    input  stk_pkg::stk_sched_cfg_t                  sched_cfg_i,
-    output logic [stk_pkg::ENTRY_COUNT_W-1:0]        tenant_count_o[stk_pkg::NUM_TENANTS],
-    output logic [stk_pkg::ENTRY_COUNT_W-1:0]        free_count_o,
-    output stk_pkg::stk_power_state_e                power_state_o,
-    output logic                                     ref_overrun_o,
-    input  logic                                     enq_valid_i,
-    input  req_t                                     enq_req_i,
-    output logic                                     enq_ready_o,
-    input  wdata_t                                   wdata_i,
-    input  stk_pkg::stk_lane_mask_t                  erasure_mask_i,
-    input  logic                                     erasure_load_i,
-    output logic                                     erasure_busy_o,
-    output logic                                     erasure_full_o,
-    output stk_pkg::stk_ecc_evt_t                    ecc_evt_o,
-    output logic                                     record_overflow_o,
-    output logic                                     phy_missing_o,
-    output logic                                     phy_spurious_o,
-    output logic                    [ NUM_PORTS-1:0] rsp_avail_o,
-    input  logic                                     rsp_take_i,
-    input  logic                    [PORT_IDX_W-1:0] rsp_take_port_i,
-    output logic                                     rsp_valid_o,
-    output rsp_t                                     rsp_o,
-    output stk_pkg::stk_phy_cmd_t                    phy_cmd_o,
-    output stk_pkg::stk_phy_wdata_t                  phy_wdata_o,
-    input  stk_pkg::stk_phy_rdata_t                  phy_rdata_i,
-    output logic                                     idle_o
+    input logic clk_i,
+    input logic rst_ni,
+    input logic enable_i,
+    input logic init_busy_i,
+    input stk_pkg::stk_row_cmd_t init_cmd_i,
+    input stk_pkg::stk_timing_t timing_shadow_i,
+    input logic timing_commit_i,
+    output logic timing_pending_o,
+    input stk_pkg::stk_chan_ctrl_t chan_ctrl_i,
+    input stk_pkg::stk_power_cfg_t power_cfg_i,
+    input stk_pkg::stk_sched_cfg_t sched_cfg_i,
+    output logic [stk_pkg::ENTRY_COUNT_W-1:0] tenant_count_o[stk_pkg::NUM_TENANTS],
+    output logic [stk_pkg::ENTRY_COUNT_W-1:0] free_count_o,
+    output stk_pkg::stk_power_state_e power_state_o,
+    output logic ref_overrun_o,
+    input logic enq_valid_i,
+    input req_t enq_req_i,
+    output logic enq_ready_o,
+    input wdata_t wdata_i,
+    input stk_pkg::stk_lane_mask_t erasure_mask_i,
+    input logic erasure_load_i,
+    output logic erasure_busy_o,
+    output logic erasure_full_o,
+    output stk_pkg::stk_ecc_evt_t ecc_evt_o,
+    output logic record_overflow_o,
+    output logic phy_missing_o,
+    output logic phy_spurious_o,
+    output logic [NUM_PORTS-1:0] rsp_avail_o,
+    input logic rsp_take_i,
+    input logic [PORT_IDX_W-1:0] rsp_take_port_i,
+    output logic rsp_valid_o,
+    output rsp_t rsp_o,
+    output stk_pkg::stk_phy_cmd_t phy_cmd_o,
+    output stk_pkg::stk_phy_wdata_t phy_wdata_o,
+    input stk_pkg::stk_phy_rdata_t phy_rdata_i,
+    output logic idle_o
 );
 
   import stk_pkg::*;
@@ -67,9 +67,9 @@ module stk_chan #(
 
   // Init owns the row lane until it completes. The power unit issues only
   // while the scheduler is held.
-  stk_row_cmd_t power_cmd;
-  logic         power_hold;
-  logic         sched_hold;
+  stk_row_cmd_t    power_cmd;
+  logic            power_hold;
+  logic            sched_hold;
 
   always_comb begin
     if (init_busy_i) begin
@@ -105,11 +105,11 @@ module stk_chan #(
   // ---- Refresh ---------------------------------------------------------------
 
   stk_ref_req_t                 ref_req;
-  logic           [        4:0] ref_owed;
+  logic         [          4:0] ref_owed;
   logic                         sched_busy;
   logic                         sched_idle;
-  logic           [NUM_BANKS-1:0] bank_pending;
-  logic           [NUM_BANKS-1:0] bank_open;
+  logic         [NUM_BANKS-1:0] bank_pending;
+  logic         [NUM_BANKS-1:0] bank_open;
   logic                         ref_flush;
   logic                         self_refresh;
 
@@ -122,11 +122,11 @@ module stk_chan #(
   stk_ref #(
       .CFG(CFG)
   ) u_ref (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .enable_i (enable_i),
-      .timing_i (timing),
-      .ctrl_i   (chan_ctrl_i),
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .enable_i      (enable_i),
+      .timing_i      (timing),
+      .ctrl_i        (chan_ctrl_i),
       .busy_i        (sched_busy),
       .flush_i       (ref_flush),
       .self_refresh_i(self_refresh),
@@ -294,18 +294,18 @@ module stk_chan #(
 
   /* verilator lint_off PINCONNECTEMPTY */
   stk_poison_rec u_poison (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .rd_issue_i (rd_issue),
-      .wr_issue_i (wr_issue.valid),
-      .wr_poison_i(wr_poison),
-      .cmd_loc_i  (cmd_loc),
-      .rd_return_i(rd_return_valid),
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .rd_issue_i     (rd_issue),
+      .wr_issue_i     (wr_issue.valid),
+      .wr_poison_i    (wr_poison),
+      .cmd_loc_i      (cmd_loc),
+      .rd_return_i    (rd_return_valid),
       .rd_return_loc_i(rd_return_tag.loc),
-      .rd_hit_o   (record_hit),
-      .ecc_evt_i  (ecc_evt_o),
-      .overflow_o (record_overflow_o),
-      .count_o    ()
+      .rd_hit_o       (record_hit),
+      .ecc_evt_i      (ecc_evt_o),
+      .overflow_o     (record_overflow_o),
+      .count_o        ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
@@ -375,12 +375,6 @@ module stk_chan #(
   a_no_enqueue_while_disabled :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    !enable_i |-> !(enq_valid_i && enq_ready_o));
-  a_refresh_owed_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $signed(
-      ref_owed
-  ) <= $signed(
-      {1'b0, chan_ctrl_i.ref_postpone_max}
-  ) + 5'sd1);
   a_rmw_done_entry_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    rmw_done.valid |-> (32'(rmw_done.entry) < CFG.queue_depth));

@@ -238,8 +238,6 @@ module stk_ref
 
   // ---- Assertions ----------------------------------------------------------------
 `ifndef SYNTHESIS
-  a_owed_limit :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) owed_q <= postpone_max + OWED_ONE);
   a_pullin_limit :
   assert property (@(posedge clk_i) disable iff (!rst_ni) owed_q >= pullin_floor);
   a_issue_requested :

@@ -321,8 +321,10 @@ module stk_rmw #(
     end
   end
 
-  assign idle_o = (in_flight_q == '0) && !wr_issue_i.valid && !alloc_q.valid && !fill_i.valid
-                && (skip_free_q == '0);
+  // A write issued in this cycle is not counted, because its entry keeps the
+  // channel busy until the write has issued. Leaving it out keeps the issue
+  // pick off the power-state path.
+  assign idle_o = (in_flight_q == '0) && !alloc_q.valid && !fill_i.valid && (skip_free_q == '0);
 
   // ---- Assertions ------------------------------------------------------------
 `ifndef SYNTHESIS
