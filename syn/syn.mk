@@ -32,9 +32,14 @@ SYN_FLOW           = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
                      NUM_CORES=$(SYN_CORES) SYN_MACRO_LEFS="$(SYN_MACRO_LEFS)" \
                      SYN_MACRO_LIBS="$(SYN_MACRO_LIBS)"
 
-.PHONY: synth
+.PHONY: synth synth-netlist synth-block
 
-synth:
+# ---- One unit ----------------------------------------------------------------
+
+synth: synth-netlist
+	@$(SYN_TIME_AND_REPORT)
+
+synth-netlist:
 	@test -n "$(FLOW_HOME)" || { echo "FAIL: synth needs FLOW_HOME"; exit 1; }
 	@test -n "$(SYN_F)" -a -f "$(SYN_F)" || { echo "FAIL: synth has no file list for $(SYN_TOP) (set SYN_F)"; exit 1; }
 	@mkdir -p $(SYN_WORK)
@@ -42,21 +47,80 @@ synth:
 	@echo "synth: $(SYN_TOP) from $(SYN_F), log in $(SYN_WORK)/synth.log"
 	@$(SYN_FLOW) synth > $(SYN_WORK)/synth.log 2>&1 \
 	  || { tail -20 $(SYN_WORK)/synth.log; echo "FAIL: synth $(SYN_TOP)"; exit 1; }
-	@SYN_TIMING_REPORT=$(SYN_TIMING) $(SYN_FLOW) run RUN_SCRIPT=$(abspath syn/timing.tcl) \
-	  > $(SYN_WORK)/timing.log 2>&1 \
-	  || { tail -20 $(SYN_WORK)/timing.log; echo "FAIL: timing $(SYN_TOP)"; exit 1; }
-	@cells=$$(awk '/cells$$/ && $$1 ~ /^[0-9]+$$/ {n = $$1} END {print n}' $(SYN_REPORTS)/synth_stat.txt); \
-	 area=$$(awk '/Chip area/ {a = $$NF} END {print a}' $(SYN_REPORTS)/synth_stat.txt); \
-	 slack=$$(awk '$$1 == "corner" && $$2 == "WC" && $$3 == "worst_setup_slack" {print $$4}' $(SYN_TIMING)); \
-	 hold=$$(awk '$$1 == "corner" && $$2 == "BC" && $$3 == "worst_hold_slack" {print $$4}' $(SYN_TIMING)); \
-	 inner=$$(awk '$$1 == "corner" && $$2 == "WC" && $$3 == "register_to_register_slack" {print $$4}' $(SYN_TIMING)); \
-	 test -n "$$cells" -a -n "$$area" || { echo "FAIL: synth $(SYN_TOP): no cell count in synth_stat.txt"; exit 1; }; \
-	 test -n "$$slack" -a -n "$$hold" || { echo "FAIL: synth $(SYN_TOP): no slack in $(SYN_TIMING)"; exit 1; }; \
-	 echo "synth: $(SYN_TOP) cells $$cells, area $$area um^2"; \
-	 echo "synth: $(SYN_TOP) worst setup slack $$slack ps at WC, worst hold slack $$hold ps at BC (before placement)"; \
-	 if test -n "$$inner"; then echo "synth: $(SYN_TOP) worst register-to-register setup slack $$inner ps at WC"; \
-	 else echo "synth: $(SYN_TOP) has no register-to-register path"; fi; \
-	 awk '$$1 == "endpoint" {printf "synth: $(SYN_TOP)   endpoints in %-24s slack %s ps\n", $$2, $$4}' $(SYN_TIMING); \
-	 echo "synth: worst paths in $(SYN_TIMING)"; \
-	 awk -v s="$$slack" 'BEGIN {exit !(s + 0 >= 0)}' || { echo "FAIL: synth $(SYN_TOP): negative setup slack"; exit 1; }; \
-	 echo "PASS: synth $(SYN_TOP)"
+
+# ---- Whole block -------------------------------------------------------------
+# make synth-block SYN_TOP=stk_axi (or stk_nat)
+# The four channels are the same netlist, so stk_chan is synthesized once with
+# its hierarchy kept, the rest of the block with the channels as black boxes,
+# and the block is timed with both netlists linked. Cells and area add four
+# channels to the rest. read_slang refuses a black box with type parameters,
+# so the channels are emptied after elaboration instead, with a nominal cost
+# that the flow's hierarchy pass needs.
+
+SYN_CHAN_NETLIST = $(abspath $(BUILD)/syn/stk_chan)/results/asap7/stk_chan/base/1_2_yosys.v
+SYN_CHAN_STAT    = $(abspath $(BUILD)/syn/stk_chan)/reports/asap7/stk_chan/base/synth_stat.txt
+SYN_RESULTS      = $(SYN_WORK)/results/asap7/$(SYN_TOP)/base
+SYN_CANON        = $(SYN_RESULTS)/1_1_yosys_canonicalize.rtlil
+
+synth-block:
+	@test -n "$(FLOW_HOME)" || { echo "FAIL: synth-block needs FLOW_HOME"; exit 1; }
+	@test -n "$(SYN_F)" -a -f "$(SYN_F)" || { echo "FAIL: synth-block has no file list for $(SYN_TOP)"; exit 1; }
+	@$(MAKE) --no-print-directory synth-netlist SYN_TOP=stk_chan SYN_F=rtl/chan/stk_chan.f \
+	  SYNTH_HIERARCHICAL=1
+	@mkdir -p $(SYN_WORK)
+	@rm -f $(SYN_TIMING)
+	@echo "synth-block: $(SYN_TOP) without its channels, log in $(SYN_WORK)/synth.log"
+	@$(SYN_FLOW) SYNTH_HIERARCHICAL=1 $(SYN_CANON) > $(SYN_WORK)/synth.log 2>&1 \
+	  || { tail -20 $(SYN_WORK)/synth.log; echo "FAIL: synth-block $(SYN_TOP) elaboration"; exit 1; }
+	@$(YOSYS) -q -p "read_rtlil $(SYN_CANON); blackbox stk_chan\$$$(SYN_TOP).u_core.g_chan*; \
+	  setattr -mod -set gate_cost_equivalent 100000 =stk_chan\$$$(SYN_TOP).u_core.g_chan*; \
+	  write_rtlil $(SYN_CANON)" >> $(SYN_WORK)/synth.log 2>&1 \
+	  || { echo "FAIL: synth-block $(SYN_TOP) channel black boxes"; exit 1; }
+	@$(SYN_FLOW) SYNTH_HIERARCHICAL=1 synth >> $(SYN_WORK)/synth.log 2>&1 \
+	  || { tail -20 $(SYN_WORK)/synth.log; echo "FAIL: synth-block $(SYN_TOP)"; exit 1; }
+	@channels=$$(grep -c '^ *\\stk_chan\$$$(SYN_TOP)\.u_core\.g_chan\[[0-9]*\]\.u_chan ' $(SYN_RESULTS)/1_2_yosys.v); \
+	 test "$$channels" = 4 || { echo "FAIL: synth-block $(SYN_TOP): $$channels channel instances, not 4"; exit 1; }; \
+	 sed 's/^\( *\)\\stk_chan\$$$(SYN_TOP)\.u_core\.g_chan\[[0-9]*\]\.u_chan /\1stk_chan /' \
+	   $(SYN_RESULTS)/1_2_yosys.v > $(SYN_RESULTS)/1_2_block.v; \
+	 cat $(SYN_CHAN_NETLIST) >> $(SYN_RESULTS)/1_2_block.v
+	@$(MAKE) --no-print-directory synth-block-report SYN_TOP=$(SYN_TOP)
+
+.PHONY: synth-block-report
+synth-block-report:
+	@$(SYN_TIME_AND_REPORT)
+
+# ---- Timing and report -------------------------------------------------------
+# A block run adds four channels (the netlist 1_2_block.v) to the cells and
+# area of the rest, whose count holds the four black boxes as cells.
+
+SYN_BLOCK = $(filter synth-block-report,$(MAKECMDGOALS))
+
+define SYN_TIME_AND_REPORT
+SYN_TIMING_REPORT=$(SYN_TIMING) SYN_NETLIST=$(if $(SYN_BLOCK),1_2_block.v,1_2_yosys.v) \
+  $(SYN_FLOW) run RUN_SCRIPT=$(abspath syn/timing.tcl) > $(SYN_WORK)/timing.log 2>&1 \
+  || { tail -20 $(SYN_WORK)/timing.log; echo "FAIL: timing $(SYN_TOP)"; exit 1; }; \
+cells=$$(awk '/cells$$/ && $$1 ~ /^[0-9]+$$/ {n = $$1} END {print n}' $(SYN_REPORTS)/synth_stat.txt); \
+area=$$(awk '/Chip area/ {a = $$NF} END {print a}' $(SYN_REPORTS)/synth_stat.txt); \
+test -n "$$cells" -a -n "$$area" || { echo "FAIL: synth $(SYN_TOP): no cell count in synth_stat.txt"; exit 1; }; \
+if test -n "$(SYN_BLOCK)"; then \
+  chan_cells=$$(awk '/cells$$/ && $$1 ~ /^[0-9]+$$/ {n = $$1} END {print n}' $(SYN_CHAN_STAT)); \
+  chan_area=$$(awk '/Chip area/ {a = $$NF} END {print a}' $(SYN_CHAN_STAT)); \
+  test -n "$$chan_cells" -a -n "$$chan_area" || { echo "FAIL: synth-block: no stk_chan cell count"; exit 1; }; \
+  echo "synth: stk_chan cells $$chan_cells, area $$chan_area um^2 (each of four)"; \
+  echo "synth: $(SYN_TOP) without channels cells $$((cells - 4)), area $$area um^2"; \
+  cells=$$((cells - 4 + 4 * chan_cells)); \
+  area=$$(awk -v a="$$area" -v c="$$chan_area" 'BEGIN {printf "%.1f", a + 4 * c}'); \
+fi; \
+slack=$$(awk '$$1 == "corner" && $$2 == "WC" && $$3 == "worst_setup_slack" {print $$4}' $(SYN_TIMING)); \
+hold=$$(awk '$$1 == "corner" && $$2 == "BC" && $$3 == "worst_hold_slack" {print $$4}' $(SYN_TIMING)); \
+inner=$$(awk '$$1 == "corner" && $$2 == "WC" && $$3 == "register_to_register_slack" {print $$4}' $(SYN_TIMING)); \
+test -n "$$slack" -a -n "$$hold" || { echo "FAIL: synth $(SYN_TOP): no slack in $(SYN_TIMING)"; exit 1; }; \
+echo "synth: $(SYN_TOP) cells $$cells, area $$area um^2"; \
+echo "synth: $(SYN_TOP) worst setup slack $$slack ps at WC, worst hold slack $$hold ps at BC (before placement)"; \
+if test -n "$$inner"; then echo "synth: $(SYN_TOP) worst register-to-register setup slack $$inner ps at WC"; \
+else echo "synth: $(SYN_TOP) has no register-to-register path"; fi; \
+awk '$$1 == "endpoint" {printf "synth: $(SYN_TOP)   endpoints in %-32s slack %s ps\n", $$2, $$4}' $(SYN_TIMING); \
+echo "synth: ten worst paths in $(SYN_TIMING)"; \
+awk -v s="$$slack" 'BEGIN {exit !(s + 0 >= 0)}' || { echo "FAIL: synth $(SYN_TOP): negative setup slack"; exit 1; }; \
+echo "PASS: synth $(SYN_TOP)"
+endef

@@ -4,7 +4,8 @@
 # ============================================================================
 
 source $::env(SCRIPTS_DIR)/load.tcl
-load_design 1_2_yosys.v 1_synth.sdc
+# A whole-block run links the channel netlist in 1_2_block.v
+load_design $::env(SYN_NETLIST) 1_synth.sdc
 
 # The reset net is unbuffered until placement, so its fanout would swamp the
 # report. Reset recovery and removal are timed after placement instead.
@@ -34,12 +35,18 @@ if { [llength $internal_paths] > 0 } {
   set internal_slack [get_property [lindex $internal_paths 0] slack]
 }
 
-# Worst setup slack by the instance that holds the endpoint register
+# Worst setup slack by the unit that holds the endpoint register. A kept
+# hierarchy separates instances with a slash and a flattened one with a dot,
+# and units are taken at most two instance levels deep.
 set endpoint_groups [dict create]
 foreach cell [all_registers] {
-  set name [get_full_name $cell]
-  set dot  [string first . $name]
-  set group [expr {$dot > 0 ? [string range $name 0 [expr {$dot - 1}]] : "top"}]
+  set name  [get_full_name $cell]
+  set parts [split $name /]
+  if { [llength $parts] == 1 } {
+    set parts [split $name .]
+  }
+  set depth [expr {min([llength $parts] - 1, 2)}]
+  set group [expr {$depth > 0 ? [join [lrange $parts 0 [expr {$depth - 1}]] /] : "top"}]
   dict lappend endpoint_groups $group $cell
 }
 
@@ -66,7 +73,7 @@ close $channel
 
 # ---- Worst paths ---------------------------------------------------------------
 
-report_checks -path_delay max -corner WC -group_path_count 5 -endpoint_path_count 1 \
+report_checks -path_delay max -corner WC -group_path_count 10 -endpoint_path_count 1 \
   -fields {fanout cap slew} -digits 1 >> $report
 report_checks -path_delay max -corner WC -group_path_count 3 -endpoint_path_count 1 \
   -from [all_registers -clock_pins] -to [all_registers -data_pins] \
