@@ -440,12 +440,19 @@ tenant, and the patrol scrubber. The order of precedence is listed below.
 
 Steps 2 to 4 are served by deficit-weighted round robin with QUANTUM lines per
 tenant and round, in the first of them that has a request, and the ports of the
-winning tenant are served in round robin. The cycle rule, including the state
-that reset clears, is given in the Admission Arbiter datasheet, section 3. A
-request is admitted only while its tenant is admissible (sections 6.2 and 6.3),
-and a channel admits in every cycle in which its queue has room and some
-requester is admissible. When tenants with tokens saturate one channel, each
-receives a share of it equal to its quantum divided by the sum of their quanta.
+winning tenant are served in round robin. A port shows a write head only in
+some cycles, because its write buffer is read for one line per cycle. Two rules
+keep the shares of tenants whose writes are hidden. Among the tenants that may
+be served in a cycle, those that show a write head go first. At the end of a
+round every tenant of the step gains its quantum, whether or not it shows a
+head, while it holds less than two quanta, so the credit of a tenant whose head
+was hidden at the end of the round is carried into the next. The cycle rule,
+including the state that reset clears, is given in the Admission Arbiter
+datasheet, section 3. A request is admitted only while its tenant is admissible
+(sections 6.2 and 6.3), and a channel admits in every cycle in which its queue
+has room and some requester is admissible. When tenants with tokens saturate
+one channel, each receives a share of it equal to its quantum divided by the
+sum of their quanta.
 
 6.2 Token buckets
 -----------------
@@ -701,7 +708,10 @@ dependency, the bank reservation of section 8.6 does not block it and, for an
 RMW read, an old-data slot is free. Without this rule an
 RMW holding the last old-data slot and waiting for its row, and an RMW read
 waiting for that slot on the open row, wait for each other forever. An RMW or
-scrub read never carries auto-precharge.
+scrub read never carries auto-precharge. It also asks for no activate or
+precharge while no old-data slot is free, because it would otherwise take the
+bank from an RMW that holds the slot and needs another row, and the two would
+trade the bank forever with no column command.
 
 A read issues only when the channel response buffer (or for an RMW the RMW
 buffer) has room for its line, so the fixed-latency read path never overflows.
@@ -740,9 +750,16 @@ idle, up to REF_PULLIN_MAX refreshes ahead. At the postponement limit refresh is
 urgent. New activates to the affected banks are blocked from the cycle the
 request turns urgent and new column commands from the cycle after, open rows are
 closed and the refresh issues. The number of owed refreshes
-(T_REFI periods elapsed since init completed, minus refreshes issued) never
-exceeds REF_POSTPONE_MAX + 1. If it ever did, the channel would raise
-REFRESH_OVERRUN (IRQ bit 7) once.
+(T_REFI periods elapsed since init completed, minus refreshes issued) then
+stays at or below REF_POSTPONE_MAX + 1, provided T_REFI (T_REFI / 16 in
+per-bank mode) is longer than the time from urgent to the refresh issued,
+which is at most T_WR2PRE + T_RP + T_RFC_AB (T_RFC_PB per bank) plus the exit
+time of a power state. The reference set meets this by a wide margin. A
+shorter T_REFI is legal but lets the count pass the bound. The channel then
+raises REFRESH_OVERRUN (IRQ bit 7) once and keeps issuing refresh as fast as
+the timing allows. Refresh then stays urgent, so requests to the banks it
+blocks can wait without bound, and a reset with a longer T_REFI is the
+recovery.
 
 In per-bank mode a round refreshes each of the 16 banks exactly once with REFPB,
 and the next round starts after the sixteenth. Owed, the postponement limit and
@@ -843,8 +860,24 @@ below, highest first, and the oldest candidate of the highest level issues.
 3. Entries in the current batch direction.
 4. All other row hits.
 
-The row picker serves an urgent refresh first, then latency-class entries,
-then entries past their age cap, then the oldest entry.
+The row picker serves an urgent refresh first. It then orders the entries that
+need an ACT or PRE as listed below, highest first, and the oldest entry of the
+highest level is chosen.
+
+1. Latency-class entries.
+2. Entries past their age cap.
+3. Other entries outside the bank group of the ACT chosen in the previous
+   cycle, those in the batch direction (their next column command) first.
+4. All other entries, those in the batch direction first.
+
+The bank-group rule keeps the row lane busy. An ACT chosen for the bank group
+of the ACT that issues in the same cycle is legal in the next cycle only when
+T_RRD_L is 7 DRAM clocks or less, so at the reference set it would be dropped.
+The direction rule opens rows for the batch being served. The levels only
+reorder, so a row of the other direction is opened whenever no entry of a
+higher level can use the row lane, and it is ready when the direction turns.
+Latency-class and age-capped entries are taken oldest first within their
+level, so neither rule changes the wait bound of the bank reservation.
 
 An entry's age counts controller cycles from its admission. The cap is
 AGE_CAP_LC for a latency-class entry, AGE_CAP_RD for another read and AGE_CAP_WR
@@ -1143,7 +1176,7 @@ Bit   Name              Set by
 5     INIT_FAIL         Rising edge of STATUS.INIT_FAIL
 6     ERASURE_FULL      Rising edge of any channel's STATUS.ERASURE_FULL
 7     REFRESH_OVERRUN   Rising edge of a channel's owed-refresh count passing
-                        REF_POSTPONE_MAX + 1, which the design must never allow
+                        REF_POSTPONE_MAX + 1 (only with a short T_REFI, 8.3)
 8     SCRUB_PASS        A channel finished a scrub pass (SCRUB_PASSES counts it)
 ===== ================= ==========================================================
 

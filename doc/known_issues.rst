@@ -20,12 +20,21 @@ targets, so they run and report without failing CI.
 
    * - Issue
      - Reason
-   * - Random 2:1 traffic reaches 57.2 % of the data bus
-     - ``random_util`` measures 57.2 % on the lowest channel (target 60 %)
-       with every access a row miss. The scheduler then keeps about 60 entries
-       queued and one row command per cycle, so the row cycle and the activate
-       spacing of the reference set, not the queue, bound it. It is a known
-       failure of ``make test-top``.
+   * - Random 2:1 traffic reaches 59.4 % of the data bus
+     - ``random_util`` measures 59.4 % on the lowest channel and 59.9 % mean
+       (target 60 %). Seeds 2 and 3 give 60.0 % and 60.2 % on the lowest
+       channel. Nearly every access is a row miss, so the bus carries one line
+       per ACT and the activate rate bounds it. T_RRD_S of the reference set
+       (6 DRAM clocks) allows two ACTs in three cycles, a ceiling of 66.7 %,
+       and every REFPB takes a row slot and stops ACTs for T_RREFD. Counters
+       in the testbench found, on channel 0 over the window, 60.2 % of cycles
+       with an ACT, 30.3 % without one because the ACT before it issued in
+       slot 2 or 3 (T_RRD_S), 3.4 % taken by a REFPB or within T_RREFD after
+       it, 1.4 % whose ACT was dropped for T_RRD_L because only one bank group
+       had a ready miss, 4.4 % with no miss to a bank that was ready and
+       0.3 % with a PRE. The queue holds about 59 entries, so the banks' row
+       cycle, not the queue depth, leaves those 4.4 % without a ready miss.
+       It is a known failure of ``make test-top``.
    * - Tenants that share an AXI ID stall the port
      - A port holds an AR or AW while its ID has outstanding transactions of
        another tenant (interface specification, section 4.2). AXI accepts
@@ -33,34 +42,45 @@ targets, so they run and report without failing CI.
        stalls often: ``random_util`` with IDs drawn from 16 for every tenant
        measured 16.9 %, with about 2.4 entries per channel queue. The test
        gives each tenant its own IDs.
-   * - ``p3_pre_rowhit`` fails its own precondition
-     - The test needs at least eight explicit precharges to reach the case of
-       ordering-model variant P3. With the scheduler policies it sees five, so
-       it stops without exercising the case. It is a known failure of
-       ``make test-top`` until its stimulus is reworked.
-   * - Native shares with writes miss 5 %
-     - ``fair_share_short`` of ``make test-top-nat`` gives 35.17 / 30.41 /
-       22.22 / 12.20 % for quanta 4:3:2:1 when half the requests are full
-       writes, and ``fair_share`` over 200,000 cycles gave 35.56 / 30.62 /
-       22.05 / 11.76 % on the previous core (reads alone give 39.70 / 30.07 / 20.10 /
-       10.13 %). A port presents at most one write per cycle across all
-       channels, so a tenant's writes wait at one channel's arbiter at a time.
+   * - Shares of a tenant with one port and writes
+     - A port shows one write head per cycle, so a tenant that sends from a
+       single port over four channels can be limited by that port before
+       admission limits it. The ``stk_qos`` unit model of this presentation
+       gives the tenant at quantum 4 of 4:3:2:1 38.45 % at ``enq_ready_i``
+       100 % and 36.00 % at 35 % (``make test-qos``, four ports, reported and
+       not checked). With two ports per tenant, as in the stk_nat share test,
+       the unit model gives 39.98 % and ``fair_share`` of
+       ``make test-top-nat-long`` 39.96 / 30.02 / 20.04 / 9.99 % with half the
+       requests full writes. No top-level test has a single port per tenant
+       over several channels.
    * - Bounded-wait proof undecided
-     - The ``live`` task of dv/sched/stk_sched.sby (four entries, bound of 57
-       cycles) was not decided by abc pdr in 30 minutes (frame 55, no
-       counterexample), and smtbmc reached depth 13 in 5 minutes. It runs
-       only by ``make formal-sched-live``, outside ``make formal``. The bound
-       is tested in its oldest-entry form by ``make test-sched``.
-   * - Surviving mutants m03, m11, m33, m37, m44
-     - ``make mutants`` runs them and they survive their tests. m03 and m44
-       move a loop bound one past the end of an array (stk_amap, the port's
-       write merge) and are likely equivalent. m37 changes the reset value of
-       a stk_power flag that is written at every power-state entry before it
-       is read, and is likely equivalent. No eqy proof has been run for any
-       of the three. m11 (stk_chan_rsp free-entry search) and m33 (the line
-       count of a FIXED burst, used only for the per-tenant caps) need tests,
-       because the cap tests allow a margin that hides the miscount. The
-       requirements allow two waived survivors, so this is a miss.
+     - The bounded-wait tasks of dv/sched/stk_sched.sby, ``live`` (abc pdr)
+       and ``live_k`` (k-induction, k = 28), both at two entries, one
+       old-data slot and a bound of 33 cycles, have not ended with a proof
+       (verification plan, section 9.3). abc pdr proved every strengthening
+       invariant but one in 25 minutes and left the bound open, and the
+       induction step failed at k = 22 and k = 28 from start states that the
+       invariants do not exclude. No depth of three or more entries is
+       attempted. The tasks run only by ``make formal-sched-live``, outside
+       ``make formal``. The bound is checked in simulation by
+       ``test-sched-live`` at two and three entries and, in its oldest-entry
+       form, by ``test-sched``.
+   * - Mutants proved equivalent, and m11 caught only inside the buffer
+     - No mutant survives unexplained. m03, m37 and m44 survive their tests
+       and ``make mutants-equiv`` proves each equivalent to the original
+       (Mutants README, Equivalence proofs): m03 and m44 by eqy, m37 by an
+       unbounded SymbiYosys miter from reset. The proofs hold at the stk_axi
+       configuration and the default parameters only. m33 is killed by the
+       exact cap phase of ``make test-port``, which checks that a burst
+       starts with exactly its line requests free under the cap and waits
+       with one fewer, for INCR, WRAP and FIXED reads and writes of several
+       lengths. m11 takes the highest free line of the channel response
+       buffer instead of the lowest. No output of ``stk_chan_rsp`` shows which
+       free line is taken, so ``make test-chan`` kills it by comparing the
+       line written at the buffer's RAM write port with the lowest free line
+       of its model (Data Path, section 4). By reasoning, m11 changes no
+       output of ``stk_chan_rsp`` while pushes respect the read credits. No
+       proof of that was run.
    * - Writes of a stuck tenant stall the port's later writes
      - W beats follow AW order, so write bursts are split in AW order. A
        tenant whose writes are never admitted stops every later write of its
@@ -85,15 +105,27 @@ targets, so they run and report without failing CI.
      - A head that waits STARVE_CAP cycles is served whether or not its
        tenant has tokens. The leak is at most one line per head per
        STARVE_CAP cycles (Admission Arbiter Datasheet, section 5).
+   * - Native tenant line counts under traffic are bounded, not exact
+     - The stk_nat testbench cannot see when a line is admitted, so a
+       snapshot taken under traffic is held between the lines surely inside
+       its interval and those that may be. In ``counters_snap`` the band is
+       1,400 to 2,000 lines per snapshot, summed over the tenants and both
+       kinds, on seeds 1 to 3. The histograms and the sums over all
+       intervals are exact. Saturation of the counts is never reached in
+       simulation and is not tested at the stk_nat top.
    * - Native per-tenant caps through credits
      - When a native port takes its tenant from the request field, the unused
        credits are limited by the smallest room among all eight tenants, so
        one tightly capped tenant throttles the port. A lowered cap applies to
        credits granted after COMMIT.QOS.
-   * - Refresh overrun untested
-     - The REFRESH_OVERRUN event cannot be reached without also firing the
-       owed-refresh assertion of stk_ref, so tests only check that it stays
-       low.
+   * - A short T_REFI is accepted and starves the banks it blocks
+     - Only a timing value of zero is refused (interface specification,
+       section 12.1), so T_REFI may be programmed below the refresh cycle
+       time. The owed count then passes POSTPONE_MAX + 1, REFRESH_OVERRUN is
+       raised, and refresh stays urgent, so requests to the banks it blocks
+       wait until a reset (section 8.3). ``refresh_overrun`` (T_REFI 256,
+       all-bank, POSTPONE_MAX 1) checks the interrupt and the recovery by
+       reset. The register rules do not refuse such a value.
    * - Scrub pass without a result
      - The scrub walker waits for every result of a pass before counting it
        and has no time-out. A missing read-valid still returns a result, so
@@ -132,14 +164,26 @@ below with its best figure and the make target that measured it.
        by level before its age pick, holds the worst register-to-register
        path. The 16-entry harness meets (+144.9 ps).
    * - Random 2:1 traffic at 60 % of the data bus
-     - 57.2 % lowest channel, 57.7 % mean (``make test-top``, ``random_util``)
+     - 59.4 % lowest channel, 59.9 % mean (``make test-top``, ``random_util``)
      - See section 1.
-   * - Native shares within 5 %
-     - See section 1
-     - Met for reads alone, missed with half writes.
-   * - Coverage of 90 % of lines and branches
-     - Not measured
-     - ``make coverage`` is not built.
+   * - 360 MHz, native admission arbiter
+     - -10.5 ps worst setup before placement, +1,631 ps register to
+       register (``make synth SYN_TOP=stk_qos SYN_F=rtl/qos/stk_qos.f``
+       with ``VERILOG_TOP_PARAMS="CFG stk_pkg::STK_CFG_NAT"``)
+     - The write-first pick and the carried deficit, which bring the native
+       shares within 5 %, cost 138 ps on the path from ``req_valid_i`` to
+       ``grant_o``, which the SDC gives 30 % of the period at each port. The
+       four-port build was not run again.
+   * - Coverage of 90 % of lines and branches, and every cover point, in CI
+     - 98.5 % of lines, 97.0 % of branches, 63 of 66 cover points
+       (``make coverage``, verification plan, section 8.6)
+     - ``make coverage`` is not part of ``.ci/run``, because its two
+       instrumented builds and runs take about as long again as the rest of
+       CI. The three missed cover points are named in
+       ``COVERAGE_KNOWN_MISS``: the poison record never overflows in a CI
+       run, a scrub read of a poisoned line happens only in the pending run
+       ``poison_record``, and no run makes the row picker choose a PRE for a
+       queued entry.
    * - CI time of ten minutes for lint, elab and test
      - 22 minutes for lint, elab, formal and test together, 31 minutes with
        mutants (``.ci/run`` on a clean clone, 8 cores)
@@ -151,6 +195,6 @@ below with its best figure and the make target that measured it.
 
 The features below are required and not yet built.
 
-* ``make coverage``, ``make pnr`` and the gate-level check of the netlist.
+* ``make pnr`` and the gate-level check of the netlist.
 * A per-channel queue for uncorrectable events ahead of the error-log
   arbiter.

@@ -16,9 +16,11 @@ PRE, PREA, REFAB, REFPB, RD, RDA, WR and WRA of the channel. A row picker and a
 column picker run in every cycle, so one row command and one column command can
 issue together. Age is kept in an age matrix, and every entry keeps registered
 bank, row-hit, dependency and phase state, so neither picker compares addresses.
-Both pickers rank their candidates by priority levels before age: age caps, the
-latency class and the read/write batch direction (section 8). Read tags leave
-through a FIFO that is popped exactly ``rl_i`` cycles after the RD.
+Each picker ranks its candidates by a priority level and then by age in its own
+rank matrix. The column levels come from the age caps, the latency class and the
+read/write batch direction (section 8). The row levels use the same policies and
+the bank group of the registered ACT (section 7.2). Read tags leave through a
+FIFO that is popped exactly ``rl_i`` cycles after the RD.
 
 .. code-block:: text
 
@@ -26,7 +28,7 @@ through a FIFO that is popped exactly ``rl_i`` cycles after the RD.
                                    (compare, bypass)      │
     ready_now_i ──> column picker (rank select) ──> col_cmd_o, wr_issue_o
                           │                                └──> tag FIFO ──> rd_return_*
-    ready_next_i ──> row picker (age select) ──> command register ──> row_cmd_o
+    ready_next_i ──> row picker (rank select) ──> command register ──> row_cmd_o
 
 The modules are listed below.
 
@@ -36,9 +38,9 @@ Module                Contents
 ``stk_sched``         Entry state, enqueue stage, dependency and row-hit
                       updates, picked-entry fields, credits, occupancy outputs
 ``stk_sched_cand``    Column and row candidate vectors and their priority levels
-``stk_sched_pick``    Column select by level and then age
-``stk_sched_age``     Age matrix and the oldest-first selects of the row picker
-                      and the bank reservation
+``stk_sched_pick``    Select by level and then age, one for each picker
+``stk_sched_age``     Age matrix and the oldest-first select of the bank
+                      reservation
 ``stk_sched_row``     Row command register, refresh, idle close
 ``stk_sched_policy``  Entry ages, batch direction, activate window
 ``stk_sched_resv``    Bank reservation for the oldest age-capped entry
@@ -287,18 +289,46 @@ The row picker chooses, in this order:
    covers hold no pending entry.
 3. For a pending, settled and dependency-free entry that does not hit and is
    not waiting for its old line, an ACT when its bank is closed, or a PRE when
-   its bank is open on a row that no issuable entry hits (section 7.3). Among
-   such entries the latency class goes first, then age-capped entries, then
-   the oldest. Entries whose command is not ready in the next cycle, entries
-   that the bank reservation blocks (section 8.4) and, while the activate
-   window is held (section 8.3), ACTs of entries outside the latency class are
-   passed over.
+   its bank is open on a row that no issuable entry hits (section 7.3). An RMW
+   read asks for neither while no old-data slot is free (section 7.3). Entries
+   whose command is not ready in the next cycle, entries that the bank
+   reservation blocks (section 8.4) and, while the activate window is held
+   (section 8.3), ACTs of entries outside the latency class are passed over.
+   The remaining entries are ranked by their row level and then by age.
 4. A PRE of an open bank that no pending entry has hit for ``idle_close_i``
    cycles (lowest bank first). An ``idle_close_i`` of 0 disables this.
 
 An all-bank refresh that may go ahead keeps every lower choice out, so the
 command register empties and PREA or REFAB can be chosen. MRS and power
 commands are not issued here.
+
+The row level of item 3 is a 4-bit value that ``stk_sched_cand`` forms from
+registered state (``row_level_o``). Its bits are listed below, most significant
+first. Other entries are those that are neither of the latency class nor
+age-capped.
+
+==== ========================================================================
+Bit  Set for
+==== ========================================================================
+3    Latency-class entries
+2    Age-capped entries (section 8.1)
+1    Other entries outside the bank group of the registered row command when
+     it is an ACT, and every other entry when no ACT is registered
+0    Other entries whose next command is in the batch direction (section
+     8.2), so a read or an RMW read in read mode, a write in write mode
+==== ========================================================================
+
+A second ``stk_sched_pick`` ranks every pair of row candidates by level and
+then by the age matrix, as the column select does (section 6.1). An ACT chosen
+for the bank group of the registered ACT would issue one cycle after it, within
+T_RRD_L (9 DRAM clocks in the reference set), and would be dropped at issue, so
+an entry of another group goes first and the row lane stays busy. The direction
+bit opens rows for the batch that is being served. Both bits only reorder, so
+an entry of the busy group or of the other direction is chosen whenever no
+higher level can use the row lane. Latency-class and age-capped entries carry
+neither bit, so within each of their levels they are taken oldest first. The
+reserved entry of section 8.4 therefore still ranks above every entry outside
+the latency class, and the wait bound is unchanged.
 
 7.3 Row hits that keep a row open
 ---------------------------------
@@ -315,6 +345,15 @@ row of RMWs that are waiting for their old lines.
 
 The idle-close timer (item 4 of section 7.2) still counts every settled hit,
 whether or not it can issue.
+
+An RMW in phase READ asks for no ACT and no PRE while no old-data slot is free.
+Otherwise it can take the bank from an RMW that holds the last slot and waits
+to write on another row of the bank. The slot holder precharges the bank,
+because the read cannot issue and so does not keep the row. The read, when it
+ranks higher (a latency-class RMW, for example), takes the next ACT again, and
+the two trade the bank for ever with no column command. The bounded-wait
+harness found this case (Stikine-HBMC Top-Level Verification, section 9.4).
+With the rule, the slot holder opens its row, writes and frees the slot.
 
 7.4 Dropped row commands
 ------------------------
@@ -460,8 +499,10 @@ ceil(T_RFC / 4) + S. At the reference timing set with the reset policy
 plain access.
 
 The bound is derived from the rules of this section. The form C + 3 + S is
-checked by the ``bounded`` phase of ``test-sched``, and W at four entries by the
-``live`` task of ``formal-sched`` (section 13). It is not proved at 64 entries.
+checked by the ``bounded`` phase of ``test-sched``. W is checked in simulation
+at two and three entries by ``test-sched-live``, and the formal tasks ``live``
+and ``live_k`` try to prove it at two entries but have not decided (section
+13). It is not proved at any queue depth.
 
 9 Writes and read-modify-write
 ==============================
@@ -526,12 +567,13 @@ Step                           Effect
 Registered age-capped bits     The 64 age compares end in flops (section 8.1)
 Registered direction and       The batch rules run on counts of the previous
 counts                         cycle (section 8.2)
-Levels from registered state   The column level of every entry is known before
-                               readiness arrives
-Rank matrix                    ``stk_sched_pick`` ranks every pair by level and
-                               age from registered state, so the select after
-                               the request vector is one AND-OR level as deep
-                               as a plain oldest-first select
+Levels from registered state   The column and row levels of every entry are
+                               known before readiness arrives
+Rank matrices                  One ``stk_sched_pick`` per picker ranks every
+                               pair by level and age from registered state, so
+                               the select after the request vector is one
+                               AND-OR level as deep as a plain oldest-first
+                               select
 Registered pass limit          The LC_PASS_MAX compare of the reservation ends
                                in a flop
 Registered window count        The activate window counts the registered row
@@ -541,12 +583,12 @@ Registered window count        The activate window counts the registered row
 
 The row picker works from registered state and ``ready_next_i``, and so does
 the urgent-refresh mask of the column picker (section 6.2). The dependency
-compare has its own stage (section 4.1). The row select still applies its
-priority levels by masking the request vector, so at 64 entries the path from
-``ready_next_i`` through the row candidates and the row select to the row
-command register is the next one to shorten, for example with the rank matrix
-that the column select uses. The select is not split into group winners and a
-final pick.
+compare has its own stage (section 4.1). The row select ranks by level and
+age in its own rank matrix (section 7.2), so on the path from ``ready_next_i``
+through the row candidates to the row command register the select is as deep
+as a plain oldest-first select. This form of the path has not been timed, and
+the area of the second matrix has not been measured (section 12.1). Neither
+select is split into group winners and a final pick.
 
 12.1 Synthesis
 --------------
@@ -564,7 +606,10 @@ channel gives them, where ``enable_i``, ``ref_req_i`` and ``sched_cfg_i`` come
 from registers.
 
 The runs are listed below. Slack is before placement, setup at WC and hold at
-BC. Each ran on a copy of the tree taken when it started.
+BC. Each ran on a copy of the tree taken when it started. Every run predates
+the row levels of section 7.2 and the RMW-read rule of section 7.3. The row
+select of these runs masked its request vector by level ahead of an age
+select. No run of the present design has been made.
 
 ======================= ======= ========== ============ ========== ========== =========
 Top                     Entries Cells      Area (um^2)  Setup (ps) Reg to reg Hold (ps)
@@ -578,14 +623,14 @@ stk_sched_syn_small     16      49,276     6,179        +144.9     +235.7     +3
 The row marked before is the scheduler before the policies of section 8, on
 the same harness, for comparison. Its worst path runs from ``stk_bank`` to
 ``col_cmd_o`` (a port path), and its worst register-to-register path has
-+17.3 ps. The row marked window is this design with one difference: the
-activate window of section 8.3 was then counted in the cycle of the row choice
-by a chain of 63 saturating steps. That chain, from the active T_FAW register of
++17.3 ps. The row marked window is the design of the ``stk_sched_syn`` row
+with one difference: the activate window of section 8.3 was then counted in
+the cycle of the row choice by a chain of 63 saturating steps. That chain, from the active T_FAW register of
 ``stk_bank`` through the count and the row candidates to the row command
 register, failed at −728.1 ps, and the count now has its own registered stage
 of groups of eight.
 
-At 64 entries the design as it stands fails only on a port-to-port path of the
+At 64 entries the design of these runs fails only on a port-to-port path of the
 harness, from ``enable_i`` through the column picker to ``col_cmd_o``
 (−140.6 ps), which has 40 percent of the period. In the channel ``enable_i``
 comes from a register and ``col_cmd_o`` goes to a register, so this path is
@@ -612,47 +657,67 @@ and, for 64 entries, ``make synth SYN_TOP=stk_sched_syn SYN_F=dv/sched/syn/stk_s
 13 Verification
 ===============
 
-The checks are listed below. ``make test-sched`` runs seed 1 (``SCHED_SEED``
-selects another), and ``make formal-sched`` runs the three SymbiYosys tasks.
+The checks are listed below. ``make test-sched`` runs ``test-sched-live`` and
+then the testbench on seed 1 (``SCHED_SEED`` selects another). ``make
+formal-sched`` runs the SymbiYosys tasks ``prove`` and ``cover`` of
+dv/sched/stk_sched.sby, and ``make formal-sched-live`` runs ``live`` and
+``live_k``, which are not part of ``make formal``.
 
-=============== ===========================================================================
-Target          What it checks
-=============== ===========================================================================
-test-sched      Class-based Verilator testbench at 64 entries with a bank model (random
-                readiness, bank state from the issued commands), a refresh model, an
-                RMW and write-buffer model, an independent same-address order
-                reference and a policy model. It checks the order of final commands,
-                every request completed exactly once, RMW read before write, tags at
-                exactly ``rl_i`` with their entry, ``loc`` and ``scrub``, credits and
-                slots never exceeded, auto-precharge (section 6.3), R6 blocking, skipped
-                banks, readiness and slots, hold and enable, reset in mid-traffic with an
-                enqueue in the first cycle after it, a 5,000-cycle age bound and a
-                2,000-cycle progress watchdog. Requests carry random tenants, 10 percent
-                latency class, and 30 percent of RMWs are scrubs, half of them skipped.
-                The policy model steps the batch direction (section 8.2), the age-capped
-                set and the occupancy outputs (section 11) from the entry events and
-                compares them with the design in every cycle of every phase.
-formal-sched    SymbiYosys at 4 entries, 2 response credits and 2 old-data slots.
-                Task ``prove``: bank state, readiness, refresh, hold, enable and
-                ``sched_cfg_i`` free in every cycle. abc pdr proves, without a depth
-                bound, that no column command issues while an older same-line entry it
-                depends on has not issued its final command or been skipped, that every
-                command belongs to a pending entry in the right phase and addresses its
-                line, that a held entry is never offered, that every pending entry stays
-                queued with its address, and that a PRE issues only to an open bank and
-                an ACT or REFPB only to a closed one. Requests are limited to two banks,
-                two rows and two columns, with the latency class and scrubs free.
-                Task ``live``: every command always ready, bank state from the issued
-                commands, no refresh or hold, credits back in the next cycle, old lines
-                and write-buffer frees within 2 cycles, caps of 2, 4 and 6 cycles,
-                LC_PASS_MAX 1 and T_FAW 8. abc pdr is asked to prove that every entry
-                issues its final command within the bound of section 8.4 (57 cycles).
-                It has not decided: the run stopped at its 30-minute limit in frame 55
-                with no counterexample, so the bound is not proved and the task fails.
-                Task ``cover`` reaches reads, writes and RMW writes that waited on a
-                dependency, a full queue and a registered PRE dropped because its bank
-                closed.
-=============== ===========================================================================
+================= ===========================================================================
+Target            What it checks
+================= ===========================================================================
+test-sched        Class-based Verilator testbench at 64 entries with a bank model (random
+                  readiness, bank state from the issued commands), a refresh model, an
+                  RMW and write-buffer model, an independent same-address order
+                  reference and a policy model. It checks the order of final commands,
+                  every request completed exactly once, RMW read before write, tags at
+                  exactly ``rl_i`` with their entry, ``loc`` and ``scrub``, credits and
+                  slots never exceeded, auto-precharge (section 6.3), R6 blocking, skipped
+                  banks, readiness and slots, hold and enable, reset in mid-traffic with an
+                  enqueue in the first cycle after it, a 5,000-cycle age bound and a
+                  2,000-cycle progress watchdog. Requests carry random tenants, 10 percent
+                  latency class, and 30 percent of RMWs are scrubs, half of them skipped.
+                  The policy model steps the batch direction (section 8.2), the age-capped
+                  set and the occupancy outputs (section 11) from the entry events and
+                  compares them with the design in every cycle of every phase.
+formal-sched      SymbiYosys at 4 entries, 2 response credits and 2 old-data slots.
+                  Task ``prove``: bank state, readiness, refresh, hold, enable and
+                  ``sched_cfg_i`` free in every cycle. abc pdr proves, without a depth
+                  bound, that no column command issues while an older same-line entry it
+                  depends on has not issued its final command or been skipped, that every
+                  command belongs to a pending entry in the right phase and addresses its
+                  line, that a held entry is never offered, that every pending entry stays
+                  queued with its address, and that a PRE issues only to an open bank and
+                  an ACT or REFPB only to a closed one. Requests are limited to two banks,
+                  two rows and two columns, with the latency class and scrubs free.
+                  Task ``cover`` reaches reads, writes and RMW writes that waited on a
+                  dependency, a full queue and a registered PRE dropped because its bank
+                  closed.
+formal-sched-live Bounded wait on the harness dv/sched/formal/stk_sched_live_fv.sv at 2
+                  entries, 1 old-data slot and 1 response credit, with requests to banks
+                  0 and 1 of bank group 0, rows 0 and 1 and columns 0 and 1. Every command
+                  is always ready, the bank state follows the issued commands, there is no
+                  refresh, hold or power state, a credit returns in the cycle after its
+                  read, and old lines and write-buffer frees come back within 2 cycles.
+                  Caps of 2, 4 and 6 cycles, LC_WAIT 3, LC_PASS_MAX 1, WR_BATCH 3, 1, 2,
+                  T_FAW 8, ``rl_i`` 2 and IDLE_CLOSE 0. Both tasks ask for a proof that
+                  every entry issues its final command, or is skipped, within the bound W
+                  of section 8.4 (33 cycles here), together with the harness's
+                  strengthening invariants. Task ``live`` uses abc pdr with a 45-minute
+                  limit, and task ``live_k`` k-induction (smtbmc) at k = 28 with a
+                  30-minute limit. Neither has decided (Stikine-HBMC Top-Level
+                  Verification, section 9.3), so the bound is not proved and the target
+                  fails.
+test-sched-live   The properties of the bounded-wait harness as concurrent assertions in
+                  Verilator. dv/sched/formal/tb_sched_slot_livelock.sv runs the old-data
+                  slot livelock of section 7.3 at 3 entries and 1 old-data slot, and every
+                  request must issue its final command within W (45 cycles) with the queue
+                  empty after 200 cycles. dv/sched/formal/tb_sched_live.sv drives the
+                  harness with random requests that follow its environment rules, at 2 and
+                  3 entries, 1 old-data slot and 1 response credit, for 50,000 cycles on
+                  seeds 1, 2 and 3. W is 33 cycles at 2 entries and 45 at 3, and a run
+                  with fewer than 1,000 final commands fails.
+================= ===========================================================================
 
 The directed phases of ``test-sched`` are listed below. Every expected value
 comes from the testbench's own model of the rules in this datasheet.
@@ -669,6 +734,16 @@ colprio     Writes, reads and latency-class reads to one open row. Every column 
 colaged     The same after the writes pass an age cap of 20 cycles, so level 3 is used
 rowprio     Misses to five closed banks (plain, age-capped write, two latency-class,
             plain). The ACT order must follow the row priority of section 7.2.
+rowgrp      Reads to closed banks 0, 1 and 2 (bank group 0), 4 and 5 (group 1) and 8
+            (group 2), queued oldest first while issue is disabled. The ACTs must go to
+            banks 0, 4, 1, 5, 2 and 8, as the model predicts, where age alone would give
+            0, 1, 2, 4, 5 and 8 (section 7.2).
+rowdirr     A read, two writes and a read to closed banks of four bank groups, oldest
+            first, in read mode. The ACTs must go to the older read and then to the
+            younger read, ahead of both writes, and follow the model's order.
+rowdirw     Two reads and then two writes to closed banks of four bank groups, with
+            WR_BATCH.HIGH 2 so that the channel is in write mode. The two writes, the
+            youngest entries, must be activated first, in the model's order.
 rowstrm     Misses to eight closed banks give eight ACTs in eight consecutive cycles
 lcact       A latency-class miss whose ACT is refused for 60 cycles and twelve other
             misses. No other ACT may take the fourth place of a window (section 8.3),

@@ -125,6 +125,13 @@ since STATUS.INIT_DONE minus the refreshes issued, a REFAB counting for every
 bank. It must never exceed POSTPONE_MAX + 1, and no bank may run more than
 PULLIN_MAX refreshes ahead. INIT_DONE is polled back to back, so its cycle is
 known within two cycles, and each bound is taken at the lenient end.
+``refresh_overrun`` expects the count to pass the limit, so that run records
+the peak and leaves out the POSTPONE_MAX check.
+
+In per-bank mode the model also counts REFPB commands. It credits one REFPB for
+every T_REFI / 16 DRAM clocks since INIT_DONE, and in every cycle the credits
+less the REFPBs issued may exceed POSTPONE_MAX + 1 by at most one. The one
+REFPB of slack is allowed because only the average rate is specified.
 
 During a timing commit the checker holds the old and the new set. The channel
 may apply the commit at any point between the COMMIT write and the clearing of
@@ -133,8 +140,7 @@ and every command after it the new set, so a command that meets only the old
 set after one that meets only the new set is an error.
 
 Spacings that the timing table does not list are not checked. These are PRE
-to REFAB, REFPB to REFAB and ACT to REFPB of another bank. In per-bank mode
-every bank must be refreshed once per T_REFI.
+to REFAB, REFPB to REFAB and ACT to REFPB of another bank.
 
 A PRE needs its bank open, so a PRE after an RDA or WRA of its bank, or to a
 bank never opened, is an error. The power states are checked as listed below.
@@ -206,7 +212,15 @@ Test                    Stimulus and checks                                     
                         refresh under random traffic, then row hits timed around the
                         idle-close of their row.
 ``r6_refresh_limit``    One tenant confined to one bank, four ports reading its open     R6
-                        row for eight T_REFI, POSTPONE_MAX of 1.
+                        row in 16-line bursts for four T_REFI, POSTPONE_MAX of 1. The
+                        owed count of channel 0 must reach the limit and never pass
+                        it, and the tenant must complete a burst at least every
+                        (T_WR2PRE + T_RP + T_RFC + T_RCD_RD) / 4 + 256 cycles.
+``refresh_overrun``     T_REFI of 256 below T_RFC_AB, all-bank refresh, POSTPONE_MAX     None
+                        of 1, two ports flooding one row. The owed count must pass
+                        the limit in the PHY model, IRQ_STATUS.REFRESH_OVERRUN and
+                        ``irq_o`` must be set within 4,000 cycles and not set again
+                        after a clear while the owed count stays above the limit.
 ``r7_read_valid``       Dropped and spurious read-valids, alone and under streaming      R7
                         reads. SLVERR on the dropped line only, PHY_ERROR bits,
                         IRQ_STATUS, ``irq_o`` and CNT_PHY_ERROR.
@@ -228,6 +242,12 @@ Test                    Stimulus and checks                                     
 ``reset_mid``           Reset with traffic in flight, then an APB read, an AR and an     None
                         AW from the first cycle after release; reset during training;
                         old data still readable.
+``reset_apb_mid``       AXI traffic and APB shadow writes, reset between the setup and   None
+                        access phase of an APB write, then an APB write of IRQ_ENABLE,
+                        an AR and an AW from the first cycle after release. The write
+                        completes without PSLVERR and takes effect, the QUANTUM shadows
+                        and STATUS read their reset values, ``irq_o`` is low, and the
+                        AXI requests complete after init.
 ``init_fail``           Training error and training time-out give INIT_FAIL, the         None
                         interrupt and closed ports, then a good bring-up.
 ``map_rules``           A MAP write with a request outstanding and a misaligned window   None
@@ -271,12 +291,17 @@ Test                           Stimulus and checks                              
 ``p2_rowhit_enqueue``          A read of row R, a read of R after 0 to 39 cycles, a miss  P2
                                to row R + 1 of the same bank and a hit to it after 0 to
                                39 cycles. No column command to a closed row.
-``p3_pre_rowhit``              IDLE_CLOSE 2, per-bank refresh with POSTPONE_MAX 1, for    P3
-                               six T_REFI. Every port keeps up to four requests queued
-                               to one bank per channel: reads of 1 to 16 lines of row 0,
-                               a miss to row 1 in one of ten, and 30 % single-line
-                               writes (half partial). No column command to a closed bank,
-                               and at least 8 explicit PRE must be seen.
+``p3_pre_rowhit``              IDLE_CLOSE 6, per-bank refresh with POSTPONE_MAX 1,        P3
+                               AGE_CAP_RD 96, AGE_CAP_WR 128, WR_BATCH 4/1/1, for six
+                               T_REFI. Scrub of row 0 every 40 cycles, whose reads carry
+                               no auto-precharge. For every RD without auto-precharge
+                               to row 0 seen at the PHY, a read of that row and bank
+                               after 0 to 15 cycles. Background reads of 1 to 16 lines
+                               and 30 % single-line writes (half partial) to row 0 of
+                               every bank, a miss to row 1 in one of ten. No column
+                               command to a closed bank. At least 8 explicit PRE, and
+                               at least 8 whose row the next ACT of the bank opens again
+                               within 64 cycles.
 ``p4_pre_after_rda``           As ``p3_pre_rowhit`` with IDLE_CLOSE 1, reads of 1 to 4    P4
                                lines only, two queued per port and frequent gaps, so the
                                last hit of a burst issues with auto-precharge next to
@@ -481,6 +506,8 @@ Part                      Role
 ``stk_nat_tb_sb``         Native line model and response checks (section 7.2).
 ``stk_nat_tb_env``        Reset, bring-up, port opening checks, watchdog, quiet points and
                           the end-of-test stack comparison.
+``stk_nat_tb_counters``   Reference model of the tenant line counters and latency
+                          histograms, snapshots over APB and their checks (section 7.3).
 ========================= ==================================================================
 
 7.2 Native scoreboard
@@ -523,7 +550,35 @@ The agents also check the rules below.
   after the first poll that showed it open, and the first 128 read and 64 write
   credits come in consecutive cycles.
 
-7.3 Tests
+7.3 Tenant counters and histograms
+----------------------------------
+
+The counter model keeps, for every request sent since the last reset, its
+tenant, kind, whether it lies in its window, its send cycle and its response
+cycle. A read gives one latency sample, whether or not it lies in its window,
+equal to its response cycle minus its send cycle and limited to 65,535. The
+sample is taken one cycle after the response (interface specification,
+section 7.6). It is binned with the HIST_EDGE values in force in that cycle,
+and the model records the access phase of every HIST_EDGE write for that
+purpose. A line in its window counts once, as a read or a write line of its
+tenant.
+
+A snapshot written at access phase A covers the events from the access phase
+of the last CLEAR (or the reset) to A - 1 (section 12.11). Its histograms must
+equal the model's exactly. The admission of a line cannot be seen at the
+ports, and it lies after the send cycle and no later than the response cycle.
+Each line count must therefore lie between the lines whose whole span lies in
+the interval and the lines whose span meets it.
+
+At the end of every run, once every request has its response, a final
+snapshot is taken without CLEAR and the HIST_EDGE registers are read back.
+The intervals closed by a CLEAR and the final one must then sum exactly to the
+model's line counts and histograms. Snapshots taken before a reset are checked
+against the responses seen before it, and the model starts again at the
+reset. ``+no_counter_check`` (``TOP_COUNTER_CHECK=0``) skips the end-of-run
+comparison, and each log then says so.
+
+7.4 Tests
 ---------
 
 Every run is one binary chosen by ``+test=NAME`` and ``+seed``. A watchdog fails
@@ -570,9 +625,44 @@ Test                  Stimulus and checks
                       within 5 % of its share. ``fair_share_short`` runs it over
                       20,000 cycles, and ``fair_share_read`` and
                       ``fair_share_read_short`` send reads only.
+``r13_counters``      Every port sends 96 reads of tenant 2, one in sixteen outside
+                      the window, while response credits are withheld. Then all
+                      eight ports receive a response credit in every cycle from
+                      one cycle on, so eight read responses are delivered together.
+                      The edges put every sample in one bin (a middle bin, the same
+                      bin with a snapshot and CLEAR inside the burst, bin 15, then
+                      bin 0 with tenants 2 and 5 in every cycle). The bin must hold
+                      exactly the phase's reads, summed over both snapshots where
+                      the burst is split, and every other bin zero. In one more
+                      phase the bin's edge is lowered inside the burst, and the
+                      samples must split between it and the next bin exactly as
+                      the model bins them. At least half of each phase's cycles
+                      must carry eight read responses, and the snapshot and the
+                      edge write must each fall between samples.
+``counters_snap``     Random traffic on all ports while CNT_CTRL is written at
+                      random gaps of 0 to 200 cycles plus the read-out: snapshot
+                      with CLEAR, snapshot alone, CLEAR alone (the snapshot must
+                      stay as it was) and HIST_EDGE writes, some with reserved bits
+                      set. Writes to the snapshot registers must be refused. Every
+                      snapshot is checked for its interval (section 7.3), and at
+                      least one must change if the samples were taken one cycle
+                      earlier and one if one cycle later.
+``counters_reset``    Edges programmed, snapshot under traffic, reset with traffic
+                      in flight. The snapshot registers must read 0 and the edges
+                      their reset values, a snapshot taken before init must be
+                      zero, and the run after a new bring-up is checked exactly.
+``latency_limit``     Four reads per port held for 66,000 cycles. With edges 0 to 13
+                      at 65,534 and edge 14 at 65,535 every sample must land in
+                      bin 14. It runs in ``make test-top-nat-long`` only.
+``counters_closed``   A ROW_BASE write runs tenant 3 past the last row, so
+                      MAP_CONFLICT closes the ports while the fabric holds its
+                      credits. Reads and writes sent against them must be answered
+                      ``NAT_DECERR``, each read must give one latency sample of its
+                      tenant and no line may be counted. Then ROW_BASE is restored
+                      and traffic runs again.
 ===================== ================================================================
 
-7.4 Running and results
+7.5 Running and results
 -----------------------
 
 ``make test-top-nat`` builds the testbench from rtl/stk_nat.f into
@@ -581,7 +671,8 @@ seeds and the 200,000-cycle share runs, which take about four minutes each.
 ``TOP_NAT_PENDING_RUNS`` in dv/top_nat/unit.mk lists runs of features not yet
 in the RTL (none at this revision) and ``TOP_NAT_KNOWN_FAIL`` the runs that
 fail. A run prints ``PASS`` or ``FAIL`` as its last line and exits non-zero on
-failure.
+failure. Every run ends with the counter check of section 7.3, and
+``counters_snap`` takes ``+actions=N`` (40) CNT_CTRL and HIST_EDGE accesses.
 
 ``fair_share_short`` and ``fair_share`` fail at this revision and are listed in
 ``TOP_NAT_KNOWN_FAIL``. The shares measured on seed 1 are listed below.
@@ -597,5 +688,442 @@ Run                              Shares of tenants 0 to 3 (%)        Limit
 
 The following are not checked by this testbench: the per-tenant caps of
 PORT_CAP through the credits, requests sent against credits held while the
-port closes on a map write, the tenant counters and latency samples of native
-reads, and training failure with native ports.
+port closes on a map write beyond the counts of ``counters_closed``, the
+saturation of the tenant counts, and training failure with native ports.
+
+8 Coverage
+==========
+
+8.1 Measurement
+---------------
+
+``make coverage`` builds both testbenches again with Verilator's
+``--coverage-line`` and ``--coverage-user`` into ``BUILD/cov/top`` and
+``BUILD/cov/top_nat``, through their own build rules with the coverage flags
+added. It runs the CI list of each top (``TOP_CI_RUNS`` without ``selftest``,
+which holds no design, and ``TOP_NAT_CI_RUNS``) and every run of
+``TOP_KNOWN_FAIL`` and ``TOP_NAT_KNOWN_FAIL``, on the seeds of the lists.
+``dv/top/run_top.sh`` gives each run, under ``TOP_COVERAGE=1``, its own data
+file ``TEST.SEED.dat``. The files are merged with ``verilator_coverage`` into
+``BUILD/cov/merged.dat``, and ``dv/cov/cov_report.py`` writes the figures to
+``BUILD/cov/coverage.txt`` and to the console.
+
+A run that stops on ``$fatal`` or a failed assertion would exit before its
+data is written. ``dv/cov/stk_cov_keep.cpp`` registers an exit callback that
+writes the data first, and the run still exits with its error status. A run
+stopped by its time-out writes no data, and the target then fails.
+
+Only points in files under ``rtl/`` count. The points of every instance of a
+module and of both tops are merged, so a line or arm counts as hit when any
+instance reached it in any run. ``COV_RTL_ROOT`` names the folder whose
+``rtl/`` tree is built and measured (the working tree by default), and
+``COV_TOP_JOBS`` and ``COV_NAT_JOBS`` the runs in parallel (2 each). The two
+builds run at the same time with two compile jobs each. The report also lists
+every line and branch that was not reached.
+
+8.2 Lines and branches
+----------------------
+
+Verilator places a point of type ``line`` on every procedural block and on
+some statement arms (``if``, ``else``, ``elsif`` and every ``case`` item).
+It places a point of type ``branch`` on the arms of the other ``if``
+statements, where an ``if`` without ``else`` has an implicit ``else`` point,
+and on both arms of every ``?:`` operator, in procedural and continuous
+code. The report counts them as listed below and prints the number of points
+of each type and kind.
+
+=========== ====================================================================
+Figure      Counted item
+=========== ====================================================================
+Line        A source line of ``rtl/`` named in the line span of at least one
+            ``line`` point. It is hit when one of those points was reached.
+            Declarations, port lists and continuous assignments carry no
+            point and are not counted.
+Branch      A ``branch`` point, or a ``line`` point of kind ``if``, ``else``,
+            ``elsif`` or ``case`` (each case item and ``default``). It is hit
+            when the arm was taken at least once.
+=========== ====================================================================
+
+Code that Verilator does not elaborate in either top (an unused generate
+branch, the ``STK_RAM_MACROS`` side of the RAM wrapper) carries no point and
+is in neither figure. The report lists every RTL file without any point.
+
+The target is 90 % of the lines and 90 % of the branches over all of
+``rtl/``. The figures of each unit folder are printed as well and are not
+checked on their own.
+
+8.3 Exclusions
+--------------
+
+Every exclusion is a line of ``dv/cov/exclusions.txt`` with its files, what
+it leaves out and its reason. A point is left out when the line it starts on
+is excluded, and the report prints how many points each exclusion removed.
+The exclusions at this revision are listed below. Nothing is excluded
+because it was not reached.
+
+=============== ===================== =====================================================
+Files           Excluded              Reason
+=============== ===================== =====================================================
+``rtl/*/*.sv``  ``ifndef SYNTHESIS``  Assertions and the logic that only feeds them, which
+                regions               are not part of the netlist
+=============== ===================== =====================================================
+
+8.4 Cover points
+----------------
+
+The cover points are ``cover property`` statements in the checker modules of
+``dv/cov`` (``stk_cov_*.sv``). Each file binds its checker into one RTL
+module by ``bind``, and the files are compiled only into the coverage build,
+so neither the RTL nor the testbench tops change. ``stk_cov_axi_resp.sv``
+goes into the ``stk_axi`` build only and ``stk_cov_nat_resp.sv`` into the
+``stk_nat`` build only. A point counts as hit when any instance hit it at
+least once. The points are listed below.
+
+==================== ============================== ===========================================================================
+Bound into           Point                          Event
+==================== ============================== ===========================================================================
+``stk_power``        ``c_pwr_down_entered``         PDE issued
+``stk_power``        ``c_pwr_down_left``            PDX issued
+``stk_power``        ``c_pwr_self_entered_idle``    SRE issued after SR_IDLE idle cycles
+``stk_power``        ``c_pwr_self_entered_request`` SRE issued on SR_REQ
+``stk_power``        ``c_pwr_self_left``            SRX issued
+``stk_power``        ``c_pwr_entry_aborted``        An entry given up before PDE or SRE
+``stk_power``        ``c_pwr_entry_refresh``        A refresh owed issued during an entry
+``stk_ref``          ``c_ref_all_bank``             REFAB issued in all-bank mode
+``stk_ref``          ``c_ref_per_bank``             REFPB issued in per-bank mode
+``stk_ref``          ``c_ref_urgent``               A refresh issued while urgent (POSTPONE_MAX owed)
+``stk_ref``          ``c_ref_postponed``            A refresh issued with two or more owed
+``stk_ref``          ``c_ref_pulled_in``            A refresh issued with none owed (pull-in)
+``stk_ref``          ``c_ref_before_power_state``   A refresh issued for a power-state entry
+``stk_sched``        ``c_col_level_aged``           Column command of level 3 (age-capped)
+``stk_sched``        ``c_col_level_lc``             Column command of level 2 (latency class)
+``stk_sched``        ``c_col_level_direction``      Column command of level 1 (batch direction)
+``stk_sched``        ``c_col_level_rest``           Column command of level 0
+``stk_sched``        ``c_row_entry_lc``             Row picker takes an entry of the latency class
+``stk_sched``        ``c_row_entry_aged``           Row picker takes an age-capped entry, no latency-class candidate
+``stk_sched``        ``c_row_entry_oldest``         Row picker takes the oldest entry, no latency-class or age-capped candidate
+``stk_sched_row``    ``c_row_urgent_refresh``       Row picker chooses an urgent refresh command
+``stk_sched_row``    ``c_row_refresh``              Row picker chooses a refresh command that is not urgent
+``stk_sched_row``    ``c_row_entry_act``            Row picker chooses ACT for an entry
+``stk_sched_row``    ``c_row_entry_pre``            Row picker chooses PRE for an entry (conflict)
+``stk_sched_row``    ``c_row_idle_close``           Row picker chooses PRE of an idle row (IDLE_CLOSE)
+``stk_sched_row``    ``c_row_prea_issued``          PREA issued
+``stk_sched_policy`` ``c_batch_start_high``         Write mode entered with writes at WR_BATCH.HIGH
+``stk_sched_policy`` ``c_batch_start_no_read``      Write mode entered with no read pending
+``stk_sched_policy`` ``c_batch_start_aged``         Write mode entered for an age-capped write
+``stk_sched_policy`` ``c_batch_end_empty``          Write mode left with no write pending
+``stk_sched_policy`` ``c_batch_end_low``            Write mode left at WR_BATCH.LOW after MIN_BATCH
+``stk_sched_policy`` ``c_batch_end_lc_wait``        Write mode ended by a latency-class read past LC_WAIT
+``stk_sched_policy`` ``c_act_held_for_lc``          ACTs held for a latency-class miss
+``stk_rmw``          ``c_scrub_write_back``         Scrub writes back a corrected line
+``stk_rmw``          ``c_scrub_skip``               Scrub read needs no write-back
+``stk_rmw``          ``c_rmw_good_line``            Partial write merged over a good line
+``stk_rmw``          ``c_rmw_poisoned_line``        Partial write merged over a poisoned line
+``stk_poison_rec``   ``c_record_write_insert``      Poisoned write entered in the poison record
+``stk_poison_rec``   ``c_record_write_remove``      Good write issued, its line leaves the record
+``stk_poison_rec``   ``c_record_scrub_insert``      Scrub result entered in the poison record
+``stk_poison_rec``   ``c_record_read_hit``          Read returned on a line held in the record
+``stk_poison_rec``   ``c_record_overflow``          Insert lost because the record is full
+``stk_elog``         ``c_elog_stored``              Error log entry stored
+``stk_elog``         ``c_elog_drop``                Error log event dropped (log full)
+``stk_elog``         ``c_elog_full_pop``            Full error log read
+``stk_elog``         ``c_elog_drops_clear``         ELOG_DROPS cleared
+``stk_poison_rec``   ``c_ecc_clean``                Host read decoded clean
+``stk_poison_rec``   ``c_ecc_corrected``            Host read corrected
+``stk_poison_rec``   ``c_ecc_corrected_erasures``   Host read corrected with erased lanes
+``stk_poison_rec``   ``c_ecc_uncorrectable``        Host read uncorrectable
+``stk_poison_rec``   ``c_ecc_poison``               Host read of a stored poisoned line
+``stk_poison_rec``   ``c_ecc_read_valid_missing``   Read data missing (read-valid dropped)
+``stk_poison_rec``   ``c_ecc_scrub_result``         Scrub read decoded
+``stk_init``         ``c_init_done``                Bring-up done
+``stk_init``         ``c_init_train_error``         Training answered with an error
+``stk_init``         ``c_init_train_timeout``       Training time-out
+``stk_port_axi``     ``c_bresp_okay``               BRESP OKAY
+``stk_port_axi``     ``c_bresp_decerr``             BRESP DECERR
+``stk_port_axi``     ``c_rresp_okay``               RRESP OKAY
+``stk_port_axi``     ``c_rresp_slverr``             RRESP SLVERR
+``stk_port_axi``     ``c_rresp_decerr``             RRESP DECERR
+``stk_port_nat``     ``c_nat_read_ok``              Read answered NAT_OK
+``stk_port_nat``     ``c_nat_read_poison``          Read answered NAT_POISON
+``stk_port_nat``     ``c_nat_read_decerr``          Read answered NAT_DECERR
+``stk_port_nat``     ``c_nat_write_ok``             Write answered NAT_OK
+``stk_port_nat``     ``c_nat_write_decerr``         Write answered NAT_DECERR
+==================== ============================== ===========================================================================
+
+EXOKAY and a BRESP of SLVERR have no point, because the ports never return
+them.
+
+8.5 Verdict
+-----------
+
+The target fails when a tool, file or data file is missing, when any run
+fails other than those of the known-failure lists, when a line of the data
+cannot be parsed, or when the figures miss. A total under 90 % or a missed
+cover point prints a ``FAIL`` line, or ``FAIL-but-known`` when its name
+(``lines``, ``branches`` or the point's name) is in ``COVERAGE_KNOWN_MISS``
+(dv/cov/unit.mk), and only misses so listed let the target pass. Each name
+in that list stands in the known issues.
+
+8.6 Results
+-----------
+
+The figures below were measured on the RTL of the last commit, with
+``COV_RTL_ROOT`` pointing at an export of it, and the testbenches of the
+working tree. They merge 41 ``stk_axi`` runs and 13 ``stk_nat`` runs. The
+four known-failure runs (``p3_pre_rowhit`` and ``random_util`` of
+``stk_axi``, ``fair_share`` and ``fair_share_short`` of ``stk_nat``) wrote no
+data in that measurement, because it was made before ``stk_cov_keep`` was
+added, and ``fair_share`` also ran into its 1,800-second time-out. The target
+itself therefore failed on the missing data, and the figures come from the
+same report script run on the merged data of the other runs.
+
+That measurement was also made before the cover points were split into one
+file per checker. A later ``stk_axi`` build of the present files gave, for
+``smoke``, the same 2,369 RTL points and the same 61 cover points, and a run
+stopped by its cycle limit under that build exited with status 1 and wrote
+its data. The ``stk_nat`` build of the present files was not made. The row
+levels of ``stk_cov_sched.sv`` were then rewritten to take the level from the
+granted entry's own latency-class and age-cap bits, and that version was only
+linted with both tops.
+
+The coverage of each unit folder is listed below.
+
+========== =========== ======== ============== ========
+Unit       Lines       Lines    Branches       Branches
+           hit / all   %        hit / all      %
+========== =========== ======== ============== ========
+amap       56 / 56     100.0    24 / 24        100.0
+bank       470 / 470   100.0    85 / 85        100.0
+chan       85 / 88     96.6     51 / 54        94.4
+common     22 / 22     100.0    25 / 25        100.0
+core       41 / 41     100.0    30 / 30        100.0
+ecc        168 / 168   100.0    36 / 36        100.0
+init       35 / 39     89.7     21 / 25        84.0
+port       268 / 268   100.0    286 / 288      99.3
+qos        70 / 70     100.0    39 / 39        100.0
+ref        107 / 117   91.5     79 / 84        94.0
+regs       533 / 548   97.3     334 / 351      95.2
+rmw        29 / 29     100.0    39 / 39        100.0
+sched      363 / 363   100.0    166 / 168      98.8
+scrub      53 / 57     93.0     39 / 45        86.7
+Total      2300 / 2336 98.5     1254 / 1293    97.0
+========== =========== ======== ============== ========
+
+Sixty-three of the 66 cover points were hit. The three missed points are
+listed below and stand in ``COVERAGE_KNOWN_MISS``.
+
+========================= ================================================================
+Point                     Reason
+========================= ================================================================
+``c_record_overflow``     Needs more poisoned lines than the poison record holds, and no
+                          run of the CI lists fills it.
+``c_record_scrub_insert`` Needs a scrub read of a poisoned or uncorrectable line.
+                          ``poison_record`` scrubs one, but it is a pending run outside
+                          the CI lists and was not run here.
+``c_row_entry_pre``       No run made the row picker choose PRE for a queued entry, and
+                          the PRE arm of its entry choice (stk_sched_row.sv) was never
+                          taken. The cause has not been analysed.
+========================= ================================================================
+
+The target took 58.6 minutes of wall time in that measurement, of which
+about 17 minutes went to the ``stk_nat`` build (the ``stk_axi`` build, run
+before, took 16.6 minutes) and 42 minutes to the runs. The machine was shared
+with other builds at a load of 20 to 28 on eight cores, so these times are
+not those of an idle machine, and the 15-minute aim was not checked.
+
+9 Formal proofs
+===============
+
+``make formal`` runs ``formal-sched``, which runs the tasks ``prove`` and
+``cover`` of dv/sched/stk_sched.sby. The bounded-wait tasks ``live`` and
+``live_k`` run only by ``make formal-sched-live``, because neither has ended
+with a proof within the time of ``make formal`` (section 9.3). ``make
+formal`` takes about one minute. Every property of the bounded-wait harness
+is also a concurrent assertion that Verilator checks in ``make test-sched``
+(section 9.5). The tasks are listed below.
+
+========== =================== ============================== =================== ================================
+Task       Harness             Size                           Engine              Result at this revision
+========== =================== ============================== =================== ================================
+``prove``  stk_sched_fv        4 entries, 2 old-data slots,   abc pdr, unbounded  Proved
+                               2 response credits
+``cover``  stk_sched_fv        as ``prove``                   smtbmc, depth 16    Every cover point reached
+``live``   stk_sched_live_fv   2 entries, 1 old-data slot,    abc pdr, unbounded  Not decided (section 9.3)
+                               1 response credit
+``live_k`` stk_sched_live_fv   as ``live``                    smtbmc, k = 28      Not decided (section 9.3)
+========== =================== ============================== =================== ================================
+
+9.1 Bounded-wait harness
+------------------------
+
+dv/sched/formal/stk_sched_live_fv.sv drives the scheduler with free requests
+and checks that every entry issues its final command, or is skipped, within
+the bound W of the channel scheduler datasheet (section 8.4) after its
+enqueue. A counter per entry starts at the enqueue and counts every cycle in
+which the entry is pending, and ``a_bounded_wait`` asserts that it never
+exceeds W. The problem is reduced to the smallest configuration in which
+requests still collide, and the environment meets the conditions of the
+bound. The choices are listed below.
+
+========================== ==================================================================
+Item                       Setting
+========================== ==================================================================
+Queue                      2 entries (``live``, ``live_k``), 1 old-data slot, 1 response credit
+Addresses                  Banks 0 and 1 of bank group 0, rows 0 and 1, columns 0 and 1, so
+                           entries meet on a line, on a row and on a bank
+Requests                   Free in every cycle: read, write, RMW or scrub, latency class or not
+Timing                     Every command ready in every cycle (G = R = D = 0), T_FAW 8 (F = 2)
+Bank state                 Follows the issued ACT, PRE, PREA, RDA and WRA. ``a_model_row_bank``
+                           and ``a_model_col_bank`` prove that no command reaches another bank
+                           or row.
+Refresh, hold, power       None. ``enable_i`` high, ``hold_i`` low, ``idle_close_i`` 0
+Response credit            Returned in the cycle after its read
+Old line, write-buffer     Returned within 2 cycles of being owed, once, only for an RMW whose
+line                       read has issued (old line) or an entry whose write has issued (line),
+                           and a skip only for a scrub
+Policy                     AGE_CAP_LC 2, AGE_CAP_RD 4, AGE_CAP_WR 6, LC_WAIT 3, LC_PASS_MAX 1,
+                           WR_BATCH 3, 1, 2, ``rl_i`` 2
+Bound                      S = (1 + 1)(0 + 1) + 0 + 0 + 2 + (2 + 2 + 1) + 3 = 12 cycles,
+                           W = 6 + 3 + 2 · 12 = 33 cycles
+========================== ==================================================================
+
+The environment rules are assumptions in the proof and assertions
+(``a_env_legal``) in simulation. The harness assumes nothing about the
+scheduler's own state.
+
+9.2 Strengthening invariants
+----------------------------
+
+The harness proves, together with the bounded wait, the invariants below.
+They tie the scheduler's state to the harness's own record of each entry and
+to the wait counters, so that an induction step cannot start from a state
+that no run reaches. None of them is assumed.
+
+================================= ===========================================================
+Invariants                        Statement
+================================= ===========================================================
+``h_pend``, ``h_alloc``,          Pending and allocated bits, kind, scrub flag and phase of
+``h_pend_held``, ``h_kind``,      every entry equal the harness's record
+``h_phase``, ``h_rmw_flags``,
+``h_written``
+``h_fields``, ``h_stage``         Entry and staged fields lie in the modelled banks, rows and
+                                  columns and match the entry
+``h_age``, ``h_aged``             The age counter of a pending entry equals its wait counter,
+                                  and the age-capped bit is set exactly past the cap
+``h_age_order``, ``h_age_upper``  The age matrix orders pending entries as their wait counters
+                                  do, and holds zero at and below its diagonal
+``h_settled``, ``h_dep_exact``,   An entry is settled except in its staging cycle, its
+``h_dep_unsettled``,              dependency vector is exactly the older pending entries of its
+``h_dep_issued``                  line, and an RMW that has read has no dependency
+``h_hit``                         The row-hit bit of a settled entry matches the bank state
+``h_credit``                      Response credits plus reads owed a credit equal the credits
+``h_slot_busy``,                  An old-data slot is busy exactly when one RMW that has read
+``h_slot_single``,                holds it
+``h_slot_range``
+``h_resv_onehot``,                The reservation names one entry, which is past its cap, holds
+``h_resv_self``, ``h_resv_aged``, its bank, and marks exactly the younger pending entries
+``h_resv_bank``,
+``h_resv_younger``
+``h_pass_ok``, ``h_window``,      Registered pass limit, activate-window mask, urgent mask and
+``h_no_urgent``,                  registered row command are in range
+``h_row_choice``
+``h_enq_free``, ``h_owed``        The offered entry is free, and the environment's delay
+                                  counters run only for events still owed
+================================= ===========================================================
+
+9.3 Bounded-wait results
+------------------------
+
+The bounded wait is not proved at this revision, at any queue depth. The
+runs below used the committed scheduler with the change of section 9.4.
+
+=========================================== =====================================================
+Run                                         Result
+=========================================== =====================================================
+``live``, abc pdr, 2 entries                After 25 minutes every invariant of section 9.2
+                                            except ``h_age`` was proved. ``h_age`` and
+                                            ``a_bounded_wait`` were still open, with no
+                                            counterexample.
+``live_k``, k-induction, 2 entries, k = 22  Base case passed to depth 22. The induction step
+                                            failed after 4.5 minutes.
+``live_k``, k-induction, 2 entries, k = 28  Base case passed to depth 28. The induction step
+                                            failed after 9.3 minutes.
+=========================================== =====================================================
+
+Both induction failures start from a state in which one of the two entries
+has already waited more than 20 cycles (24 and 21 cycles). That entry is
+served and enqueued again, once or twice, before the other entry issues its
+final command, and the other entry's wait passes 33 cycles. Random
+simulation at two entries (section 9.5, and 1.6 million cycles on 16 seeds)
+never showed a wait above 18 cycles, so those start states are most likely
+unreachable, but the invariants of section 9.2 do not exclude them. The
+induction needs a depth above the longest remaining service time from any
+state that satisfies the invariants, and each step takes longer with the
+depth. A proof within the time of ``make formal`` needs invariants that bound
+the remaining service of an entry by the reservation state (for example a
+count of the cycles since the reservation started), which are not written.
+The bound is checked in simulation by ``test-sched-live`` (section 9.5) and,
+in its oldest-entry form, by the ``bounded`` phase of ``test-sched``.
+
+9.4 Old-data slot livelock
+--------------------------
+
+The bounded-wait harness found a run in which two RMW entries trade a bank
+for ever. It needs one bank, two rows and every old-data slot held. One RMW
+entry has read its old line and holds the slot, and the reservation of a
+latency-class RMW to the other row of the bank closed its row while it waited
+for the line. Its write now needs its row. The latency-class RMW waits for a
+slot. It wins every ACT, because the row picker serves the latency class
+first, but it cannot issue its read, so it does not keep the row, and the
+slot holder precharges the bank and asks for an ACT again. No column command
+issues.
+
+The case is dv/sched/formal/tb_sched_slot_livelock.sv, at three entries and
+one old-data slot, with the environment of section 9.1. The requests are
+listed below, all to bank 1. Old lines return in the cycle after their read
+is seen, and write-buffer lines are freed at once.
+
+===== ======================================== ======
+Cycle Request                                  Entry
+===== ======================================== ======
+1     Read, row 0, column 1                    0
+2     Latency-class RMW, row 1, column 0       1
+3     RMW, row 0, column 0                     2
+7     Latency-class RMW, row 1, column 1       0
+===== ======================================== ======
+
+Expected: every request issues its final command within W = 45 cycles and
+the queue is empty after 200 cycles. Seen with the scheduler before the
+change: entries 0 and 2 read in cycles 5 and 6, and from cycle 8 the bank
+alternates between a PRE and an ACT of row 1 every two cycles with no column
+command, until ``a_bounded_wait`` fails for entry 1 about 50 cycles after
+reset. ``+verbose`` prints the commands.
+
+The change is in the row candidates of ``stk_sched_cand``: an RMW read asks
+for no ACT or PRE while no old-data slot is free. The slot holder then opens
+its row, writes and frees the slot. With the change the case passes.
+
+9.5 Simulation of the formal properties
+---------------------------------------
+
+``test-sched-live`` is a prerequisite of ``make test-sched``. It runs the
+slot case of section 9.4 and dv/sched/formal/tb_sched_live.sv, which drives
+stk_sched_live_fv with random requests that follow the environment rules, in
+alternating 2,000-cycle periods of 95 % and 40 % request rate. It runs at two
+entries (the size of the proof) and at three, each with one old-data slot and
+one credit, for 50,000 cycles on seeds 1, 2 and 3. Every property of sections
+9.1 and 9.2 is a concurrent assertion checked in every cycle, and a run fails
+with fewer than 1,000 final commands. The results at this revision are listed
+below.
+
+======= ============================= ============== =====
+Entries Final commands per run        Longest wait   W
+======= ============================= ============== =====
+2       About 10,900                  16 cycles      33
+3       About 14,800 to 15,000        22 to 24       45
+======= ============================= ============== =====
+
+Before the change of section 9.4, every seed at three entries failed
+``a_bounded_wait``. The properties of stk_sched_fv run in simulation as the
+scheduler's own assertions (a_col_no_dependency, a_dep_complete,
+a_col_pending, a_enq_entry_free).
