@@ -153,16 +153,6 @@ below with its best figure and the make target that measured it.
        scheduler modules, so no figure was produced. The units are timed
        alone (README).
        stk_port_axi has not been synthesized since its per-tenant queues.
-   * - 360 MHz, 64-entry scheduler with the timing checker
-     - -140.6 ps worst setup, +266.9 ps register to register,
-       174,714 cells (``make synth SYN_TOP=stk_sched_syn
-       SYN_F=dv/sched/syn/stk_sched_syn.f SYNTH_HIERARCHICAL=1``)
-     - Two attempts: the first gave -728.1 ps on a serial activate-window
-       count, which now has its own register stage. The remaining failing
-       path is harness input to output (``enable_i`` to ``col_cmd_o``)
-       under the 30 % port budgets of the SDC. The row select, which filters
-       by level before its age pick, holds the worst register-to-register
-       path. The 16-entry harness meets (+144.9 ps).
    * - Random 2:1 traffic at 60 % of the data bus
      - 59.4 % lowest channel, 59.9 % mean (``make test-top``, ``random_util``)
      - See section 1.
@@ -185,8 +175,9 @@ below with its best figure and the make target that measured it.
        ``poison_record``, and no run makes the row picker choose a PRE for a
        queued entry.
    * - CI time of ten minutes for lint, elab and test
-     - 22 minutes for lint, elab, formal and test together, 31 minutes with
-       mutants (``.ci/run`` on a clean clone, 8 cores)
+     - 46 minutes for lint, elab, formal, test and mutants together
+       (``.ci/run`` on a clean clone, 8 cores, sharing the machine with three
+       synthesis runs), 31 minutes at the previous revision on an idle machine
      - The decoders make large C++ models, and both top-level testbenches and
        several unit testbenches build them.
 

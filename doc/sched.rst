@@ -609,7 +609,8 @@ The runs are listed below. Slack is before placement, setup at WC and hold at
 BC. Each ran on a copy of the tree taken when it started. Every run predates
 the row levels of section 7.2 and the RMW-read rule of section 7.3. The row
 select of these runs masked its request vector by level ahead of an age
-select. No run of the present design has been made.
+select. The present design was synthesized inside the channel instead, with
+the channel's own ports (last paragraph of this section).
 
 ======================= ======= ========== ============ ========== ========== =========
 Top                     Entries Cells      Area (um^2)  Setup (ps) Reg to reg Hold (ps)
@@ -653,6 +654,20 @@ registered state and the pass limit and the window count are registered.
 
 The commands are ``make synth SYN_TOP=stk_sched_syn_small SYN_F=dv/sched/syn/stk_sched_syn.f BUILD=build/sched``
 and, for 64 entries, ``make synth SYN_TOP=stk_sched_syn SYN_F=dv/sched/syn/stk_sched_syn.f BUILD=build/sched SYNTH_HIERARCHICAL=1``.
+
+The present design, with both rank matrices and the RMW-read rule, was
+synthesized in the whole channel by ``make synth SYN_TOP=stk_chan
+SYN_F=rtl/chan/stk_chan.f SYNTH_HIERARCHICAL=1``: 346,989 cells and
+48,233 um^2 for the channel, worst setup slack +23.7 ps and worst
+register-to-register slack +415.9 ps. The worst path runs from the channel
+control input through the issue path into the precharge timers of
+``stk_bank``, and the worst endpoint of the scheduler is the row command
+register (+70.1 ps). The channel run before it, with the earlier row select,
+gave −106.1 ps on a path from the same input to the row command register
+(+273.3 ps register to register). A first channel run gave −663.3 ps on a
+path from the column pick through the RMW idle flag and the power-state
+machine into the bank timers; the idle flag no longer counts the write issued
+in the cycle, which is covered by the scheduler's own idle flag.
 
 13 Verification
 ===============

@@ -52,8 +52,7 @@ verification plan (doc/verification.rst).
 | APB registers with PSLVERR checks, interrupts, ECC and PHY error counters, per-tenant line counters and 16-bin read-latency histograms with snapshot and clear, C header (rtl/regs/stk_hbmc_regs.h) | stk_regs |
 | RAM wrappers that map arrays above 4,096 bits to the ASAP7 register-file macros in synthesis | stk_ram_1r1w, stk_ram_tiles |
 
-Not yet built: `make coverage`, `make pnr` and the gate-level check of the
-netlist. doc/known_issues.rst lists these, every open fault and every missed
+Not yet built: `make pnr` and the gate-level check of the netlist. doc/known_issues.rst lists these, every open fault and every missed
 target.
 
 ## Layout
@@ -79,10 +78,12 @@ OpenROAD flow with ASAP7 in `$FLOW_HOME`.
 | `make test` | Every unit test and the top-level tests on fixed seeds |
 | `make test-long` | More seeds and the 200,000-cycle share runs |
 | `make test-top-pending` | Top-level runs that wait on a listed issue, with the tenant counter check |
-| `make formal` | SymbiYosys proofs (the bounded-wait task runs alone by `make formal-sched-live`, see the known issues) |
-| `make mutants` | The deliberate one-line faults of dv/mutants/mutants.tsv, each against its test |
+| `make formal` | SymbiYosys proofs (the bounded-wait tasks run alone by `make formal-sched-live`, see the known issues) |
+| `make mutants` | The deliberate one-line faults of dv/mutants/mutants.tsv, each against its test, and the equivalence proofs of `make mutants-equiv` |
+| `make coverage` | Line, branch and cover-point coverage of both top-level testbenches, outside CI |
 | `make model` | Murphi models of the ordering protocol, outside CI |
 | `make synth SYN_TOP=<module> SYN_F=<list>` | ASAP7 synthesis and pre-placement timing of one unit |
+| `make synth-block SYN_TOP=stk_axi` (or `stk_nat`) | The whole block: one stk_chan netlist linked four times into the rest, timed together |
 
 ## Measured results
 
@@ -96,16 +97,15 @@ at the slow ASAP7 corner before placement.
 | Streaming-read data-bus utilization, lowest channel | 85 % | 93.7 % | `make test-top` (r10_stream) |
 | Shares of four saturating tenants at quanta 4:3:2:1 over 200,000 cycles, at the data bus | within 5 % | 40.00 / 30.00 / 20.00 / 10.00 % | `make test-top-long` (fair_share) |
 | Latency-class p99 read latency, idle against three row-thrashing writers | rise of at most 20 % | 82 to 91 cycles, 11.0 % | `make test-top` (lc_isolation) |
-| Random 64-byte 2:1 read/write traffic, lowest channel | 60 % | 57.2 %, missed | `make test-top` (random_util) |
-| stk_nat shares at quanta 4:3:2:1, reads only | within 5 % | 39.70 / 30.07 / 20.10 / 10.13 % | `make test-top-nat-long` (fair_share_read) |
-| stk_nat shares at quanta 4:3:2:1, half writes | within 5 % | 35.17 / 30.41 / 22.22 / 12.20 %, missed | `make test-top-nat` (fair_share_short) |
+| Random 64-byte 2:1 read/write traffic, lowest channel | 60 % | 59.4 % (mean 59.9 %), missed | `make test-top` (random_util) |
+| stk_nat shares at quanta 4:3:2:1, reads only, 20,000 cycles | within 5 % | 39.82 / 29.85 / 20.06 / 10.27 % | `make test-top-nat` (fair_share_read_short) |
+| stk_nat shares at quanta 4:3:2:1, half writes, 20,000 cycles | within 5 % | 39.66 / 29.96 / 20.25 / 10.13 % | `make test-top-nat` (fair_share_short) |
 | stk_ecc_dec: cells, worst setup slack at 2.78 ns | 0 ps or more | 120,968 cells, +1,047 ps | `make synth SYN_TOP=stk_ecc_dec` |
 | stk_ecc_enc: cells, worst setup slack | 0 ps or more | 9,271 cells, +1,368 ps | `make synth SYN_TOP=stk_ecc_enc` |
 | stk_bank: cells, worst setup slack | 0 ps or more | 29,976 cells, +1,056 ps | `make synth SYN_TOP=stk_bank SYN_F=rtl/bank/stk_bank.f` |
 | stk_regs: cells, worst setup slack | 0 ps or more | 99,880 cells, +177.8 ps | `make synth SYN_TOP=stk_regs SYN_F=rtl/regs/stk_regs.f` |
-| stk_qos at four ports: cells, worst setup slack | 0 ps or more | 9,097 cells, +64.4 ps | `make synth SYN_TOP=stk_qos SYN_F=rtl/qos/stk_qos.f` |
-| stk_sched with stk_bank at 16 entries | 0 ps or more | 49,276 cells, +144.9 ps | `make synth SYN_TOP=stk_sched_syn_small SYN_F=dv/sched/syn/stk_sched_syn.f` |
-| stk_sched with stk_bank at 64 entries | 0 ps or more | 174,714 cells, -140.6 ps (register to register +266.9 ps), missed | `make synth SYN_TOP=stk_sched_syn SYN_F=dv/sched/syn/stk_sched_syn.f SYNTH_HIERARCHICAL=1` |
+| stk_qos at eight ports (stk_nat) | 0 ps or more | -10.5 ps port to port, +1,631 ps register to register, missed | `make synth SYN_TOP=stk_qos SYN_F=rtl/qos/stk_qos.f VERILOG_TOP_PARAMS="CFG stk_pkg::STK_CFG_NAT"` |
+| stk_chan with the 64-entry scheduler, timing checker, refresh, RMW and decoder | 0 ps or more | 346,989 cells, 48,233 um^2, +23.7 ps (register to register +415.9 ps) | `make synth SYN_TOP=stk_chan SYN_F=rtl/chan/stk_chan.f SYNTH_HIERARCHICAL=1` |
 
 Not yet measured: timing of the whole block, stk_port_axi since its per-tenant
 queues, and coverage. The synthesis of stk_qos was run with its inputs given
