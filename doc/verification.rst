@@ -867,26 +867,10 @@ in that list stands in the known issues.
 8.6 Results
 -----------
 
-The figures below were measured on the RTL of the last commit, with
-``COV_RTL_ROOT`` pointing at an export of it, and the testbenches of the
-working tree. They merge 41 ``stk_axi`` runs and 13 ``stk_nat`` runs. The
-four known-failure runs (``p3_pre_rowhit`` and ``random_util`` of
-``stk_axi``, ``fair_share`` and ``fair_share_short`` of ``stk_nat``) wrote no
-data in that measurement, because it was made before ``stk_cov_keep`` was
-added, and ``fair_share`` also ran into its 1,800-second time-out. The target
-itself therefore failed on the missing data, and the figures come from the
-same report script run on the merged data of the other runs.
-
-That measurement was also made before the cover points were split into one
-file per checker. A later ``stk_axi`` build of the present files gave, for
-``smoke``, the same 2,369 RTL points and the same 61 cover points, and a run
-stopped by its cycle limit under that build exited with status 1 and wrote
-its data. The ``stk_nat`` build of the present files was not made. The row
-levels of ``stk_cov_sched.sv`` were then rewritten to take the level from the
-granted entry's own latency-class and age-cap bits, and that version was only
-linted with both tops.
-
-The coverage of each unit folder is listed below.
+The figures below were measured by ``make coverage`` on a clean export of the
+present revision. The target passed, merging 45 ``stk_axi`` runs and 14
+``stk_nat`` runs, the known-failure run ``random_util`` included, in 11
+minutes on 8 cores. The coverage of each unit folder is listed below.
 
 ========== =========== ======== ============== ========
 Unit       Lines       Lines    Branches       Branches
@@ -899,17 +883,17 @@ common     22 / 22     100.0    25 / 25        100.0
 core       41 / 41     100.0    30 / 30        100.0
 ecc        168 / 168   100.0    36 / 36        100.0
 init       35 / 39     89.7     21 / 25        84.0
-port       268 / 268   100.0    286 / 288      99.3
-qos        70 / 70     100.0    39 / 39        100.0
-ref        107 / 117   91.5     79 / 84        94.0
-regs       533 / 548   97.3     334 / 351      95.2
+port       260 / 260   100.0    284 / 288      98.6
+qos        78 / 78     100.0    47 / 47        100.0
+ref        107 / 117   91.5     77 / 84        91.7
+regs       535 / 548   97.6     336 / 351      95.7
 rmw        29 / 29     100.0    39 / 39        100.0
-sched      363 / 363   100.0    166 / 168      98.8
+sched      364 / 364   100.0    166 / 167      99.4
 scrub      53 / 57     93.0     39 / 45        86.7
-Total      2300 / 2336 98.5     1254 / 1293    97.0
+Total      2303 / 2337 98.5     1260 / 1300    96.9
 ========== =========== ======== ============== ========
 
-Sixty-three of the 66 cover points were hit. The three missed points are
+Sixty-four of the 66 cover points were hit. The two missed points are
 listed below and stand in ``COVERAGE_KNOWN_MISS``.
 
 ========================= ================================================================
@@ -919,17 +903,8 @@ Point                     Reason
                           run of the CI lists fills it.
 ``c_record_scrub_insert`` Needs a scrub read of a poisoned or uncorrectable line.
                           ``poison_record`` scrubs one, but it is a pending run outside
-                          the CI lists and was not run here.
-``c_row_entry_pre``       No run made the row picker choose PRE for a queued entry, and
-                          the PRE arm of its entry choice (stk_sched_row.sv) was never
-                          taken. The cause has not been analysed.
+                          the CI lists.
 ========================= ================================================================
-
-The target took 58.6 minutes of wall time in that measurement, of which
-about 17 minutes went to the ``stk_nat`` build (the ``stk_axi`` build, run
-before, took 16.6 minutes) and 42 minutes to the runs. The machine was shared
-with other builds at a load of 20 to 28 on eight cores, so these times are
-not those of an idle machine, and the 15-minute aim was not checked.
 
 9 Formal proofs
 ===============

@@ -66,7 +66,7 @@ target.
 
 ## Use
 
-The test command is `make lint elab test formal mutants`. The tools are Verilator 5.052,
+The test command is `make lint elab test formal mutants` followed by `make coverage`. The tools are Verilator 5.052,
 Yosys with read_slang, slang, Python 3 with galois and reedsolo, and for
 `make model` rumur, for `make formal` SymbiYosys, and for `make synth` the
 OpenROAD flow with ASAP7 in `$FLOW_HOME`.
@@ -80,7 +80,7 @@ OpenROAD flow with ASAP7 in `$FLOW_HOME`.
 | `make test-top-pending` | Top-level runs that wait on a listed issue, with the tenant counter check |
 | `make formal` | SymbiYosys proofs (the bounded-wait tasks run alone by `make formal-sched-live`, see the known issues) |
 | `make mutants` | The deliberate one-line faults of dv/mutants/mutants.tsv, each against its test, and the equivalence proofs of `make mutants-equiv` |
-| `make coverage` | Line, branch and cover-point coverage of both top-level testbenches, outside CI |
+| `make coverage` | Line, branch and cover-point coverage of both top-level testbenches |
 | `make model` | Murphi models of the ordering protocol, outside CI |
 | `make synth SYN_TOP=<module> SYN_F=<list>` | ASAP7 synthesis and pre-placement timing of one unit |
 | `make synth-block SYN_TOP=stk_axi` (or `stk_nat`) | The whole block: one stk_chan netlist linked four times into the rest, timed together |
@@ -99,6 +99,7 @@ at the slow ASAP7 corner before placement.
 | Latency-class p99 read latency, idle against three row-thrashing writers | rise of at most 20 % | 82 to 91 cycles, 11.0 % | `make test-top` (lc_isolation) |
 | Random 64-byte 2:1 read/write traffic, lowest channel | 60 % | 59.4 % (mean 59.9 %), missed | `make test-top` (random_util) |
 | stk_nat shares at quanta 4:3:2:1, reads only, 20,000 cycles | within 5 % | 39.82 / 29.85 / 20.06 / 10.27 % | `make test-top-nat` (fair_share_read_short) |
+| stk_nat shares at quanta 4:3:2:1, half writes, over 200,000 cycles | within 5 % | 40.03 / 29.85 / 19.97 / 10.15 % | `make test-top-nat-long` (fair_share) |
 | stk_nat shares at quanta 4:3:2:1, half writes, 20,000 cycles | within 5 % | 39.66 / 29.96 / 20.25 / 10.13 % | `make test-top-nat` (fair_share_short) |
 | stk_ecc_dec: cells, worst setup slack at 2.78 ns | 0 ps or more | 120,968 cells, +1,047 ps | `make synth SYN_TOP=stk_ecc_dec` |
 | stk_ecc_enc: cells, worst setup slack | 0 ps or more | 9,271 cells, +1,368 ps | `make synth SYN_TOP=stk_ecc_enc` |
