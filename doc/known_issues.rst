@@ -145,14 +145,23 @@ below with its best figure and the make target that measured it.
      - Best figure
      - Reason
    * - 360 MHz at the slow ASAP7 corner, whole design
-     - Not measured
-     - A hierarchical synthesis of the whole stk_axi (``make synth
-       SYN_TOP=stk_axi SYNTH_HIERARCHICAL=1``) of the revision before the
-       tenant, power and scrub changes, with the RAMs on register-file macros,
-       was stopped by its 170-minute limit while ABC still mapped the
-       scheduler modules, so no figure was produced. The units are timed
-       alone (README).
-       stk_port_axi has not been synthesized since its per-tenant queues.
+     - -526.9 ps worst setup before placement, 2,733,245 cells,
+       387,209 um^2 (``make synth-block SYN_TOP=stk_axi``)
+     - Second attempt. The first, a single hierarchical run of the whole
+       stk_axi, was stopped by its 170-minute limit with no figure. This one
+       synthesizes stk_chan once (+23.7 ps alone) and the rest with the
+       channels emptied, and times the linked block. The ten worst paths all
+       start at bit 194 of the timing register output of stk_regs, whose one
+       inverter drives 453 inputs of the bank timers in four channels
+       across the hierarchy, and end at the precharge timers of channel 0
+       (1.9 ns of the path is that unbuffered net). Every other unit meets
+       inside the block (stk_regs +89.3 ps, ports +383.4 ps or more). The
+       fix is a per-channel register stage on the committed timing set, or
+       the buffering that placement adds; neither was run. The rest of the
+       block was synthesized before the side-payload change of stk_amap and
+       the carried-deficit change of stk_qos.
+       stk_nat was synthesized the same way (3,154,030 cells, 453,178 um^2
+       with four channels) but its block timing was not run.
    * - Random 2:1 traffic at 60 % of the data bus
      - 59.4 % lowest channel, 59.9 % mean (``make test-top``, ``random_util``)
      - See section 1.

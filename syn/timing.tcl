@@ -11,6 +11,13 @@ load_design $::env(SYN_NETLIST) 1_synth.sdc
 # report. Reset recovery and removal are timed after placement instead.
 set_false_path -from [get_ports rst_ni]
 
+# Likewise the output of the block's reset synchronizer, which drives every
+# register of the block before placement buffers it
+set reset_sync [get_cells -quiet -hierarchical *rst_sync*sync_q*]
+if { [llength $reset_sync] > 0 } {
+  set_false_path -from $reset_sync
+}
+
 # ---- Worst slack per corner --------------------------------------------------
 
 proc worst_slack { corner delay } {

@@ -106,9 +106,17 @@ at the slow ASAP7 corner before placement.
 | stk_bank: cells, worst setup slack | 0 ps or more | 29,976 cells, +1,056 ps | `make synth SYN_TOP=stk_bank SYN_F=rtl/bank/stk_bank.f` |
 | stk_regs: cells, worst setup slack | 0 ps or more | 99,880 cells, +177.8 ps | `make synth SYN_TOP=stk_regs SYN_F=rtl/regs/stk_regs.f` |
 | stk_qos at eight ports (stk_nat) | 0 ps or more | -10.5 ps port to port, +1,631 ps register to register, missed | `make synth SYN_TOP=stk_qos SYN_F=rtl/qos/stk_qos.f VERILOG_TOP_PARAMS="CFG stk_pkg::STK_CFG_NAT"` |
+| Whole stk_axi (four channels, four ports, RAMs on register-file macros) | 0 ps or more | 2,733,245 cells, 387,209 um^2, -526.9 ps, missed | `make synth-block SYN_TOP=stk_axi` |
 | stk_chan with the 64-entry scheduler, timing checker, refresh, RMW and decoder | 0 ps or more | 346,989 cells, 48,233 um^2, +23.7 ps (register to register +415.9 ps) | `make synth SYN_TOP=stk_chan SYN_F=rtl/chan/stk_chan.f SYNTH_HIERARCHICAL=1` |
 
-Not yet measured: timing of the whole block, stk_port_axi since its per-tenant
-queues, and coverage. The synthesis of stk_qos was run with its inputs given
-30 % of the period as port delay, although they come from registers in the
-block. doc/known_issues.rst lists these with the open faults.
+The whole-block figure links one stk_chan netlist of this revision four times
+into the rest of the block, which was synthesized before the side-payload
+change of stk_amap and the carried-deficit change of stk_qos. Its worst paths
+start at one timing register of stk_regs, whose inverter drives 453 bank-timer
+inputs of the four channels across the hierarchy, unbuffered before
+placement. Every unit but the channels meets inside the block (stk_regs
++89.3 ps, the ports +383 ps or more). stk_nat was synthesized the same way
+(3,154,030 cells), and its block timing has not been run. The synthesis of
+stk_qos alone was run with its inputs given 30 % of the period as port delay,
+although they come from registers in the block. doc/known_issues.rst lists
+these with the open faults.
