@@ -245,6 +245,12 @@ delayed by each MRS and would find ``hold_o`` high while the MRS issues, which
 ``stk_bank`` flags by assertion. Timing commits must not be requested while
 init is busy.
 
+``stk_chan`` registers the committed set and the commit pulse of ``stk_regs``
+before they reach ``stk_bank``, because the set fans out to every bank timer
+of the channel. The drain therefore starts one cycle after the pulse of
+``stk_regs``. The channel's ``timing_pending_o`` includes the registered pulse,
+so STATUS.TIMING_PENDING stays set without a gap from the commit to the copy.
+
 5 Refresh
 =========
 

@@ -83,14 +83,33 @@ module stk_chan #(
 
   assign sched_hold = hold || power_hold;
 
+  // The committed set fans out to every bank timer of the channel, so it is
+  // registered here together with its commit pulse, which keeps the two
+  // aligned.
+  stk_timing_t timing_shadow_q;
+  logic        timing_commit_q;
+  logic        bank_commit_pending;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      timing_shadow_q <= STK_TIMING_REF;
+      timing_commit_q <= 1'b0;
+    end else begin
+      timing_shadow_q <= timing_shadow_i;
+      timing_commit_q <= timing_commit_i;
+    end
+  end
+
+  assign timing_pending_o = timing_commit_q || bank_commit_pending;
+
   stk_bank #(
       .CFG(CFG)
   ) u_bank (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .timing_shadow_i (timing_shadow_i),
-      .commit_req_i    (timing_commit_i),
-      .commit_pending_o(timing_pending_o),
+      .timing_shadow_i (timing_shadow_q),
+      .commit_req_i    (timing_commit_q),
+      .commit_pending_o(bank_commit_pending),
       .hold_o          (hold),
       .timing_o        (timing),
       .row_cmd_i       (row_cmd),
