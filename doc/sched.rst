@@ -390,10 +390,11 @@ Other writes, RMWs and scrubs    AGE_CAP_WR
 8.2 Read/write batching
 -----------------------
 
-A registered direction bit selects read mode or write mode, and the column
-picker gives the entries of that direction level 1 (section 6.1). It is a
-priority level and not a filter, so a command of the other direction still
-issues when no command of the batch direction can. Reads are the pending plain
+A registered direction bit selects read mode or write mode. The column picker
+gives the entries of that direction level 1 (section 6.1), and the row picker
+gives them its lowest level bit (section 7.2). It is a priority level and not a
+filter in both pickers, so a command of the other direction still issues when
+no command of the batch direction can. Reads are the pending plain
 reads, and writes are the pending writes, RMWs and scrubs, whatever their
 phase. Both counts are registered from the entry state of the previous cycle,
 and a batch counter counts the WR and WRA commands issued since write mode was

@@ -49,24 +49,38 @@ synth-netlist:
 	  || { tail -20 $(SYN_WORK)/synth.log; echo "FAIL: synth $(SYN_TOP)"; exit 1; }
 
 # ---- Whole block -------------------------------------------------------------
-# make synth-block SYN_TOP=stk_axi (or stk_nat)
+# make -j2 synth-block SYN_TOP=stk_axi (or stk_nat)
 # The four channels are the same netlist, so stk_chan is synthesized once with
-# its hierarchy kept, the rest of the block with the channels as black boxes,
-# and the block is timed with both netlists linked. Cells and area add four
-# channels to the rest. read_slang refuses a black box with type parameters,
-# so the channels are emptied after elaboration instead, with a nominal cost
-# that the flow's hierarchy pass needs.
+# its hierarchy kept and the top's configuration, the rest of the block with
+# the channels as black boxes, and the block is timed with both netlists
+# linked. The two syntheses are independent and run together under -j2.
+# Cells and area add four channels to the rest. read_slang refuses a black box
+# with type parameters, so the channels are emptied after elaboration
+# instead, with a nominal cost that the flow's hierarchy pass needs.
+# make synth-block-report links and times the two netlists again.
 
-SYN_CHAN_NETLIST = $(abspath $(BUILD)/syn/stk_chan)/results/asap7/stk_chan/base/1_2_yosys.v
-SYN_CHAN_STAT    = $(abspath $(BUILD)/syn/stk_chan)/reports/asap7/stk_chan/base/synth_stat.txt
-SYN_RESULTS      = $(SYN_WORK)/results/asap7/$(SYN_TOP)/base
-SYN_CANON        = $(SYN_RESULTS)/1_1_yosys_canonicalize.rtlil
+SYN_CHAN_CFG_stk_nat := CFG stk_pkg::STK_CFG_NAT
+SYN_CHAN_CFG          = $(SYN_CHAN_CFG_$(SYN_TOP))
+SYN_CHAN_WORK         = $(abspath $(BUILD)/syn/stk_chan_$(SYN_TOP))
+SYN_CHAN_NETLIST      = $(SYN_CHAN_WORK)/results/asap7/stk_chan/base/1_2_yosys.v
+SYN_CHAN_STAT         = $(SYN_CHAN_WORK)/reports/asap7/stk_chan/base/synth_stat.txt
+SYN_RESULTS           = $(SYN_WORK)/results/asap7/$(SYN_TOP)/base
+SYN_CANON             = $(SYN_RESULTS)/1_1_yosys_canonicalize.rtlil
 
-synth-block:
-	@test -n "$(FLOW_HOME)" || { echo "FAIL: synth-block needs FLOW_HOME"; exit 1; }
+.PHONY: synth-block-chan synth-block-rest
+
+synth-block: synth-block-chan synth-block-rest
+	@$(MAKE) --no-print-directory synth-block-report SYN_TOP=$(SYN_TOP)
+
+synth-block-chan:
 	@test -n "$(SYN_F)" -a -f "$(SYN_F)" || { echo "FAIL: synth-block has no file list for $(SYN_TOP)"; exit 1; }
 	@$(MAKE) --no-print-directory synth-netlist SYN_TOP=stk_chan SYN_F=rtl/chan/stk_chan.f \
-	  SYNTH_HIERARCHICAL=1
+	  SYNTH_HIERARCHICAL=1 SYN_WORK=$(SYN_CHAN_WORK) \
+	  $(if $(SYN_CHAN_CFG),VERILOG_TOP_PARAMS="$(SYN_CHAN_CFG)")
+
+synth-block-rest:
+	@test -n "$(FLOW_HOME)" || { echo "FAIL: synth-block needs FLOW_HOME"; exit 1; }
+	@test -n "$(SYN_F)" -a -f "$(SYN_F)" || { echo "FAIL: synth-block has no file list for $(SYN_TOP)"; exit 1; }
 	@mkdir -p $(SYN_WORK)
 	@rm -f $(SYN_TIMING)
 	@echo "synth-block: $(SYN_TOP) without its channels, log in $(SYN_WORK)/synth.log"
@@ -78,15 +92,14 @@ synth-block:
 	  || { echo "FAIL: synth-block $(SYN_TOP) channel black boxes"; exit 1; }
 	@$(SYN_FLOW) SYNTH_HIERARCHICAL=1 synth >> $(SYN_WORK)/synth.log 2>&1 \
 	  || { tail -20 $(SYN_WORK)/synth.log; echo "FAIL: synth-block $(SYN_TOP)"; exit 1; }
+
+.PHONY: synth-block-report
+synth-block-report:
 	@channels=$$(grep -c '^ *\\stk_chan\$$$(SYN_TOP)\.u_core\.g_chan\[[0-9]*\]\.u_chan ' $(SYN_RESULTS)/1_2_yosys.v); \
 	 test "$$channels" = 4 || { echo "FAIL: synth-block $(SYN_TOP): $$channels channel instances, not 4"; exit 1; }; \
 	 sed 's/^\( *\)\\stk_chan\$$$(SYN_TOP)\.u_core\.g_chan\[[0-9]*\]\.u_chan /\1stk_chan /' \
 	   $(SYN_RESULTS)/1_2_yosys.v > $(SYN_RESULTS)/1_2_block.v; \
 	 cat $(SYN_CHAN_NETLIST) >> $(SYN_RESULTS)/1_2_block.v
-	@$(MAKE) --no-print-directory synth-block-report SYN_TOP=$(SYN_TOP)
-
-.PHONY: synth-block-report
-synth-block-report:
 	@$(SYN_TIME_AND_REPORT)
 
 # ---- Timing and report -------------------------------------------------------
