@@ -48,6 +48,7 @@ rtl/chan/stk_poison_rec.sv
 rtl/chan/stk_chan_rd.sv
 rtl/chan/stk_chan_rsp.sv
 rtl/chan/stk_chan.sv
+rtl/scrub/stk_elog_queue.sv
 rtl/scrub/stk_elog_arb.sv
 rtl/scrub/stk_elog.sv
 rtl/scrub/stk_scrub.sv

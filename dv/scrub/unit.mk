@@ -7,8 +7,8 @@ UNIT_TESTS += test-scrub
 
 SCRUB_BUILD := $(BUILD)/scrub_unit
 SCRUB_RTL   := rtl/common/stk_pkg.sv rtl/common/stk_fifo.sv rtl/common/stk_find_first.sv \
-               rtl/common/stk_rr_arb.sv rtl/chan/stk_poison_rec.sv rtl/scrub/stk_elog_arb.sv \
-               rtl/scrub/stk_elog.sv rtl/scrub/stk_scrub.sv
+               rtl/common/stk_rr_arb.sv rtl/chan/stk_poison_rec.sv rtl/scrub/stk_elog_queue.sv \
+               rtl/scrub/stk_elog_arb.sv rtl/scrub/stk_elog.sv rtl/scrub/stk_scrub.sv
 SCRUB_TB    := dv/scrub/tb_elog.sv dv/scrub/tb_poison_rec.sv dv/scrub/tb_walk.sv \
                dv/scrub/tb_scrub_top.sv
 SCRUB_SIM   := $(SCRUB_BUILD)/Vtb_scrub_top

@@ -48,8 +48,10 @@ module stk_elog #(
   assign stored = push_i && !full;
 
   // ---- Drops -----------------------------------------------------------------
-  // A clear and the drops of its own cycle meet, so the count after a clear
-  // holds exactly the events dropped in that cycle.
+  // events_i counts the entry offered and the arrivals refused by full
+  // channel queues in this cycle. A clear and the drops of its own cycle
+  // meet, so the count after a clear holds exactly the events dropped in that
+  // cycle.
 
   logic [EVENTS_W-1:0] dropped;
   logic [ DROPS_W-1:0] drops_q;
@@ -78,8 +80,8 @@ module stk_elog #(
 `ifndef SYNTHESIS
   a_push_is_event :
   assert property (@(posedge clk_i) disable iff (!rst_ni) push_i |-> (events_i != '0));
-  a_event_is_pushed :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (events_i != '0) |-> push_i);
+  a_drops_counted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (push_i && full) |-> (dropped != '0));
   a_drops_saturate :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    (drops_q == '1 && !drops_clear_i) |=> (drops_q == '1));

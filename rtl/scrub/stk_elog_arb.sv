@@ -1,11 +1,12 @@
 // ============================================================================
 // stk_elog_arb.sv
-// Error-log arbiter over the channels' decoder results
+// Error-log event queues and arbiter over the channels
 // ============================================================================
 
 module stk_elog_arb #(
     parameter  int unsigned NUM_CHANNELS = 4,
-    localparam int unsigned EVENTS_W     = $clog2(NUM_CHANNELS + 1)
+    parameter  int unsigned QUEUE_DEPTH  = 4,
+    localparam int unsigned EVENTS_W     = $clog2(NUM_CHANNELS + 2)
 ) (
     input  logic                                    clk_i,
     input  logic                                    rst_ni,
@@ -25,14 +26,14 @@ module stk_elog_arb #(
   // Corrections that stay inside the erased lanes are counted by the
   // registers and never logged, because a failing lane would flood the log.
 
-  chan_vec_t       log_q;
-  chan_vec_t       urgent_q;
+  chan_vec_t       first_q;
+  chan_vec_t       second_q;
   stk_elog_entry_t entry_q  [NUM_CHANNELS];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      log_q    <= '0;
-      urgent_q <= '0;
+      first_q  <= '0;
+      second_q <= '0;
       for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
         entry_q[c] <= '0;
       end
@@ -44,8 +45,8 @@ module stk_elog_arb #(
                || (ecc_evt_i[c].status.ecc_class == ECC_UNCORRECTABLE)
                || (ecc_evt_i[c].status.ecc_class == ECC_POISON);
         corrected = (ecc_evt_i[c].status.ecc_class == ECC_CORRECTED) && ecc_evt_i[c].status.outside;
-        log_q[c]    <= ecc_evt_i[c].valid && (urgent || corrected);
-        urgent_q[c] <= ecc_evt_i[c].valid && urgent;
+        first_q[c]  <= ecc_evt_i[c].valid && urgent;
+        second_q[c] <= ecc_evt_i[c].valid && !urgent && corrected;
         if (ecc_evt_i[c].valid) begin
           entry_q[c].channel   <= CH_W'(c);
           entry_q[c].loc       <= ecc_evt_i[c].loc;
@@ -60,50 +61,114 @@ module stk_elog_arb #(
     end
   end
 
+  // ---- Queues ----------------------------------------------------------------
+  // Each channel has one queue per group, so a correction never holds an
+  // uncorrectable event of its own channel back.
+
+  chan_vec_t       first_valid;
+  chan_vec_t       second_valid;
+  chan_vec_t       first_take;
+  chan_vec_t       second_take;
+  chan_vec_t       first_drop;
+  chan_vec_t       second_drop;
+  stk_elog_entry_t first_entry  [NUM_CHANNELS];
+  stk_elog_entry_t second_entry [NUM_CHANNELS];
+
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_queue
+    stk_elog_queue #(
+        .DEPTH(QUEUE_DEPTH)
+    ) u_first (
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .arrive_i(first_q[c]),
+        .entry_i (entry_q[c]),
+        .take_i  (first_take[c]),
+        .valid_o (first_valid[c]),
+        .entry_o (first_entry[c]),
+        .drop_o  (first_drop[c])
+    );
+
+    stk_elog_queue #(
+        .DEPTH(QUEUE_DEPTH)
+    ) u_second (
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .arrive_i(second_q[c]),
+        .entry_i (entry_q[c]),
+        .take_i  (second_take[c]),
+        .valid_o (second_valid[c]),
+        .entry_o (second_entry[c]),
+        .drop_o  (second_drop[c])
+    );
+  end
+
   // ---- Choice ----------------------------------------------------------------
-  // Uncorrectable, poison and missing lines go first, then corrections, round
-  // robin over the channels in both groups.
+  // The first group goes ahead of the second. Each group has its own round
+  // robin, which moves only when that group is served.
 
-  chan_vec_t             candidates;
-  chan_vec_t             grant;
-  logic      [IDX_W-1:0] grant_index;
-  logic                  grant_valid;
-
-  assign candidates = (|urgent_q) ? urgent_q : log_q;
+  chan_vec_t             first_grant;
+  chan_vec_t             second_grant;
+  logic      [IDX_W-1:0] first_index;
+  logic      [IDX_W-1:0] second_index;
+  logic                  first_any;
+  logic                  second_any;
 
   stk_rr_arb #(
       .N(NUM_CHANNELS)
-  ) u_arb (
+  ) u_first_arb (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .req_i        (candidates),
+      .req_i        (first_valid),
       .advance_i    (1'b1),
-      .grant_o      (grant),
-      .grant_idx_o  (grant_index),
-      .grant_valid_o(grant_valid)
+      .grant_o      (first_grant),
+      .grant_idx_o  (first_index),
+      .grant_valid_o(first_any)
   );
 
-  assign push_o  = grant_valid;
-  assign entry_o = entry_q[grant_index];
+  stk_rr_arb #(
+      .N(NUM_CHANNELS)
+  ) u_second_arb (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (second_valid),
+      .advance_i    (!first_any),
+      .grant_o      (second_grant),
+      .grant_idx_o  (second_index),
+      .grant_valid_o(second_any)
+  );
+
+  assign first_take = first_grant;
+  assign second_take = first_any ? '0 : second_grant;
+
+  assign push_o = first_any || second_any;
+  assign entry_o = first_any ? first_entry[first_index] : second_entry[second_index];
+
+  // ---- Events resolved -------------------------------------------------------
+  // The entry offered to the log and every arrival that found its queue full
 
   always_comb begin
-    events_o = '0;
+    events_o = EVENTS_W'(push_o);
     for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
-      events_o = events_o + EVENTS_W'(log_q[c]);
+      events_o = events_o + EVENTS_W'(first_drop[c]) + EVENTS_W'(second_drop[c]);
     end
   end
 
   // ---- Assertions ------------------------------------------------------------
 `ifndef SYNTHESIS
-  a_urgent_is_logged :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (urgent_q & ~log_q) == '0);
-  a_grant_onehot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(grant));
-  a_grant_urgent_first :
+  a_one_group :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (first_q & second_q) == '0);
+  a_take_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0({first_take, second_take}));
+  a_take_first_group :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   (|urgent_q) |-> ((grant & urgent_q) != '0));
-  a_push_when_event :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) push_o == (|log_q));
+                   first_any |-> ((first_take != '0) && (second_take == '0)));
+  a_push_when_offered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   push_o == ((first_valid | second_valid) != '0));
+  a_one_drop_per_channel :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (first_drop & second_drop) == '0);
+  a_events_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(events_o) <= NUM_CHANNELS + 1);
 `endif
 
 endmodule

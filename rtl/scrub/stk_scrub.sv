@@ -220,14 +220,16 @@ module stk_scrub #(
 
   // ---- Error log -------------------------------------------------------------
 
-  localparam int unsigned EVENTS_W = $clog2(NUM_CHANNELS + 1);
+  localparam int unsigned EVENTS_W = $clog2(NUM_CHANNELS + 2);
+  localparam int unsigned LOG_QUEUE_DEPTH = 4;
 
   logic                           log_push;
   stk_elog_entry_t                log_entry;
   logic            [EVENTS_W-1:0] log_events;
 
   stk_elog_arb #(
-      .NUM_CHANNELS(NUM_CHANNELS)
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .QUEUE_DEPTH (LOG_QUEUE_DEPTH)
   ) u_arb (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
