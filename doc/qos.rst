@@ -47,6 +47,7 @@ Module              Contents
 ``stk_qos_wait``    Wait count and starving flag of one requester
 ``stk_qos_tokens``  Eight token buckets with four charges a cycle
 ``stk_rr_arb``      Round-robin arbiter with log-depth search (shared unit)
+``stk_find_first``  First set bit with log-depth search (shared unit)
 =================== ===================================================================
 
 2 Ports
@@ -298,16 +299,46 @@ known, so the late grant only clears the flag. The has-tokens vector is a
 register of ``stk_qos_tokens``. Each bucket computes its new level for every
 possible number of charges (0 to 4) from registered state, and the charges of
 the cycle only select one, so the grant path does not pass through an adder.
-The tiers are each evaluated with their own replenish term and their own
-write-first pick, and the first non-empty tier is selected after that. The
-test for an eligible writing tenant is split into a credit term, formed beside
-the replenish term, and a replenish term, so the write-first pick adds one
-AND-OR and a 2:1 multiplexer per tier between the replenish decision and the
-tier selection, on the path from the head and count inputs to ``grant_o``. The
-refill of every tenant (the compare with two quanta and the sum) is computed
-from registers and only selected in the cycle. The tenant, port and starvation
-choices use ``stk_rr_arb``. The per-tenant request is selected by the port
-grant in parallel with the tenant choice.
+
+The compares of ``tenant_count_i`` with ENTRY_CAP and of ``free_count_i`` with
+LC_RESERVE are the slowest terms of a cycle, because each compares two 7-bit
+inputs. The choice is therefore built so that they enter only in its last
+gates. Admissible is split into room (below
+the entry cap, and in the latency class or with the reserve open) and funded
+(tokens or WORK_CONSERVING), and every term other than room is formed first.
+
+The tenant choice of section 3.3 is evaluated as one order over the tenants
+that present a head and are funded. Each of them gets a key of five bits, which
+are, from the most significant: the tier (two bits, 0 for the latency class
+with tokens, 1 for other tenants with tokens and 2 for tenants without), no
+credit (``D[t]`` is zero), no write head shown, and a place below the tenant
+pointer. Equal keys
+are ordered by tenant number. The winner is the first tenant in this order
+that has room. The order equals the rule because the rule, unrolled, is a
+sequence of searches (tier, then candidates with credit or all candidates,
+then writing tenants or all, then the round robin above the pointer or from
+the start), and the first search that holds a tenant depends on that tenant's
+own flags alone. The keys and their pairwise comparisons are formed from the
+heads, the tokens, the class flags and registers, so room reaches the tenant
+grant through one AND-OR of eight terms and one AND.
+
+The starvation choice is made in the same way over nine groups, one for each
+tenant and one for the scrubber. In every group ``stk_find_first`` finds the
+first starving head above the starvation pointer and the first starving head.
+A group with a head above the pointer comes before every group without one,
+and groups are otherwise in order. The winner is the first group with room,
+and its head is the one found above the pointer, or the first one when none is
+above.
+
+The port choice of each tenant uses ``stk_rr_arb`` on the valids alone, so it
+is ready before the tenant choice. The request of each tenant is selected by
+its port grant, and the request of each starvation group by its in-group
+search, in parallel with the choices. A starving requester overrides the eight
+tenant grants, not every head grant, which keeps the fanout of the override
+small. The replenish decision and the member set, which only update the
+deficits, are formed from the tier terms beside the choice. The refill of every
+tenant (the compare with two quanta and the sum) is computed from registers
+and only selected in the cycle.
 
 The RTL carries these properties as concurrent assertions: one grant per cycle,
 no grant without ``enq_ready_i`` or without a request, ``enq_valid_o`` equal to
@@ -316,9 +347,10 @@ head equal to its slot, no grant at or above an entry cap, no grant into the
 reserve outside the latency class, no grant without tokens outside a
 work-conserving tenant, a starving requester first, work conservation, the
 class bit of ``enq_req_o``, a writing tenant first when one is eligible, a
-member holding at least its quantum after a replenishment, legal quanta, and in
-the buckets a level never below the floor and a has-tokens flag equal to a
-positive level.
+member holding at least its quantum after a replenishment, legal quanta, the
+tenant and starvation choices equal to the rule of section 3.3 written as tier
+selection and round-robin search, and in the buckets a level never below the
+floor and a has-tokens flag equal to a positive level.
 
 8 Verification
 ==============
@@ -389,28 +421,32 @@ is measured at the arbiter, not at the top level.
 
 The arbiter is synthesized for ASAP7 with the shared synthesis set-up at a
 clock period of 2.78 ns (360 MHz). Input and output ports each keep 30 % of the
-period for the neighbouring units. Slack is taken at the slow (WC) corner
-before placement. The results are listed below.
+period for the neighbouring units, which leaves 1,112 ps for a path from an
+input to an output. Slack is taken at the slow (WC) corner before placement.
+The results are listed below.
 
-================ ========== ====== ========= ============ ==========================================
-Build            Requesters Cells  Area      Setup slack  Worst path
-================ ========== ====== ========= ============ ==========================================
-stk_qos, AXI     33         9,097  1,130 um2 +64.4 ps     LC_RESERVE through the tiers to ``grant_o``
-stk_qos, native  65         18,127 2,245 um2 -10.5 ps     ``req_valid_i`` through the tiers and the
-                                                          write-first pick to ``grant_o``
-stk_qos_tokens   4 channels 8,908  977 um2   +896.1 ps    ``charge_i`` to the level registers
-================ ========== ====== ========= ============ ==========================================
+================ ========== ====== ========= ========== ============ ==============================
+Build            Requesters Cells  Area      Setup      Register to  Worst path
+                                             slack      register
+================ ========== ====== ========= ========== ============ ==============================
+stk_qos, AXI     33         10,473 1,282 um2 +226.0 ps  +1,664.9 ps  ``req_valid_i`` through the
+                                                                     starvation and tenant order
+                                                                     to ``enq_req_o``
+stk_qos, native  65         17,990 2,240 um2 +223.2 ps  +1,635.3 ps  ``req_valid_i`` through the
+                                                                     starvation group order to
+                                                                     ``grant_o``
+stk_qos_tokens   4 channels 8,908  977 um2   +896.1 ps  not recorded ``charge_i`` to the level
+                                                                     registers
+================ ========== ====== ========= ========== ============ ==============================
 
-The native row is of this revision. The same build of the revision before the
-write-first pick and the carried deficit gave 17,005 cells and +90.9 ps, so the
-two rules cost 138 ps on the input-to-output path, which misses its budget by
-10.5 ps while register-to-register paths keep +1,631 ps. The AXI row is of the
-revision before them and was not run again. The AXI row is measured by
+Both arbiter rows are of this revision. The AXI row is measured by
 ``make synth SYN_TOP=stk_qos SYN_F=rtl/qos/stk_qos.f``
 and the native row by the same command with
 ``VERILOG_TOP_PARAMS="CFG stk_pkg::STK_CFG_NAT"`` in a separate ``BUILD``
 folder, because the flow does not rebuild when only a parameter changes. The
-buckets are measured with ``SYN_TOP=stk_qos_tokens``. The worst paths run from
-the head, configuration and count inputs, which the constraints give 30 % of
-the period although they come from registers of the neighbouring units. Timing
-after placement and routing has not been run.
+native build of the revision before, which searched the tiers one after the
+other on the live heads, gave 18,127 cells and -10.5 ps. The buckets are
+measured with ``SYN_TOP=stk_qos_tokens`` and were not run again at this
+revision. The worst paths run from the head inputs, which the constraints give
+30 % of the period although they come from registers of the neighbouring
+units. Timing after placement and routing has not been run.

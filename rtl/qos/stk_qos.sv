@@ -32,9 +32,7 @@ module stk_qos #(
   localparam int unsigned NUM_HEADS = NUM_PORTS * NUM_TENANTS;
   localparam int unsigned SCRUB = NUM_HEADS;
   localparam int unsigned NUM_REQ = NUM_HEADS + 1;
-  localparam int unsigned TENANT_IDX_W = stk_clog2(NUM_TENANTS);
   localparam int unsigned PORT_IDX_W = stk_clog2(NUM_PORTS);
-  localparam int unsigned REQ_IDX_W = stk_clog2(NUM_REQ);
   localparam int unsigned REQ_W = $bits(req_t);
 
   // Head h of the flat vectors is tenant h / NUM_PORTS at port h % NUM_PORTS,
@@ -44,12 +42,16 @@ module stk_qos #(
   // Tenant admission flags
   // ==========================================================================
   // The counts are registered in the scheduler and include every enqueue up to
-  // the last clock edge. With one grant per cycle the checks are exact.
+  // the last clock edge. With one grant per cycle the checks are exact. The
+  // count compares (room) settle last of all inputs, so the searches below
+  // apply them after everything else is known.
 
   logic [NUM_TENANTS-1:0][NUM_PORTS-1:0] port_valid;
   logic [NUM_TENANTS-1:0]                present;
   logic [NUM_TENANTS-1:0]                cap_ok;
   logic [NUM_TENANTS-1:0]                tokens;
+  logic [NUM_TENANTS-1:0]                room;
+  logic [NUM_TENANTS-1:0]                funded;
   logic [NUM_TENANTS-1:0]                admissible;
   logic                                  reserve_ok;
 
@@ -67,21 +69,43 @@ module stk_qos #(
   for (genvar t = 0; t < NUM_TENANTS; t++) begin : g_tenant_flags
     assign present[t] = |port_valid[t];
     assign cap_ok[t] = (tenant_count_i[t] < qos_cfg_i.entry_cap[t]);
-    assign admissible[t] = cap_ok[t] && (qos_cfg_i.latency_class[t] || reserve_ok) &&
-                           (tokens[t] || qos_cfg_i.work_conserving[t]);
+    assign room[t] = cap_ok[t] && (qos_cfg_i.latency_class[t] || reserve_ok);
+    assign funded[t] = tokens[t] || qos_cfg_i.work_conserving[t];
+    assign admissible[t] = room[t] && funded[t];
   end
 
   // ==========================================================================
   // Starved heads
   // ==========================================================================
+  // The starvation round robin is searched per tenant group, with the
+  // scrubber as a group of its own. A group's place in the order is before
+  // every other group when it has a starving request above the pointer, and
+  // by group number otherwise. The first group in that order that has room
+  // wins, and its head is the first one above the pointer, or the first one
+  // if none is above. The places are known before the count compares settle,
+  // so room enters only in the last gates.
 
-  logic [  NUM_REQ-1:0] req_valid;
-  logic [  NUM_REQ-1:0] starving;
-  logic [  NUM_REQ-1:0] starve_req;
-  logic [  NUM_REQ-1:0] starve_grant;
-  logic [  NUM_REQ-1:0] grant_vec;
-  logic                 starve_any;
-  logic [REQ_IDX_W-1:0] starve_idx;
+  localparam int unsigned NUM_GROUPS = NUM_TENANTS + 1;
+
+  logic [   NUM_REQ-1:0]                 req_valid;
+  logic [   NUM_REQ-1:0]                 starving;
+  logic [   NUM_REQ-1:0]                 starve_req;
+  logic [   NUM_REQ-1:0]                 starve_above_q;
+  logic [   NUM_REQ-1:0]                 starve_from_winner;
+  logic [   NUM_REQ-1:0]                 starve_grant;
+  logic [   NUM_REQ-1:0]                 grant_vec;
+  logic [NUM_GROUPS-1:0]                 group_room;
+  logic [NUM_GROUPS-1:0]                 group_funded;
+  logic [NUM_GROUPS-1:0][ NUM_PORTS-1:0] group_raw;
+  logic [NUM_GROUPS-1:0][ NUM_PORTS-1:0] group_above;
+  logic [NUM_GROUPS-1:0][ NUM_PORTS-1:0] group_above_first;
+  logic [NUM_GROUPS-1:0][ NUM_PORTS-1:0] group_plain_first;
+  logic [NUM_GROUPS-1:0]                 group_listed;
+  logic [NUM_GROUPS-1:0]                 group_above_any;
+  logic [NUM_GROUPS-1:0][ NUM_PORTS-1:0] group_first;
+  logic [NUM_GROUPS-1:0][NUM_GROUPS-1:0] group_ahead;
+  logic [NUM_GROUPS-1:0]                 group_win;
+  logic                                  starve_any;
 
   for (genvar h = 0; h < NUM_HEADS; h++) begin : g_head
     assign req_valid[h]  = port_valid[h/NUM_PORTS][h%NUM_PORTS];
@@ -102,17 +126,92 @@ module stk_qos #(
     );
   end
 
-  stk_rr_arb #(
-      .N(NUM_REQ)
-  ) u_starve_arb (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .req_i        (starve_req),
-      .advance_i    (enq_ready_i),
-      .grant_o      (starve_grant),
-      .grant_idx_o  (starve_idx),
-      .grant_valid_o(starve_any)
-  );
+  // Group NUM_TENANTS holds the scrubber alone in its lowest slot
+  always_comb begin
+    group_raw   = '0;
+    group_above = '0;
+    for (int unsigned h = 0; h < NUM_HEADS; h++) begin
+      group_raw[h/NUM_PORTS][h%NUM_PORTS]   = req_valid[h] && starving[h];
+      group_above[h/NUM_PORTS][h%NUM_PORTS] = req_valid[h] && starving[h] && starve_above_q[h];
+    end
+    group_raw[NUM_TENANTS][0]   = scrub_valid_i && starving[SCRUB];
+    group_above[NUM_TENANTS][0] = scrub_valid_i && starving[SCRUB] && starve_above_q[SCRUB];
+  end
+
+  assign group_room   = {reserve_ok, room};
+  assign group_funded = {1'b1, funded};
+
+  for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_starve_group
+    logic [PORT_IDX_W-1:0] above_idx;
+    logic [PORT_IDX_W-1:0] plain_idx;
+    logic                  above_any;
+    logic                  plain_any;
+
+    stk_find_first #(
+        .N(NUM_PORTS)
+    ) u_above (
+        .vector_i(group_above[g]),
+        .onehot_o(group_above_first[g]),
+        .index_o (above_idx),
+        .any_o   (above_any)
+    );
+
+    stk_find_first #(
+        .N(NUM_PORTS)
+    ) u_plain (
+        .vector_i(group_raw[g]),
+        .onehot_o(group_plain_first[g]),
+        .index_o (plain_idx),
+        .any_o   (plain_any)
+    );
+
+    assign group_above_any[g] = above_any;
+    assign group_listed[g]    = plain_any && group_funded[g];
+    assign group_first[g]     = above_any ? group_above_first[g] : group_plain_first[g];
+
+    // Only the one-hot result is used
+    logic unused_group;
+    assign unused_group = ^{above_idx, plain_idx};
+  end
+
+  // ---- Group choice ------------------------------------------------------------
+
+  always_comb begin
+    for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
+      for (int unsigned u = 0; u < NUM_GROUPS; u++) begin
+        group_ahead[g][u] = group_listed[u] &&
+            ((group_above_any[u] && !group_above_any[g]) ||
+             ((group_above_any[u] == group_above_any[g]) && (u < g)));
+      end
+      group_win[g] = group_listed[g] && group_room[g] && ((group_ahead[g] & group_room) == '0);
+    end
+  end
+
+  assign starve_any = ((group_listed & group_room) != '0);
+
+  always_comb begin
+    for (int unsigned h = 0; h < NUM_HEADS; h++) begin
+      starve_grant[h] = group_win[h/NUM_PORTS] && group_first[h/NUM_PORTS][h%NUM_PORTS];
+    end
+    starve_grant[SCRUB] = group_win[NUM_TENANTS];
+  end
+
+  // ---- Starvation pointer ------------------------------------------------------
+
+  always_comb begin
+    starve_from_winner = starve_grant;
+    for (int unsigned shift = 1; shift < NUM_REQ; shift = shift * 2) begin
+      starve_from_winner = starve_from_winner | (starve_from_winner << shift);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      starve_above_q <= '1;
+    end else if (enq_ready_i && starve_any) begin
+      starve_above_q <= starve_from_winner << 1;
+    end
+  end
 
   // ==========================================================================
   // Tenant tiers and deficits
@@ -124,54 +223,69 @@ module stk_qos #(
   // not lose its round while its write waits to be shown.
 
   localparam int unsigned DEFICIT_W = QUANTUM_W + 2;
+  localparam int unsigned NUM_TIERS = 3;
 
-  logic [NUM_TENANTS-1:0]                member_latency;
-  logic [NUM_TENANTS-1:0]                member_tokens;
-  logic [NUM_TENANTS-1:0]                member_borrow;
-  logic [NUM_TENANTS-1:0]                tier_latency;
-  logic [NUM_TENANTS-1:0]                tier_tokens;
-  logic [NUM_TENANTS-1:0]                tier_borrow;
-  logic [NUM_TENANTS-1:0]                member;
-  logic [NUM_TENANTS-1:0]                eligible;
-  logic [NUM_TENANTS-1:0]                pick;
-  logic                                  replenish;
-  logic [NUM_TENANTS-1:0][DEFICIT_W-1:0] deficit_q;
-  logic [NUM_TENANTS-1:0][DEFICIT_W-1:0] deficit_d;
-  logic [NUM_TENANTS-1:0][DEFICIT_W-1:0] refill;
-  logic [NUM_TENANTS-1:0]                credit_q;
+  logic [  NUM_TIERS-1:0][NUM_TENANTS-1:0] tier_member;
+  logic [  NUM_TIERS-1:0]                  tier_present;
+  logic [  NUM_TIERS-1:0]                  tier_credit;
+  logic [NUM_TENANTS-1:0]                  member;
+  logic                                    replenish;
+  logic [NUM_TENANTS-1:0][  DEFICIT_W-1:0] deficit_q;
+  logic [NUM_TENANTS-1:0][  DEFICIT_W-1:0] deficit_d;
+  logic [NUM_TENANTS-1:0][  DEFICIT_W-1:0] refill;
+  logic [NUM_TENANTS-1:0]                  credit_q;
 
-  assign member_latency = admissible & tokens & qos_cfg_i.latency_class;
-  assign member_tokens  = admissible & tokens;
-  assign member_borrow  = admissible & ~tokens;
-  assign tier_latency   = present & member_latency;
-  assign tier_tokens    = present & member_tokens;
-  assign tier_borrow    = present & member_borrow;
+  logic [  NUM_TIERS-1:0][NUM_TENANTS-1:0] tier_funded;
 
-  // A round ends when no candidate has credit left, and the grant of that
-  // cycle already sees the new deficits. Each tier is evaluated on its own and
-  // the first one with a candidate is taken afterwards, to keep the tier choice
-  // off the replenish path.
-  logic [NUM_TENANTS-1:0] latency_eligible;
-  logic [NUM_TENANTS-1:0] tokens_eligible;
-  logic [NUM_TENANTS-1:0] borrow_eligible;
-  logic                   latency_replenish;
-  logic                   tokens_replenish;
-  logic                   borrow_replenish;
+  assign tier_funded[0] = tokens & qos_cfg_i.latency_class;
+  assign tier_funded[1] = tokens;
+  assign tier_funded[2] = ~tokens & qos_cfg_i.work_conserving;
 
-  assign latency_replenish = (tier_latency != '0) && ((tier_latency & credit_q) == '0);
-  assign tokens_replenish  = (tier_tokens != '0) && ((tier_tokens & credit_q) == '0);
-  assign borrow_replenish  = (tier_borrow != '0) && ((tier_borrow & credit_q) == '0);
-  assign latency_eligible  = latency_replenish ? tier_latency : (tier_latency & credit_q);
-  assign tokens_eligible   = tokens_replenish ? tier_tokens : (tier_tokens & credit_q);
-  assign borrow_eligible   = borrow_replenish ? tier_borrow : (tier_borrow & credit_q);
+  for (genvar x = 0; x < NUM_TIERS; x++) begin : g_tier_member
+    assign tier_member[x] = tier_funded[x] & room;
+  end
 
-  // Write heads first. A port shows a write head only in the cycles in which
-  // its one write-buffer read serves this channel, while a read head stays
-  // shown until it is granted. Taking an eligible write while it is shown lets
-  // its tenant spend its deficit before the round ends. The write-first sets
-  // are formed per tier beside the plain ones.
-  logic [NUM_TENANTS-1:0][NUM_PORTS-1:0] port_write;
-  logic [NUM_TENANTS-1:0]                present_write;
+  // A round ends when no candidate of the served tier has credit left. The
+  // grant of that cycle already sees the new deficits.
+  for (genvar x = 0; x < NUM_TIERS; x++) begin : g_tier
+    assign tier_present[x] = ((tier_member[x] & present) != '0);
+    assign tier_credit[x]  = ((tier_member[x] & present & credit_q) != '0);
+  end
+
+  always_comb begin
+    member    = tier_member[NUM_TIERS-1];
+    replenish = 1'b0;
+    for (int x = NUM_TIERS - 1; x >= 0; x--) begin
+      if (tier_present[x]) begin
+        member    = tier_member[x];
+        replenish = !tier_credit[x];
+      end
+    end
+  end
+
+  // ---- Tenant choice -----------------------------------------------------------
+  // The pick of a tier is its candidates with credit, or all of its candidates
+  // in a replenishing cycle, narrowed to those that show a write head when one
+  // of them does, and the round robin takes the first pick at or after the
+  // pointer. Unrolled, this is one order over every tenant that shows a head
+  // and is funded, sorted by tier, then credit, then a shown write, then a
+  // place at or after the pointer, then tenant number. A port shows a write
+  // head only in the cycles in which its one write-buffer read serves this
+  // channel, which is why a shown write goes first. The winner is the first
+  // tenant of that order that has room. The keys are known before the count
+  // compares settle, so room enters only in the last gates.
+
+  localparam int unsigned KEY_W = 5;
+
+  logic [NUM_TENANTS-1:0]                  listed;
+  logic [NUM_TENANTS-1:0][      KEY_W-1:0] tenant_key;
+  logic [NUM_TENANTS-1:0][NUM_TENANTS-1:0] tenant_ahead;
+  logic [NUM_TENANTS-1:0]                  tenant_above_q;
+  logic [NUM_TENANTS-1:0]                  tenant_from_winner;
+  logic [NUM_TENANTS-1:0]                  tenant_grant;
+  logic                                    tenant_any;
+  logic [NUM_TENANTS-1:0][  NUM_PORTS-1:0] port_write;
+  logic [NUM_TENANTS-1:0]                  present_write;
 
   always_comb begin
     for (int unsigned t = 0; t < NUM_TENANTS; t++) begin
@@ -182,67 +296,51 @@ module stk_qos #(
     end
   end
 
-  // The writing test of a tier is split into a credit term and a replenish
-  // term, so that only one AND-OR follows the replenish decision.
-  logic [NUM_TENANTS-1:0] latency_write;
-  logic [NUM_TENANTS-1:0] tokens_write;
-  logic [NUM_TENANTS-1:0] borrow_write;
-  logic                   latency_any_write;
-  logic                   tokens_any_write;
-  logic                   borrow_any_write;
-  logic [NUM_TENANTS-1:0] latency_pick;
-  logic [NUM_TENANTS-1:0] tokens_pick;
-  logic [NUM_TENANTS-1:0] borrow_pick;
+  assign listed = present & funded;
 
-  assign latency_write = tier_latency & present_write;
-  assign tokens_write = tier_tokens & present_write;
-  assign borrow_write = tier_borrow & present_write;
-  assign latency_any_write = ((latency_write & credit_q) != '0) ||
-                             (latency_replenish && (latency_write != '0));
-  assign tokens_any_write  = ((tokens_write & credit_q) != '0) ||
-                             (tokens_replenish && (tokens_write != '0));
-  assign borrow_any_write  = ((borrow_write & credit_q) != '0) ||
-                             (borrow_replenish && (borrow_write != '0));
-  assign latency_pick = latency_any_write ? (latency_eligible & present_write) : latency_eligible;
-  assign tokens_pick = tokens_any_write ? (tokens_eligible & present_write) : tokens_eligible;
-  assign borrow_pick = borrow_any_write ? (borrow_eligible & present_write) : borrow_eligible;
+  // Tier in the upper two bits, a lower key goes first
+  for (genvar t = 0; t < NUM_TENANTS; t++) begin : g_tenant_key
+    assign tenant_key[t] = {
+      !tokens[t],
+      tokens[t] && !qos_cfg_i.latency_class[t],
+      !credit_q[t],
+      !present_write[t],
+      !tenant_above_q[t]
+    };
+  end
 
   always_comb begin
-    if (tier_latency != '0) begin
-      member    = member_latency;
-      replenish = latency_replenish;
-      eligible  = latency_eligible;
-      pick      = latency_pick;
-    end else if (tier_tokens != '0) begin
-      member    = member_tokens;
-      replenish = tokens_replenish;
-      eligible  = tokens_eligible;
-      pick      = tokens_pick;
-    end else begin
-      member    = member_borrow;
-      replenish = borrow_replenish;
-      eligible  = borrow_eligible;
-      pick      = borrow_pick;
+    for (int unsigned t = 0; t < NUM_TENANTS; t++) begin
+      for (int unsigned u = 0; u < NUM_TENANTS; u++) begin
+        tenant_ahead[t][u] = listed[u] && ((tenant_key[u] < tenant_key[t]) ||
+                                           ((tenant_key[u] == tenant_key[t]) && (u < t)));
+      end
     end
   end
 
-  // ---- Tenant choice -----------------------------------------------------------
+  for (genvar t = 0; t < NUM_TENANTS; t++) begin : g_tenant_grant
+    assign tenant_grant[t] = listed[t] && room[t] && ((tenant_ahead[t] & room) == '0);
+  end
 
-  logic [ NUM_TENANTS-1:0] tenant_grant;
-  logic [TENANT_IDX_W-1:0] tenant_idx;
-  logic                    tenant_any;
+  // Every tier is a subset of the admissible tenants
+  assign tenant_any = ((present & admissible) != '0);
 
-  stk_rr_arb #(
-      .N(NUM_TENANTS)
-  ) u_tenant_arb (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .req_i        (pick),
-      .advance_i    (enq_ready_i && !starve_any),
-      .grant_o      (tenant_grant),
-      .grant_idx_o  (tenant_idx),
-      .grant_valid_o(tenant_any)
-  );
+  // ---- Tenant pointer ----------------------------------------------------------
+
+  always_comb begin
+    tenant_from_winner = tenant_grant;
+    for (int unsigned shift = 1; shift < NUM_TENANTS; shift = shift * 2) begin
+      tenant_from_winner = tenant_from_winner | (tenant_from_winner << shift);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tenant_above_q <= '1;
+    end else if (enq_ready_i && !starve_any && tenant_any) begin
+      tenant_above_q <= tenant_from_winner << 1;
+    end
+  end
 
   // ---- Port choice, one arbiter per tenant ------------------------------------
 
@@ -281,34 +379,29 @@ module stk_qos #(
   // Grant
   // ==========================================================================
 
+  // A starving requester overrides the round robin. The override is applied
+  // to the eight tenant grants and the scrub pick only, to keep the fanout of
+  // starve_any off the head grants and the request multiplexer.
   logic                   scrub_pick;
+  logic                   scrub_dwrr;
+  logic [NUM_TENANTS-1:0] dwrr_tenant;
   logic [NUM_TENANTS-1:0] grant_tenant;
 
-  assign scrub_pick = scrub_valid_i && reserve_ok && !tenant_any;
+  assign scrub_pick  = scrub_valid_i && reserve_ok && !tenant_any;
+  assign scrub_dwrr  = scrub_pick && !starve_any;
+  assign dwrr_tenant = starve_any ? '0 : tenant_grant;
 
   always_comb begin
     for (int unsigned h = 0; h < NUM_HEADS; h++) begin
-      if (starve_any) begin
-        grant_vec[h] = enq_ready_i && starve_grant[h];
-      end else begin
-        grant_vec[h] = enq_ready_i && tenant_grant[h/NUM_PORTS] && port_grant[h/NUM_PORTS][h%NUM_PORTS];
-      end
+      grant_vec[h] = enq_ready_i && (starve_grant[h] ||
+                                     (dwrr_tenant[h/NUM_PORTS] &&
+                                      port_grant[h/NUM_PORTS][h%NUM_PORTS]));
     end
-    if (starve_any) begin
-      grant_vec[SCRUB] = enq_ready_i && starve_grant[SCRUB];
-    end else begin
-      grant_vec[SCRUB] = enq_ready_i && scrub_pick;
-    end
+    grant_vec[SCRUB] = enq_ready_i && (starve_grant[SCRUB] || scrub_dwrr);
   end
 
-  always_comb begin
-    for (int unsigned t = 0; t < NUM_TENANTS; t++) begin
-      if (starve_any) begin
-        grant_tenant[t] = |starve_grant[t*NUM_PORTS+:NUM_PORTS];
-      end else begin
-        grant_tenant[t] = tenant_grant[t];
-      end
-    end
+  for (genvar t = 0; t < NUM_TENANTS; t++) begin : g_grant_tenant
+    assign grant_tenant[t] = (starve_grant[t*NUM_PORTS+:NUM_PORTS] != '0) || dwrr_tenant[t];
   end
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_grant
@@ -322,44 +415,47 @@ module stk_qos #(
   assign enq_valid_o   = enq_ready_i && (starve_any || tenant_any || scrub_pick);
 
   // ---- Granted head ----------------------------------------------------------
+  // The head of each starvation group is selected by its in-group search,
+  // ahead of the group choice. Each of the three terms is zero unless its
+  // choice is the one taken.
 
-  logic [REQ_W-1:0] starve_bits;
-  logic [REQ_W-1:0] dwrr_bits;
-  logic [REQ_W-1:0] enq_bits;
-  req_t             enq_req;
+  logic [NUM_GROUPS-1:0][REQ_W-1:0] group_bits;
+  logic [     REQ_W-1:0]            starve_bits;
+  logic [     REQ_W-1:0]            dwrr_bits;
+  logic [     REQ_W-1:0]            enq_bits;
+  req_t                             enq_req;
 
   always_comb begin
-    starve_bits = {REQ_W{starve_grant[SCRUB]}} & REQ_W'(scrub_req_i);
+    group_bits = '0;
     for (int unsigned h = 0; h < NUM_HEADS; h++) begin
-      starve_bits = starve_bits |
-          ({REQ_W{starve_grant[h]}} & REQ_W'(req_i[h%NUM_PORTS][h/NUM_PORTS]));
+      group_bits[h/NUM_PORTS] = group_bits[h/NUM_PORTS] |
+          ({REQ_W{group_first[h/NUM_PORTS][h%NUM_PORTS]}} &
+           REQ_W'(req_i[h%NUM_PORTS][h/NUM_PORTS]));
+    end
+    group_bits[NUM_TENANTS] = REQ_W'(scrub_req_i);
+  end
+
+  always_comb begin
+    starve_bits = '0;
+    for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
+      starve_bits = starve_bits | ({REQ_W{group_win[g]}} & group_bits[g]);
     end
   end
 
   always_comb begin
     dwrr_bits = '0;
     for (int unsigned t = 0; t < NUM_TENANTS; t++) begin
-      dwrr_bits = dwrr_bits | ({REQ_W{tenant_grant[t]}} & tenant_bits[t]);
+      dwrr_bits = dwrr_bits | ({REQ_W{dwrr_tenant[t]}} & tenant_bits[t]);
     end
   end
 
-  always_comb begin
-    if (starve_any) begin
-      enq_bits = starve_bits;
-    end else if (tenant_any) begin
-      enq_bits = dwrr_bits;
-    end else begin
-      enq_bits = REQ_W'(scrub_req_i);
-    end
-  end
+  assign enq_bits = {REQ_W{enq_ready_i}} &
+      (starve_bits | dwrr_bits | ({REQ_W{scrub_dwrr}} & REQ_W'(scrub_req_i)));
 
   // The class bit comes from the committed flags, never from the port
   always_comb begin
     enq_req    = req_t'(enq_bits);
-    enq_req.lc = |(grant_tenant & qos_cfg_i.latency_class);
-    if (!enq_valid_o) begin
-      enq_req = req_t'('0);
-    end
+    enq_req.lc = |(charge_o & qos_cfg_i.latency_class);
   end
 
   assign enq_req_o = enq_req;
@@ -402,15 +498,52 @@ module stk_qos #(
     end
   end
 
-  // Fields used by the scheduler and the ports, and unused indices
+  // Fields used by the scheduler and the ports
   logic unused;
   assign unused = ^{qos_cfg_i.token_rate, qos_cfg_i.token_depth, qos_cfg_i.rd_slot_cap,
-                        qos_cfg_i.wr_line_cap, qos_cfg_i.sched, starve_idx, tenant_idx};
+                        qos_cfg_i.wr_line_cap, qos_cfg_i.sched};
 
   // ==========================================================================
   // Assertions
   // ==========================================================================
 `ifndef SYNTHESIS
+  // Tier rule and round robins written plainly, to check the ordered choices
+  logic [NUM_TENANTS-1:0] eligible;
+  logic [NUM_TENANTS-1:0] pick;
+  logic [NUM_TENANTS-1:0] pick_above;
+  logic [NUM_TENANTS-1:0] tenant_expected;
+  logic [    NUM_REQ-1:0] starve_above;
+  logic [    NUM_REQ-1:0] starve_expected;
+
+  always_comb begin
+    logic [NUM_TENANTS-1:0] candidates;
+    logic [NUM_TENANTS-1:0] with_credit;
+
+    eligible = '0;
+    for (int x = NUM_TIERS - 1; x >= 0; x--) begin
+      candidates  = tier_member[x] & present;
+      with_credit = candidates & credit_q;
+      if (candidates != '0) begin
+        eligible = (with_credit != '0) ? with_credit : candidates;
+      end
+    end
+    pick = ((eligible & present_write) != '0) ? (eligible & present_write) : eligible;
+    pick_above = pick & tenant_above_q;
+    tenant_expected = '0;
+    for (int t = NUM_TENANTS - 1; t >= 0; t--) begin
+      if ((pick_above != '0) ? pick_above[t] : pick[t]) begin
+        tenant_expected = NUM_TENANTS'(1) << t;
+      end
+    end
+    starve_above = starve_req & starve_above_q;
+    starve_expected = '0;
+    for (int h = NUM_REQ - 1; h >= 0; h--) begin
+      if ((starve_above != '0) ? starve_above[h] : starve_req[h]) begin
+        starve_expected = NUM_REQ'(1) << h;
+      end
+    end
+  end
+
   logic tenant_fields_ok;
   logic granted_cap_ok;
   logic granted_reserve_ok;
@@ -498,6 +631,12 @@ module stk_qos #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) write_first_ok);
   a_member_refilled :
   assert property (@(posedge clk_i) disable iff (!rst_ni) refill_ok);
+  a_tenant_search :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tenant_grant == tenant_expected);
+  a_tenant_any :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tenant_any == (pick != '0));
+  a_starve_search :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) starve_grant == starve_expected);
   a_quantum_legal :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !quantum_zero);
 `endif
