@@ -39,6 +39,7 @@ Module                      Contents
 ``stk_port_axi``            Acceptance, map arbitration, glue
 ``stk_port_split``          Burst to line requests
 ``stk_port_id_order``       Per-ID acceptance order of trackers
+``stk_port_tracker``        Tracker allocation, ID order, tenant check, split state
 ``stk_port_release``        Read trackers, line lists, R release
 ``stk_port_bresp``          Write trackers, B release
 ``stk_port_wmerge``         W beats merged into lines
@@ -48,10 +49,23 @@ Module                      Contents
 ``stk_port_txq``            Accepted reads per tenant ahead of the splitter
 ``stk_port_ram_fifo``       FIFO on ``stk_ram_1r1w`` with a three-entry output stage
 ``stk_port_alloc``          Free-index allocator
+``stk_port_map``            ``stk_amap`` and the channel request built from it
+``stk_port_stamp``          Free-running cycle stamp for latency samples
 ``stk_rr_arb``              Round-robin arbiter, log depth (rtl/common)
 ``stk_find_first``          Lowest set bit, log depth (rtl/common)
 ``stk_amap``                Window check and address map
 =========================== ==================================================
+
+Logic that both trackers or both front ends need is written once. The read
+and write trackers are each one ``stk_port_tracker``, which holds the
+allocator, the per-ID order, the tenant of each tracker for the check of
+section 6.4 and the flag that the last line has been split. Both front ends
+map through ``stk_port_map`` and free write buffer lines through the two
+index ports of ``stk_port_wbuf`` (one granted line and one refused line per
+cycle). ``stk_port_stamp`` gives the AXI release engine and the native
+response stage their cycle stamps. ``stk_port_pkg`` holds the functions that
+pick the tenant of a request, build an accepted burst and count the turns of
+a stamp. None of these adds a register stage.
 
 2 Ports
 =======
@@ -395,12 +409,15 @@ made only while idle.
 Each lookup carries a side payload of the type parameter ``side_t`` (packed)
 through the same two stages, each stage loaded only with a valid lookup, so
 ``side_o`` belongs to the lookup that ``valid_o`` marks. Both front ends pass
-their request fields this way and keep no delay line of their own. The AXI
-port sends the kind, partial flag, tenant, slot or write-buffer line and
-tracker, and the native port the kind, partial flag, refusal, tenant, slot or
-line and tag. While ``valid_o`` is low, ``side_o`` holds the last lookup's
-payload. The payload registers are not reset, so ``side_o`` is undefined until
-the first lookup.
+their request fields this way and keep no delay line of their own. They reach
+``stk_amap`` through ``stk_port_map``, which builds the channel request of
+section 6.1 and the channel index from ``phys_o`` and ``side_o`` without a
+register, so its ``side_t`` must have the fields ``write``, ``partial``,
+``tenant`` and ``index``. The AXI port sends the kind, partial flag, tenant,
+slot or write-buffer line and tracker, and the native port the kind, partial
+flag, refusal, tenant, slot or line and tag. While ``valid_o`` is low,
+``side_o`` holds the last lookup's payload. The payload registers are not
+reset, so ``side_o`` is undefined until the first lookup.
 
 The ports of ``stk_amap`` are listed below. ``CFG`` is ``stk_pkg::stk_cfg_t``
 and ``side_t`` is logic unless the instance sets it.
@@ -596,7 +613,7 @@ The modules are listed below.
 Module                      Contents
 =========================== ==================================================
 ``stk_port_nat``            Front end and tenant queues
-``stk_port_nat_front``      Acceptance, map, write buffer, glue
+``stk_port_nat_front``      Acceptance, map (``stk_port_map``), write buffer, glue
 ``stk_port_nat_credit``     Request credits and per-tenant caps, one per kind
 ``stk_port_nat_rsp``        Response buffer, response queues, release, samples
 =========================== ==================================================

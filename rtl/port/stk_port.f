@@ -4,10 +4,13 @@ rtl/port/stk_port_ram_fifo.sv
 rtl/port/stk_port_split.sv
 rtl/port/stk_port_txq.sv
 rtl/port/stk_port_id_order.sv
+rtl/port/stk_port_tracker.sv
+rtl/port/stk_port_stamp.sv
 rtl/port/stk_port_rbuf.sv
 rtl/port/stk_port_wbuf.sv
 rtl/port/stk_port_wmerge.sv
 rtl/port/stk_port_tq.sv
+rtl/port/stk_port_map.sv
 rtl/port/stk_port_release.sv
 rtl/port/stk_port_bresp.sv
 rtl/port/stk_port_axi.sv

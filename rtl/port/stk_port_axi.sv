@@ -72,10 +72,8 @@ module stk_port_axi #(
   stk_tenant_t ar_tenant;
   stk_tenant_t aw_tenant;
 
-  assign ar_tenant = (port_cfg_i.tenant_src == TENANT_FROM_USER) ?
-      axi_req_i.ar.user[TENANT_W-1:0] : port_cfg_i.tenant_id;
-  assign aw_tenant = (port_cfg_i.tenant_src == TENANT_FROM_USER) ?
-      axi_req_i.aw.user[TENANT_W-1:0] : port_cfg_i.tenant_id;
+  assign ar_tenant = request_tenant(port_cfg_i, axi_req_i.ar.user[TENANT_W-1:0]);
+  assign aw_tenant = request_tenant(port_cfg_i, axi_req_i.aw.user[TENANT_W-1:0]);
 
   // ==========================================================================
   // Tenant room
@@ -126,17 +124,13 @@ module stk_port_axi #(
   assign axi_rsp_o.ar_ready = accept && rd_trk_avail && !ar_conflict;
   assign ar_fire = axi_req_i.ar_valid && axi_rsp_o.ar_ready;
 
-  assign ar_cmd.addr = axi_req_i.ar.addr;
-  assign ar_cmd.len = axi_req_i.ar.len;
-  assign ar_cmd.size = axi_req_i.ar.size;
-  assign ar_cmd.burst = axi_req_i.ar.burst;
-  assign ar_cmd.tenant = ar_tenant;
-  assign ar_cmd.tracker = TRK_W'(rd_trk_index);
-  assign ar_cmd.lines = burst_lines(
-      axi_req_i.ar.addr[LINE_OFFSET_W-1:0],
+  assign ar_cmd = burst_cmd(
+      axi_req_i.ar.addr,
       axi_req_i.ar.len,
       axi_req_i.ar.size,
       axi_req_i.ar.burst,
+      ar_tenant,
+      TRK_W'(rd_trk_index),
       1'b0
   );
 
@@ -197,17 +191,13 @@ module stk_port_axi #(
   assign axi_rsp_o.aw_ready = accept && wr_trk_avail && !aw_conflict;
   assign aw_fire = axi_req_i.aw_valid && axi_rsp_o.aw_ready;
 
-  assign aw_cmd.addr = axi_req_i.aw.addr;
-  assign aw_cmd.len = axi_req_i.aw.len;
-  assign aw_cmd.size = axi_req_i.aw.size;
-  assign aw_cmd.burst = axi_req_i.aw.burst;
-  assign aw_cmd.tenant = aw_tenant;
-  assign aw_cmd.tracker = TRK_W'(wr_trk_index);
-  assign aw_cmd.lines = burst_lines(
-      axi_req_i.aw.addr[LINE_OFFSET_W-1:0],
+  assign aw_cmd = burst_cmd(
+      axi_req_i.aw.addr,
       axi_req_i.aw.len,
       axi_req_i.aw.size,
       axi_req_i.aw.burst,
+      aw_tenant,
+      TRK_W'(wr_trk_index),
       1'b1
   );
 
@@ -290,25 +280,18 @@ module stk_port_axi #(
   // Address map, shared by read lines and completed write lines
   // ==========================================================================
 
-  typedef struct packed {
-    logic                  write;
-    logic                  partial;
-    stk_tenant_t           tenant;
-    logic [RSP_SLOT_W-1:0] index;
-    logic [TRK_W-1:0]      tracker;
-  } map_side_t;
-
-  logic           map_prefer_write_q;
-  logic           map_take_read;
-  logic           map_take_write;
-  logic           map_valid;
-  stk_line_addr_t map_line;
-  stk_tenant_t    map_tenant;
-  map_side_t      map_side;
-  map_side_t      out_side;
-  logic           map_out_valid;
-  stk_phys_addr_t map_phys;
-  logic           map_in_window;
+  logic                       map_prefer_write_q;
+  logic                       map_take_read;
+  logic                       map_take_write;
+  logic                       map_valid;
+  stk_line_addr_t             map_line;
+  stk_tenant_t                map_tenant;
+  stk_port_side_t             map_side;
+  stk_port_side_t             out_side;
+  logic                       map_out_valid;
+  logic                       map_in_window;
+  logic           [CH_IW-1:0] map_channel;
+  req_t                       voq_req;
 
   assign map_take_write = wdone_valid && (map_prefer_write_q || !(rd_line_valid && slot_avail));
   assign map_take_read  = rd_line_valid && slot_avail && !map_take_write;
@@ -336,10 +319,12 @@ module stk_port_axi #(
   assign map_side.index = map_take_write ? RSP_SLOT_W'(wdone.index) : RSP_SLOT_W'(slot_index);
   assign map_side.tracker = wdone.tracker;
 
-  stk_amap #(
-      .CFG   (CFG),
-      .side_t(map_side_t)
-  ) u_amap (
+  stk_port_map #(
+      .CFG       (CFG),
+      .PORT_INDEX(PORT_INDEX),
+      .side_t    (stk_port_side_t),
+      .req_t     (req_t)
+  ) u_map (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .valid_i     (map_valid),
@@ -349,9 +334,10 @@ module stk_port_axi #(
       .map_cfg_i   (map_cfg_i),
       .tenant_cfg_i(tenant_cfg_i),
       .valid_o     (map_out_valid),
-      .phys_o      (map_phys),
       .in_window_o (map_in_window),
-      .side_o      (out_side)
+      .side_o      (out_side),
+      .channel_o   (map_channel),
+      .req_o       (voq_req)
   );
 
   logic out_read_ok;
@@ -368,25 +354,11 @@ module stk_port_axi #(
   // Tenant queues
   // ==========================================================================
 
-  req_t                  voq_req;
   logic                  wr_present;
   logic [RSP_SLOT_W-1:0] wr_present_index;
   logic                  wr_granted;
   logic                  voq_empty;
   logic                  unused_push_ready;
-
-  always_comb begin
-    voq_req            = '0;
-    voq_req.write      = out_side.write;
-    voq_req.partial    = out_side.partial;
-    voq_req.tenant     = out_side.tenant;
-    voq_req.port       = PORT_W'(PORT_INDEX);
-    voq_req.slot       = out_side.index;
-    voq_req.bank_group = map_phys.bank_group;
-    voq_req.bank       = map_phys.bank;
-    voq_req.row        = map_phys.row;
-    voq_req.column     = map_phys.column;
-  end
 
   stk_port_tq #(
       .CFG  (CFG),
@@ -395,7 +367,7 @@ module stk_port_axi #(
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .push_i        (out_read_ok || out_write_ok),
-      .push_channel_i(CH_IW'(map_phys.channel)),
+      .push_channel_i(map_channel),
       .push_req_i    (voq_req),
       .push_ready_o  (unused_push_ready),
       .adm_valid_o   (adm_valid_o),
@@ -411,39 +383,31 @@ module stk_port_axi #(
   // Write buffer
   // ==========================================================================
 
-  logic [WBUF_LINES-1:0] wbuf_free;
   logic [WBUF_LINES-1:0] wbuf_used;
   logic [     WR_IW-1:0] granted_tracker;
-
-  always_comb begin
-    wbuf_free = '0;
-    if (wr_granted) begin
-      wbuf_free[wr_present_index[WBUF_W-1:0]] = 1'b1;
-    end
-    if (out_write_decerr) begin
-      wbuf_free[out_side.index[WBUF_W-1:0]] = 1'b1;
-    end
-  end
 
   stk_port_wbuf #(
       .LINES(WBUF_LINES),
       .TAG_W(WR_IW)
   ) u_wbuf (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .alloc_avail_o(wbuf_avail),
-      .alloc_index_o(wbuf_index),
-      .alloc_i      (wr_line_fire),
-      .alloc_tag_i  (wr_line.tracker[WR_IW-1:0]),
-      .wr_en_i      (wfill_en),
-      .wr_index_i   (wfill_index[WBUF_W-1:0]),
-      .wr_data_i    (wfill_data),
-      .rd_en_i      (wr_present),
-      .rd_index_i   (wr_present_index[WBUF_W-1:0]),
-      .rd_tag_o     (granted_tracker),
-      .wdata_o      (wdata_o),
-      .free_i       (wbuf_free),
-      .used_o       (wbuf_used)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .alloc_avail_o      (wbuf_avail),
+      .alloc_index_o      (wbuf_index),
+      .alloc_i            (wr_line_fire),
+      .alloc_tag_i        (wr_line.tracker[WR_IW-1:0]),
+      .wr_en_i            (wfill_en),
+      .wr_index_i         (wfill_index[WBUF_W-1:0]),
+      .wr_data_i          (wfill_data),
+      .rd_en_i            (wr_present),
+      .rd_index_i         (wr_present_index[WBUF_W-1:0]),
+      .rd_tag_o           (granted_tracker),
+      .wdata_o            (wdata_o),
+      .free_grant_i       (wr_granted),
+      .free_grant_index_i (wr_present_index[WBUF_W-1:0]),
+      .free_refuse_i      (out_write_decerr),
+      .free_refuse_index_i(out_side.index[WBUF_W-1:0]),
+      .used_o             (wbuf_used)
   );
 
   // ==========================================================================
@@ -627,6 +591,10 @@ module stk_port_axi #(
   // Writes need no first-line mark, and room is only asked of waiting reads
   logic unused_line_marks;
   assign unused_line_marks = ^{wr_line.first, wr_present_index, ar_queue_empty, ar_tenant_valid};
+
+  // The partial flag reaches the queues inside the request
+  logic unused_side_partial;
+  assign unused_side_partial = out_side.partial;
 
   // ==========================================================================
   // Assertions

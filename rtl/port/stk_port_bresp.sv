@@ -45,72 +45,41 @@ module stk_port_bresp #(
   logic [ TRK_N-1:0] trk_valid;
   logic [ TRK_N-1:0] trk_head;
   logic [  ID_W-1:0] trk_id            [TRK_N];
-  logic [ TRK_N-1:0] trk_next_valid;
-  logic [TRK_IW-1:0] trk_next          [TRK_N];
   logic [TRK_IW-1:0] trk_prev          [TRK_N];
-  logic [ TRK_N-1:0] trk_tail_match;
+  logic [ TRK_N-1:0] split_done;
   logic              trk_release;
   logic [TRK_IW-1:0] trk_release_index;
 
-  stk_port_alloc #(
-      .N(TRK_N)
-  ) u_trk_alloc (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .avail_o  (alloc_avail_o),
-      .index_o  (alloc_index_o),
-      .take_i   (alloc_i),
-      .release_i(trk_release ? (TRK_N'(1) << trk_release_index) : '0),
-      .used_o   (trk_used)
-  );
-
-  stk_port_id_order #(
+  stk_port_tracker #(
       .N   (TRK_N),
       .ID_W(ID_W)
-  ) u_id_order (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .alloc_i      (alloc_i),
-      .alloc_index_i(alloc_index_o),
-      .alloc_id_i   (alloc_id_i),
-      .free_i       (trk_release),
-      .free_index_i (trk_release_index),
-      .valid_o      (trk_valid),
-      .head_o       (trk_head),
-      .id_o         (trk_id),
-      .next_valid_o (trk_next_valid),
-      .next_o       (trk_next),
-      .prev_o       (trk_prev),
-      .tail_match_o (trk_tail_match)
+  ) u_tracker (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .alloc_avail_o   (alloc_avail_o),
+      .alloc_index_o   (alloc_index_o),
+      .alloc_i         (alloc_i),
+      .alloc_id_i      (alloc_id_i),
+      .alloc_tenant_i  (alloc_tenant_i),
+      .alloc_conflict_o(alloc_conflict_o),
+      .split_i         (split_i),
+      .split_index_i   (split_tracker_i),
+      .split_last_i    (split_last_i),
+      .free_i          (trk_release),
+      .free_index_i    (trk_release_index),
+      .used_o          (trk_used),
+      .valid_o         (trk_valid),
+      .head_o          (trk_head),
+      .id_o            (trk_id),
+      .prev_o          (trk_prev),
+      .split_done_o    (split_done)
   );
-
-  // ---- One tenant per ID -----------------------------------------------------
-  // Every outstanding write of an ID has one tenant, so checking the youngest
-  // of the ID is enough.
-
-  stk_tenant_t             trk_tenant_q [TRK_N];
-  logic        [TRK_N-1:0] tenant_clash;
-
-  always_ff @(posedge clk_i) begin
-    if (alloc_i) begin
-      trk_tenant_q[alloc_index_o] <= alloc_tenant_i;
-    end
-  end
-
-  always_comb begin
-    for (int unsigned t = 0; t < TRK_N; t++) begin
-      tenant_clash[t] = trk_tail_match[t] && (trk_tenant_q[t] != alloc_tenant_i);
-    end
-  end
-
-  assign alloc_conflict_o = |tenant_clash;
 
   // ---- Lines still to admit --------------------------------------------------
   // A burst is done once every split line has been admitted or refused and
   // its last line has been split.
 
-  logic [BEATS_W-1:0] pending_q   [TRK_N];
-  logic [  TRK_N-1:0] split_done_q;
+  logic [BEATS_W-1:0] pending_q[TRK_N];
   logic [  TRK_N-1:0] decerr_q;
   logic [  TRK_N-1:0] done;
 
@@ -119,8 +88,7 @@ module stk_port_bresp #(
       for (int unsigned t = 0; t < TRK_N; t++) begin
         pending_q[t] <= '0;
       end
-      split_done_q <= '0;
-      decerr_q     <= '0;
+      decerr_q <= '0;
     end else begin
       for (int unsigned t = 0; t < TRK_N; t++) begin
         logic add;
@@ -132,11 +100,7 @@ module stk_port_bresp #(
         pending_q[t] <= pending_q[t] + BEATS_W'(add) - BEATS_W'(sub_grant) - BEATS_W'(sub_decerr);
 
         if (alloc_i && 32'(alloc_index_o) == t) begin
-          split_done_q[t] <= 1'b0;
-          decerr_q[t]     <= 1'b0;
-        end
-        if (add && split_last_i) begin
-          split_done_q[t] <= 1'b1;
+          decerr_q[t] <= 1'b0;
         end
         if (sub_decerr) begin
           decerr_q[t] <= 1'b1;
@@ -147,7 +111,7 @@ module stk_port_bresp #(
 
   always_comb begin
     for (int unsigned t = 0; t < TRK_N; t++) begin
-      done[t] = trk_valid[t] && trk_head[t] && split_done_q[t] && (pending_q[t] == '0);
+      done[t] = trk_valid[t] && trk_head[t] && split_done[t] && (pending_q[t] == '0);
     end
   end
 
@@ -197,19 +161,12 @@ module stk_port_bresp #(
   assign b_valid_o = !b_empty;
 
   // Responses wait for the head of their ID, so no look-ahead is needed
-  logic [TRK_N-1:0] unused_next_valid;
-  logic [TRK_IW-1:0] unused_next[TRK_N];
   logic [TRK_IW-1:0] unused_prev[TRK_N];
-  assign unused_next_valid = trk_next_valid;
-  assign unused_next       = trk_next;
-  assign unused_prev       = trk_prev;
-  assign idle_o            = (trk_used == '0) && b_empty;
+  assign unused_prev = trk_prev;
+  assign idle_o      = (trk_used == '0) && b_empty;
 
   // ---- Assertions ------------------------------------------------------------
 `ifndef SYNTHESIS
-  a_split_valid :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   split_i |-> trk_valid[split_tracker_i] && !split_done_q[split_tracker_i]);
   a_grant_pending :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    grant_i |-> trk_valid[grant_tracker_i] && pending_q[grant_tracker_i] != '0);
@@ -227,8 +184,6 @@ module stk_port_bresp #(
   ));
   a_pick_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(pick_onehot));
-  a_alloc_one_tenant :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_i |-> !alloc_conflict_o);
 `endif
 
 endmodule

@@ -70,10 +70,9 @@ module stk_port_nat_front #(
     end
   end
 
-  assign req_tenant = (port_cfg_i.tenant_src == TENANT_FROM_USER) ?
-      nat_req_i.tenant : port_cfg_i.tenant_id;
+  assign req_tenant = stk_port_pkg::request_tenant(port_cfg_i, nat_req_i.tenant);
 
-  assign take_read = live_q && nat_req_i.valid && !nat_req_i.write && rd_credit_avail;
+  assign take_read  = live_q && nat_req_i.valid && !nat_req_i.write && rd_credit_avail;
   assign take_write = live_q && nat_req_i.valid && nat_req_i.write && wr_credit_avail;
 
   // ---- Buffers taken at acceptance ------------------------------------------
@@ -205,11 +204,10 @@ module stk_port_nat_front #(
     logic [NAT_TAG_W-1:0]  tag;
   } map_side_t;
 
-  map_side_t      map_side;
-  map_side_t      out_side;
-  logic           map_out_valid;
-  stk_phys_addr_t map_phys;
-  logic           map_in_window;
+  map_side_t map_side;
+  map_side_t out_side;
+  logic      map_out_valid;
+  logic      map_in_window;
 
   assign map_side.write   = acc_q.write;
   assign map_side.partial = acc_q.write && (acc_data_q.strb != '1);
@@ -218,10 +216,12 @@ module stk_port_nat_front #(
   assign map_side.index   = acc_q.index;
   assign map_side.tag     = acc_q.tag;
 
-  stk_amap #(
-      .CFG   (CFG),
-      .side_t(map_side_t)
-  ) u_amap (
+  stk_port_map #(
+      .CFG       (CFG),
+      .PORT_INDEX(PORT_INDEX),
+      .side_t    (map_side_t),
+      .req_t     (req_t)
+  ) u_map (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .valid_i     (acc_q.valid),
@@ -231,42 +231,28 @@ module stk_port_nat_front #(
       .map_cfg_i   (map_cfg_i),
       .tenant_cfg_i(tenant_cfg_i),
       .valid_o     (map_out_valid),
-      .phys_o      (map_phys),
       .in_window_o (map_in_window),
-      .side_o      (out_side)
+      .side_o      (out_side),
+      .channel_o   (push_channel_o),
+      .req_o       (push_req_o)
   );
 
   logic out_pass;
   logic out_refuse;
 
-  assign out_pass   = map_out_valid && map_in_window && !out_side.refuse;
+  assign out_pass = map_out_valid && map_in_window && !out_side.refuse;
   assign out_refuse = map_out_valid && !(map_in_window && !out_side.refuse);
 
   // ==========================================================================
   // Tenant queue push
   // ==========================================================================
 
-  always_comb begin
-    push_req_o            = '0;
-    push_req_o.write      = out_side.write;
-    push_req_o.partial    = out_side.partial;
-    push_req_o.tenant     = out_side.tenant;
-    push_req_o.port       = PORT_W'(PORT_INDEX);
-    push_req_o.slot       = out_side.index;
-    push_req_o.bank_group = map_phys.bank_group;
-    push_req_o.bank       = map_phys.bank;
-    push_req_o.row        = map_phys.row;
-    push_req_o.column     = map_phys.column;
-  end
-
-  assign push_o         = out_pass;
-  assign push_channel_o = CH_IW'(map_phys.channel);
+  assign push_o = out_pass;
 
   // ==========================================================================
   // Write buffer
   // ==========================================================================
 
-  logic        [     WR_N-1:0] wbuf_free;
   logic        [     WR_N-1:0] wbuf_used;
   logic        [  OWNER_W-1:0] granted_owner;
   stk_tenant_t                 granted_tenant;
@@ -275,35 +261,28 @@ module stk_port_nat_front #(
   assign wr_release_refuse        = out_refuse && out_side.write;
   assign wr_release_refuse_tenant = out_side.tenant;
 
-  always_comb begin
-    wbuf_free = '0;
-    if (wr_granted_i) begin
-      wbuf_free[wr_index_i[WBUF_W-1:0]] = 1'b1;
-    end
-    if (wr_release_refuse) begin
-      wbuf_free[out_side.index[WBUF_W-1:0]] = 1'b1;
-    end
-  end
-
   stk_port_wbuf #(
       .LINES(WR_N),
       .TAG_W(OWNER_W)
   ) u_wbuf (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .alloc_avail_o(wbuf_avail),
-      .alloc_index_o(wbuf_index),
-      .alloc_i      (take_write),
-      .alloc_tag_i  ({req_tenant, nat_req_i.tag}),
-      .wr_en_i      (acc_q.valid && acc_q.write),
-      .wr_index_i   (acc_q.index[WBUF_W-1:0]),
-      .wr_data_i    (acc_data_q),
-      .rd_en_i      (wr_present_i),
-      .rd_index_i   (wr_index_i[WBUF_W-1:0]),
-      .rd_tag_o     (granted_owner),
-      .wdata_o      (wdata_o),
-      .free_i       (wbuf_free),
-      .used_o       (wbuf_used)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .alloc_avail_o      (wbuf_avail),
+      .alloc_index_o      (wbuf_index),
+      .alloc_i            (take_write),
+      .alloc_tag_i        ({req_tenant, nat_req_i.tag}),
+      .wr_en_i            (acc_q.valid && acc_q.write),
+      .wr_index_i         (acc_q.index[WBUF_W-1:0]),
+      .wr_data_i          (acc_data_q),
+      .rd_en_i            (wr_present_i),
+      .rd_index_i         (wr_index_i[WBUF_W-1:0]),
+      .rd_tag_o           (granted_owner),
+      .wdata_o            (wdata_o),
+      .free_grant_i       (wr_granted_i),
+      .free_grant_index_i (wr_index_i[WBUF_W-1:0]),
+      .free_refuse_i      (wr_release_refuse),
+      .free_refuse_index_i(out_side.index[WBUF_W-1:0]),
+      .used_o             (wbuf_used)
   );
 
   assign {granted_tenant, granted_tag} = granted_owner;
@@ -358,6 +337,10 @@ module stk_port_nat_front #(
   // Only the port caps of the QoS set apply here
   logic unused_inputs;
   assign unused_inputs = ^{qos_cfg_i, wr_index_i};
+
+  // The partial flag reaches the queues inside the request
+  logic unused_side_partial;
+  assign unused_side_partial = out_side.partial;
 
   // ==========================================================================
   // Assertions

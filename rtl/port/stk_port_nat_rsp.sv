@@ -51,7 +51,7 @@ module stk_port_nat_rsp #(
   import stk_pkg::*;
 
   localparam int unsigned RSP_CREDIT_W = 8;
-  localparam int unsigned EPOCH_W = 2;
+  localparam int unsigned EPOCH_W = stk_port_pkg::TURNS_W;
   localparam int unsigned INFO_W = NAT_TAG_W + TENANT_W + STAMP_W;
   localparam int unsigned REFUSE_DEPTH = SLOTS + WR_N;
   localparam int unsigned KINDS = 3;
@@ -68,19 +68,20 @@ module stk_port_nat_rsp #(
   // Cycle stamp
   // ==========================================================================
 
-  logic [STAMP_W-1:0] now_q;
+  logic [STAMP_W-1:0] now;
   logic               half_turn;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      now_q <= '0;
-    end else begin
-      now_q <= now_q + 1'b1;
-    end
-  end
+  stk_port_stamp #(
+      .WIDTH    (STAMP_W),
+      .TURN_LOG2(STAMP_W - 1)
+  ) u_stamp (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .now_o (now),
+      .turn_o(half_turn)
+  );
 
-  assign now_o     = now_q;
-  assign half_turn = (now_q[STAMP_W-2:0] == '1);
+  assign now_o = now;
 
   // ==========================================================================
   // Response buffer
@@ -152,8 +153,8 @@ module stk_port_nat_rsp #(
       for (int unsigned s = 0; s < SLOTS; s++) begin
         if (alloc_i && 32'(alloc_slot_o) == s) begin
           epoch_q[s] <= EPOCH_W'(half_turn);
-        end else if (half_turn && epoch_q[s] != '1) begin
-          epoch_q[s] <= epoch_q[s] + 1'b1;
+        end else begin
+          epoch_q[s] <= stk_port_pkg::turns_add(epoch_q[s], half_turn);
         end
       end
     end
@@ -327,7 +328,7 @@ module stk_port_nat_rsp #(
   stk_lat_sample_t               sample_q;
 
   assign sample_read = out_valid_q && !out_write_q;
-  assign elapsed     = now_q - info_stamp;
+  assign elapsed     = now - info_stamp;
 
   // Two turns of the top bit leave the true wait ambiguous only below half
   // the stamp range, where it must have wrapped once.

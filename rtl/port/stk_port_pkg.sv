@@ -7,7 +7,10 @@ package stk_port_pkg;
 
   // Widths are sized for the largest shipped build
   localparam int unsigned BEATS_W = 9;  // beats of one burst, 1 to 256
+  // The native port reads this package but never splits bursts into lines
+  /* verilator lint_off UNUSEDPARAM */
   localparam int unsigned LINE_BEATS_W = 7;  // read beats of one line, 1 to 64
+  /* verilator lint_on UNUSEDPARAM */
   localparam int unsigned MAX_SIZE = 6;  // AxSIZE of a full 512-bit beat
   localparam int unsigned TRK_W = 7;  // read or write tracker index
 
@@ -51,6 +54,23 @@ package stk_port_pkg;
     return BEATS_W'(reach >> stk_pkg::LINE_OFFSET_W);
   endfunction
 
+  // ---- Accepted burst of an AR or AW ------------------------------------------
+
+  function automatic stk_port_cmd_t burst_cmd(
+      input logic [stk_pkg::ADDR_W-1:0] addr, input logic [7:0] len, input logic [2:0] size,
+      input logic [1:0] burst, input stk_pkg::stk_tenant_t tenant, input logic [TRK_W-1:0] tracker,
+      input logic write);
+    stk_port_cmd_t cmd;
+    cmd.addr    = addr;
+    cmd.len     = len;
+    cmd.size    = size;
+    cmd.burst   = burst;
+    cmd.tenant  = tenant;
+    cmd.tracker = tracker;
+    cmd.lines   = burst_lines(addr[stk_pkg::LINE_OFFSET_W-1:0], len, size, burst, write);
+    return cmd;
+  endfunction
+
   // ---- Line request out of the splitter --------------------------------------
 
   typedef struct packed {
@@ -82,5 +102,32 @@ package stk_port_pkg;
     logic [TRK_W-1:0]               tracker;
     logic                           partial;
   } stk_port_wdone_t;
+
+  // ---- Map payload of an AXI line --------------------------------------------
+
+  typedef struct packed {
+    logic                           write;
+    logic                           partial;
+    stk_pkg::stk_tenant_t           tenant;
+    logic [stk_pkg::RSP_SLOT_W-1:0] index;
+    logic [TRK_W-1:0]               tracker;
+  } stk_port_side_t;
+
+  // ---- Tenant of a request ---------------------------------------------------
+
+  function automatic stk_pkg::stk_tenant_t request_tenant(input stk_pkg::stk_port_cfg_t cfg,
+                                                          input stk_pkg::stk_tenant_t field);
+    return (cfg.tenant_src == stk_pkg::TENANT_FROM_USER) ? field : cfg.tenant_id;
+  endfunction
+
+  // ---- Stamp turns -----------------------------------------------------------
+  // Turns of a cycle stamp counted since a request was stamped, saturating
+
+  localparam int unsigned TURNS_W = 2;
+
+  function automatic logic [TURNS_W-1:0] turns_add(input logic [TURNS_W-1:0] turns,
+                                                   input logic turn);
+    return (turn && turns != '1) ? turns + 1'b1 : turns;
+  endfunction
 
 endpackage

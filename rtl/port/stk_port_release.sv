@@ -60,50 +60,38 @@ module stk_port_release #(
   // Trackers
   // ==========================================================================
 
-  logic [ TRK_N-1:0] trk_free;
   logic [ TRK_N-1:0] trk_used;
   logic [ TRK_N-1:0] trk_valid;
   logic [ TRK_N-1:0] trk_head;
   logic [  ID_W-1:0] trk_id            [TRK_N];
-  logic [ TRK_N-1:0] trk_next_valid;
-  logic [TRK_IW-1:0] trk_next          [TRK_N];
   logic [TRK_IW-1:0] trk_prev          [TRK_N];
-  logic [ TRK_N-1:0] trk_tail_match;
+  logic [ TRK_N-1:0] trk_split_done;
   logic              trk_release;
   logic [TRK_IW-1:0] trk_release_index;
 
-  assign trk_free = trk_release ? (TRK_N'(1) << trk_release_index) : '0;
-
-  stk_port_alloc #(
-      .N(TRK_N)
-  ) u_trk_alloc (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .avail_o  (alloc_avail_o),
-      .index_o  (alloc_index_o),
-      .take_i   (alloc_i),
-      .release_i(trk_free),
-      .used_o   (trk_used)
-  );
-
-  stk_port_id_order #(
+  stk_port_tracker #(
       .N   (TRK_N),
       .ID_W(ID_W)
-  ) u_id_order (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .alloc_i      (alloc_i),
-      .alloc_index_i(alloc_index_o),
-      .alloc_id_i   (alloc_id_i),
-      .free_i       (trk_release),
-      .free_index_i (trk_release_index),
-      .valid_o      (trk_valid),
-      .head_o       (trk_head),
-      .id_o         (trk_id),
-      .next_valid_o (trk_next_valid),
-      .next_o       (trk_next),
-      .prev_o       (trk_prev),
-      .tail_match_o (trk_tail_match)
+  ) u_tracker (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .alloc_avail_o   (alloc_avail_o),
+      .alloc_index_o   (alloc_index_o),
+      .alloc_i         (alloc_i),
+      .alloc_id_i      (alloc_id_i),
+      .alloc_tenant_i  (alloc_tenant_i),
+      .alloc_conflict_o(alloc_conflict_o),
+      .split_i         (link_i),
+      .split_index_i   (link_tracker_i),
+      .split_last_i    (link_last_i),
+      .free_i          (trk_release),
+      .free_index_i    (trk_release_index),
+      .used_o          (trk_used),
+      .valid_o         (trk_valid),
+      .head_o          (trk_head),
+      .id_o            (trk_id),
+      .prev_o          (trk_prev),
+      .split_done_o    (trk_split_done)
   );
 
   logic [     BEATS_W-1:0] trk_beats_q       [TRK_N];
@@ -122,29 +110,6 @@ module stk_port_release #(
   end
 
   // ==========================================================================
-  // One tenant per ID
-  // ==========================================================================
-  // Every outstanding read of an ID has one tenant, so checking the youngest
-  // of the ID is enough.
-
-  stk_tenant_t             trk_tenant_q [TRK_N];
-  logic        [TRK_N-1:0] tenant_clash;
-
-  always_ff @(posedge clk_i) begin
-    if (alloc_i) begin
-      trk_tenant_q[alloc_index_o] <= alloc_tenant_i;
-    end
-  end
-
-  always_comb begin
-    for (int unsigned t = 0; t < TRK_N; t++) begin
-      tenant_clash[t] = trk_tail_match[t] && (trk_tenant_q[t] != alloc_tenant_i);
-    end
-  end
-
-  assign alloc_conflict_o = |tenant_clash;
-
-  // ==========================================================================
   // Split progress
   // ==========================================================================
   // At most one transaction is part way through its split. It may start on R
@@ -156,7 +121,6 @@ module stk_port_release #(
 
   localparam int unsigned USED_W = $clog2(SLOTS + 1);
 
-  logic [       TRK_N-1:0] trk_split_done_q;
   logic [      USED_W-1:0] used_q;
   logic                    partial_q;
   logic [      TRK_IW-1:0] partial_trk_q;
@@ -243,7 +207,7 @@ module stk_port_release #(
   end
 
   assign eligible = trk_valid & trk_first_ready_q & (trk_head | after_active | after_next) &
-      (trk_split_done_q | {TRK_N{partial_ok}});
+      (trk_split_done | {TRK_N{partial_ok}});
 
   stk_rr_arb #(
       .N(TRK_N)
@@ -374,21 +338,12 @@ module stk_port_release #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      trk_split_done_q <= '0;
-      used_q           <= '0;
-      partial_q        <= 1'b0;
-      partial_trk_q    <= '0;
-      partial_held_q   <= '0;
+      used_q         <= '0;
+      partial_q      <= 1'b0;
+      partial_trk_q  <= '0;
+      partial_held_q <= '0;
     end else begin
       used_q <= used_q + USED_W'(link_i) - USED_W'(free_o);
-      for (int unsigned t = 0; t < TRK_N; t++) begin
-        if (alloc_i && 32'(alloc_index_o) == t) begin
-          trk_split_done_q[t] <= 1'b0;
-        end
-        if (link_i && link_last_i && 32'(link_tracker_i) == t) begin
-          trk_split_done_q[t] <= 1'b1;
-        end
-      end
       if (link_i) begin
         partial_q     <= !link_last_i;
         partial_trk_q <= link_tracker_i;
@@ -461,7 +416,7 @@ module stk_port_release #(
   // passes mean more than 2^16 cycles, and the sample saturates.
 
   localparam int unsigned TIME_W = LATENCY_W + 1;
-  localparam int unsigned PASS_W = 2;
+  localparam int unsigned PASS_W = TURNS_W;
   localparam int unsigned LAT_DEPTH = R_DEPTH;
   localparam int unsigned LAT_IW = $clog2(LAT_DEPTH);
 
@@ -471,22 +426,18 @@ module stk_port_release #(
     logic [PASS_W-1:0] passes;
   } lat_tag_t;
 
-  logic [TIME_W-1:0] now_q;
+  logic [TIME_W-1:0] now;
   logic              tick;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      now_q <= '0;
-    end else begin
-      now_q <= now_q + 1'b1;
-    end
-  end
-
-  assign tick = (now_q[TIME_W-3:0] == '1);
-
-  function automatic logic [PASS_W-1:0] pass_add(input logic [PASS_W-1:0] passes, input logic add);
-    return (add && passes != '1) ? passes + 1'b1 : passes;
-  endfunction
+  stk_port_stamp #(
+      .WIDTH    (TIME_W),
+      .TURN_LOG2(TIME_W - 2)
+  ) u_stamp (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .now_o (now),
+      .turn_o(tick)
+  );
 
   // ---- Per tracker -----------------------------------------------------------
 
@@ -496,10 +447,10 @@ module stk_port_release #(
     for (int unsigned t = 0; t < TRK_N; t++) begin
       if (alloc_i && 32'(alloc_index_o) == t) begin
         trk_lat_q[t].tenant <= alloc_tenant_i;
-        trk_lat_q[t].stamp  <= now_q;
+        trk_lat_q[t].stamp  <= now;
         trk_lat_q[t].passes <= PASS_W'(tick);
       end else begin
-        trk_lat_q[t].passes <= pass_add(trk_lat_q[t].passes, tick);
+        trk_lat_q[t].passes <= turns_add(trk_lat_q[t].passes, tick);
       end
     end
   end
@@ -519,7 +470,7 @@ module stk_port_release #(
   always_ff @(posedge clk_i) begin
     if (finish) begin
       finish_tag_q        <= trk_lat_q[act_trk_q];
-      finish_tag_q.passes <= pass_add(trk_lat_q[act_trk_q].passes, tick);
+      finish_tag_q.passes <= turns_add(trk_lat_q[act_trk_q].passes, tick);
     end
   end
 
@@ -546,9 +497,9 @@ module stk_port_release #(
     for (int unsigned i = 0; i < LAT_DEPTH; i++) begin
       if (lat_push && 32'(lat_wr_q) == i) begin
         lat_q[i]        <= finish_tag_q;
-        lat_q[i].passes <= pass_add(finish_tag_q.passes, tick);
+        lat_q[i].passes <= turns_add(finish_tag_q.passes, tick);
       end else begin
-        lat_q[i].passes <= pass_add(lat_q[i].passes, tick);
+        lat_q[i].passes <= turns_add(lat_q[i].passes, tick);
       end
     end
   end
@@ -560,7 +511,7 @@ module stk_port_release #(
   logic                  saturate;
 
   assign done_tag = lat_q[lat_rd_q];
-  assign elapsed  = now_q - done_tag.stamp;
+  assign elapsed  = now - done_tag.stamp;
   assign saturate = (done_tag.passes == '1) || (elapsed >= TIME_W'({LATENCY_W{1'b1}}));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -573,22 +524,12 @@ module stk_port_release #(
     end
   end
 
-  // Successors are taken from the predecessor indices instead
-  logic [TRK_N-1:0] unused_next_valid;
-  logic [TRK_IW-1:0] unused_next[TRK_N];
-  assign unused_next_valid = trk_next_valid;
-  assign unused_next       = trk_next;
-
   // ==========================================================================
   // Assertions
   // ==========================================================================
 `ifndef SYNTHESIS
   a_r_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) in_flight_q |-> !r_full);
-  a_alloc_avail :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_i |-> alloc_avail_o);
-  a_link_tracker_valid :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) link_i |-> trk_valid[link_tracker_i]);
   a_link_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    link_i && !link_first_i |-> slot_owner_q[prev_slot_q] == link_tracker_i);
@@ -613,7 +554,7 @@ module stk_port_release #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(pick_onehot));
   a_one_partial :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   pick_take && !trk_split_done_q[pick_index] |->
+                   pick_take && !trk_split_done[pick_index] |->
                    partial_q && pick_index == partial_trk_q);
   a_partial_first :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -623,8 +564,6 @@ module stk_port_release #(
   a_partial_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    partial_q |-> partial_held_q != '0 && partial_held_q <= used_q);
-  a_alloc_one_tenant :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_i |-> !alloc_conflict_o);
   a_lat_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni) lat_pop |-> lat_count_q != '0);
   a_lat_room :

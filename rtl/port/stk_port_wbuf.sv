@@ -24,8 +24,11 @@ module stk_port_wbuf #(
     input  logic                [IDX_W-1:0] rd_index_i,
     output logic                [TAG_W-1:0] rd_tag_o,
     output stk_pkg::stk_wdata_t             wdata_o,
-    // Lines leaving, several per cycle
-    input  logic                [LINES-1:0] free_i,
+    // Lines leaving, one granted and one refused per cycle
+    input  logic                            free_grant_i,
+    input  logic                [IDX_W-1:0] free_grant_index_i,
+    input  logic                            free_refuse_i,
+    input  logic                [IDX_W-1:0] free_refuse_index_i,
     output logic                [LINES-1:0] used_o
 );
 
@@ -34,8 +37,19 @@ module stk_port_wbuf #(
   localparam int unsigned WIDTH = $bits(stk_wdata_t);
 
   logic [TAG_W-1:0] tag_q[LINES];
+  logic [LINES-1:0] free_vec;
 
   // ---- Allocator -------------------------------------------------------------
+
+  always_comb begin
+    free_vec = '0;
+    if (free_grant_i) begin
+      free_vec[free_grant_index_i] = 1'b1;
+    end
+    if (free_refuse_i) begin
+      free_vec[free_refuse_index_i] = 1'b1;
+    end
+  end
 
   stk_port_alloc #(
       .N(LINES)
@@ -45,7 +59,7 @@ module stk_port_wbuf #(
       .avail_o  (alloc_avail_o),
       .index_o  (alloc_index_o),
       .take_i   (alloc_i),
-      .release_i(free_i),
+      .release_i(free_vec),
       .used_o   (used_o)
   );
 
@@ -84,7 +98,10 @@ module stk_port_wbuf #(
   a_read_used :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rd_en_i |-> used_o[rd_index_i]);
   a_free_used :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (free_i & ~used_o) == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (free_vec & ~used_o) == '0);
+  a_free_distinct :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   free_grant_i && free_refuse_i |-> free_grant_index_i != free_refuse_index_i);
 `endif
 
 endmodule
