@@ -21,7 +21,7 @@ COV_NAT_JOBS   ?= 2
 
 # Misses that stand in doc/known_issues.rst: "lines", "branches" or the
 # name of a cover point. Any other miss fails the target.
-COVERAGE_KNOWN_MISS ?= c_record_overflow c_record_scrub_insert
+COVERAGE_KNOWN_MISS ?=
 
 # The CI lists and the known-failure runs of both tops. The self-test has
 # no design in it and is left out. Known-failure runs go first because

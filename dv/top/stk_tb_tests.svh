@@ -189,6 +189,8 @@ class stk_tb_tests;
       "erasure8_refused":         erasure8_refused();
       "poison_record":            poison_record();
       "poison_record_clean":      poison_record_clean();
+      "poison_record_overflow":   poison_record_overflow();
+      "poison_record_scrub":      poison_record_scrub();
       "qos_commit":               qos_commit();
       "qos_regs":                 qos_regs();
       "qos_entry_cap":            qos_entry_cap();

@@ -550,11 +550,389 @@ task poison_record_clean();
   run_txn(txn);
   env.quiesce();
   if (!env.phy.chan[1].stored_poison.exists(key))
-    stk_tb_log::error("poison_record_clean: partial write at eight erasures stored the line as good");
+    stk_tb_log::error(
+        "poison_record_clean: partial write at eight erasures stored the line as good");
   txn = make(3, 0, 0, line);
   run_txn(txn);
   expect_rresp(txn, RESP_SLVERR, "poison_record_clean read after the partial write");
   foreach (env.phy.chan[c]) env.phy.chan[c].garbage_lanes = '0;
   commit_erasure('0);
+  env.quiesce();
+endtask
+
+// ---- Poison record checks through the error log -------------------------------------
+
+// Reads one line alone and expects SLVERR and exactly one log entry for it
+task read_logged(int unsigned port, longint unsigned line, output stk_tb_elog_t entry,
+                 output bit found, input string what);
+  stk_tb_axi_txn        txn;
+  stk_tb_elog_t         entries [$];
+  bit            [31:0] address;
+  address = elog_addr_of(0, line);
+  env.apb.expect_read(REG_ELOG_STATUS, 0, 32'h13F, {what, " ELOG_STATUS before the read"});
+  txn = make(port, 0, 0, line);
+  run_txn(txn);
+  expect_rresp(txn, RESP_SLVERR, what);
+  env.clock.wait_cycles(8);
+  elog_drain(entries);
+  found = 0;
+  if (entries.size() != 1 || entries[0].addr != address) begin
+    stk_tb_log::error($sformatf(
+                      "%s: %0d log entries for the read of line 0x%0h, expected one at 0x%08h",
+                      what,
+                      entries.size(),
+                      line,
+                      address
+                      ));
+    foreach (entries[k]) stk_tb_log::info({what, " log: ", elog_text(entries[k])});
+    return;
+  end
+  entry = entries[0];
+  found = 1;
+endtask
+
+// A host read of a poisoned line, logged as poison with the given record bit
+task expect_poison_read(int unsigned port, longint unsigned line, bit record, string what);
+  stk_tb_elog_t entry;
+  bit           found;
+  read_logged(port, line, entry, found, what);
+  if (!found) return;
+  if (entry.info[1:0] != ECC_POISON || entry.info[2] || entry.info[3] || entry.info[4] != record)
+    stk_tb_log::error({
+                      what,
+                      ": logged as ",
+                      elog_text(entry),
+                      $sformatf(", expected class %0d record %0d", ECC_POISON, record)
+                      });
+  if (record && entry.info[11:8] != 0)
+    stk_tb_log::error($sformatf(
+                      "%s: record hit logged with %0d errors, expected 0", what, entry.info[11:8]));
+endtask
+
+task write_erasure_mask(int unsigned channel, bit [71:0] mask);
+  env.apb.write(REG_ERASURE_MASK + 'h10 * channel, mask[31:0]);
+  env.apb.write(REG_ERASURE_MASK + 'h10 * channel + 4, mask[63:32]);
+  env.apb.write(REG_ERASURE_MASK + 'h10 * channel + 8, {24'd0, mask[71:64]});
+endtask
+
+// The specification does not say whether a CLEAN write to an overflowed
+// channel gets PSLVERR, so this access leaves PSLVERR unchecked.
+task write_poison_ctrl_unchecked(bit [31:0] value);
+  stk_tb_apb_op op;
+  op = new();
+  op.write = 1;
+  op.addr = REG_POISON_CTRL;
+  op.wdata = value;
+  env.apb.access(op);
+  stk_tb_log::info($sformatf("POISON_CTRL write 0x%08h, PSLVERR %0d", value, op.slverr));
+endtask
+
+// ---- Poison record overflow ---------------------------------------------------------
+// Seventeen uncorrectable lines of channel 2 are written back poisoned by
+// one-byte writes, one at a time, so the seventeenth insert finds the record
+// full. The overflow outcomes are checked, then a reset.
+
+localparam int unsigned RECORD_LINES = 16;
+
+task poison_record_overflow();
+  localparam int unsigned CHANNEL = 2;
+  localparam int unsigned OTHER_CHANNEL = 0;
+  longint unsigned        lines         [$];
+  int unsigned            keys          [$];
+  stk_tb_axi_txn          txn;
+  stk_tb_elog_t           entries       [$];
+  bit              [31:0] overflowed;
+  bit              [71:0] mask;
+  int unsigned            uncorrectable;
+
+  env.bring_up();
+  env.apb.write(REG_IRQ_ENABLE, 1 << IRQ_RECORD_OVERFLOW);
+  env.apb.write(REG_POISON_CTRL, 32'hF);
+  env.apb.expect_read(REG_POISON_STATUS, 32'h0F, 32'hFF, "overflow: POISON_STATUS with CLEAN");
+
+  // Lines in rows 3 and 4 of channel 2, each in its own bank or column
+  for (int i = 0; i <= int'(RECORD_LINES); i++) begin
+    longint unsigned line;
+    line = line_at(0, CHANNEL, i % 4, (i / 4) % 4, 3 + i / 16, i % 16);
+    lines.push_back(line);
+    keys.push_back(key_of(0, line));
+    env.phy.chan[CHANNEL].corrupt(keys[i], 9);
+    env.sb.mark_uncorrectable(0, line);
+  end
+
+  // Inserts, one RMW at a time
+  foreach (lines[i]) begin
+    if (i == int'(RECORD_LINES)) begin
+      env.apb.expect_read(REG_POISON_STATUS, 32'h0F, 32'hFF,
+                          "overflow: POISON_STATUS with 16 lines recorded");
+      env.apb.expect_read(REG_IRQ_STATUS, 0, 1 << IRQ_RECORD_OVERFLOW,
+                          "overflow: IRQ_STATUS.RECORD_OVERFLOW before the overflow");
+      if (env.irq !== 1'b0) stk_tb_log::error("overflow: irq_o high before the overflow");
+    end
+    txn = make_byte_write(i % 4, 0, lines[i]);
+    run_txn(txn);
+    if (txn.bresp != RESP_OKAY) stk_tb_log::error("overflow: BRESP of a byte write not OKAY");
+    env.quiesce();
+    if (!env.phy.chan[CHANNEL].stored_poison.exists(keys[i]))
+      stk_tb_log::error($sformatf("overflow: line 0x%0h not stored poisoned", lines[i]));
+  end
+
+  // Overflow outcomes
+  overflowed = (32'hF & ~(32'h1 << CHANNEL)) | (32'h10 << CHANNEL);
+  env.apb.expect_read(REG_POISON_STATUS, overflowed, 32'hFF, "overflow: POISON_STATUS");
+  env.apb.expect_read(REG_POISON_CTRL, overflowed & 32'hF, 32'hF, "overflow: POISON_CTRL.CLEAN");
+  env.apb.expect_read(REG_IRQ_STATUS, 1 << IRQ_RECORD_OVERFLOW, 1 << IRQ_RECORD_OVERFLOW,
+                      "overflow: IRQ_STATUS.RECORD_OVERFLOW");
+  if (env.irq !== 1'b1) stk_tb_log::error("overflow: irq_o low with RECORD_OVERFLOW set");
+  elog_drain(entries);
+  uncorrectable = 0;
+  foreach (entries[k]) if (entries[k].info[1:0] == ECC_UNCORRECTABLE) uncorrectable++;
+  if (entries.size() != lines.size() || uncorrectable != lines.size())
+    stk_tb_log::error($sformatf(
+                      "overflow: %0d log entries (%0d uncorrectable) for %0d RMW reads",
+                      entries.size(),
+                      uncorrectable,
+                      lines.size()
+                      ));
+  env.apb.expect_read(REG_ELOG_DROPS, 0, '1, "overflow: ELOG_DROPS");
+
+  // RECORD_OVERFLOW is a level, so clearing its interrupt bit leaves it clear
+  env.apb.write(REG_IRQ_STATUS, 1 << IRQ_RECORD_OVERFLOW);
+  env.apb.expect_read(REG_IRQ_STATUS, 0, 1 << IRQ_RECORD_OVERFLOW,
+                      "overflow: IRQ_STATUS.RECORD_OVERFLOW after a clear");
+  write_poison_ctrl_unchecked(32'hF);
+  env.apb.expect_read(REG_POISON_CTRL, overflowed & 32'hF, 32'hF,
+                      "overflow: POISON_CTRL.CLEAN written again");
+  env.apb.expect_read(REG_POISON_STATUS, overflowed, 32'hFF,
+                      "overflow: POISON_STATUS after CLEAN written again");
+
+  // Eight-lane commits: refused on channel 2 alone and together with channel
+  // 0, taken on channel 0 alone
+  mask = 72'hFF << 30;
+  write_erasure_mask(CHANNEL, mask);
+  write_erasure_mask(OTHER_CHANNEL, mask);
+  env.apb.write(REG_COMMIT, 32'h10 << CHANNEL, 1);
+  env.apb.expect_read(REG_STATUS, 0, 32'hFF0, "overflow: STATUS after a refused commit");
+  env.apb.write(REG_COMMIT, (32'h10 << CHANNEL) | (32'h10 << OTHER_CHANNEL), 1);
+  env.apb.expect_read(REG_STATUS, 0, 32'hFF0, "overflow: STATUS after a refused mixed commit");
+  env.apb.write(REG_COMMIT, 32'h10 << OTHER_CHANNEL);
+  env.wait_status_clear(ST_ERASURE_PEND + OTHER_CHANNEL, 200,
+                        "overflow: eight-lane commit of channel 0");
+  env.apb.expect_read(REG_STATUS, 1 << (ST_ERASURE_FULL + OTHER_CHANNEL), 32'hFF0,
+                      "overflow: STATUS.ERASURE_FULL of channel 0 only");
+  write_erasure_mask(OTHER_CHANNEL, '0);
+  write_erasure_mask(CHANNEL, '0);
+  env.apb.write(REG_COMMIT, (32'h10 << CHANNEL) | (32'h10 << OTHER_CHANNEL));
+  env.wait_status_clear(ST_ERASURE_PEND + OTHER_CHANNEL, 200, "overflow: erasure masks removed");
+  env.apb.expect_read(REG_STATUS, 0, 32'hFF0, "overflow: STATUS after the masks are removed");
+
+  // Every line still reads as poison, the last one from its check bytes
+  foreach (lines[i])
+    expect_poison_read((i + 1) % 4, lines[i], i < int'(RECORD_LINES), $sformatf(
+                       "overflow: read of poisoned line %0d", i));
+
+  // A second lost insert leaves the interrupt bit clear
+  txn = make_byte_write(1, 0, lines[RECORD_LINES]);
+  run_txn(txn);
+  env.quiesce();
+  if (!env.phy.chan[CHANNEL].stored_poison.exists(keys[RECORD_LINES]))
+    stk_tb_log::error("overflow: line 16 not stored poisoned after a second byte write");
+  env.apb.expect_read(REG_IRQ_STATUS, 0, 1 << IRQ_RECORD_OVERFLOW,
+                      "overflow: IRQ_STATUS.RECORD_OVERFLOW after a second lost insert");
+  if (env.irq !== 1'b0) stk_tb_log::error("overflow: irq_o high after a second lost insert");
+  elog_drain(entries);
+  expect_poison_read(2, lines[RECORD_LINES], 0, "overflow: read after a second lost insert");
+
+  // A good write frees a place, and the next insert is kept
+  run_txn(make(0, 1, 0, lines[0]));
+  env.quiesce();
+  txn = make(3, 0, 0, lines[0]);
+  run_txn(txn);
+  expect_rresp(txn, RESP_OKAY, "overflow: read after a full write");
+  run_txn(make_byte_write(1, 0, lines[RECORD_LINES]));
+  env.quiesce();
+  elog_drain(entries);
+  expect_poison_read(2, lines[RECORD_LINES], 1, "overflow: read after an insert into a free place");
+  env.apb.expect_read(REG_POISON_STATUS, overflowed, 32'hFF,
+                      "overflow: POISON_STATUS after a place was freed");
+  env.apb.expect_read(REG_ELOG_DROPS, 0, '1, "overflow: ELOG_DROPS after the reads");
+
+  // After a reset the record is empty and the overflow is gone
+  stk_tb_log::info("overflow: reset");
+  env.reset(10);
+  env.bring_up();
+  env.apb.expect_read(REG_POISON_STATUS, 0, 32'hFF, "overflow: POISON_STATUS after reset");
+  env.apb.expect_read(REG_POISON_CTRL, 0, 32'hF, "overflow: POISON_CTRL after reset");
+  env.apb.expect_read(REG_IRQ_STATUS, 0, 1 << IRQ_RECORD_OVERFLOW,
+                      "overflow: IRQ_STATUS.RECORD_OVERFLOW after reset");
+  expect_elog_count(0, 0, "overflow: after reset");
+  for (int i = 1; i <= int'(RECORD_LINES); i++)
+    expect_poison_read(i % 4, lines[i], 0, $sformatf("overflow: read of line %0d after reset", i));
+  txn = make(0, 0, 0, lines[0]);
+  run_txn(txn);
+  expect_rresp(txn, RESP_OKAY, "overflow: read of the rewritten line after reset");
+
+  // CLEAN is taken again, and so is an eight-lane commit of channel 2
+  env.apb.write(REG_POISON_CTRL, 32'h1 << CHANNEL);
+  env.apb.expect_read(REG_POISON_STATUS, 32'h1 << CHANNEL, 32'hFF,
+                      "overflow: POISON_STATUS with CLEAN after reset");
+  write_erasure_mask(CHANNEL, mask);
+  env.apb.write(REG_COMMIT, 32'h10 << CHANNEL);
+  env.wait_status_clear(ST_ERASURE_PEND + CHANNEL, 200, "overflow: eight-lane commit after reset");
+  env.apb.expect_read(REG_STATUS, 1 << (ST_ERASURE_FULL + CHANNEL), 32'hFF0,
+                      "overflow: STATUS.ERASURE_FULL of channel 2 after reset");
+  write_erasure_mask(CHANNEL, '0);
+  env.apb.write(REG_COMMIT, 32'h10 << CHANNEL);
+  env.wait_status_clear(ST_ERASURE_PEND + CHANNEL, 200, "overflow: mask removed after reset");
+  env.quiesce();
+endtask
+
+// ---- Scrub results entered in the poison record --------------------------------------
+// CHANNEL 1 holds, in row 6, a line poisoned before a reset (so not in the
+// record) and a line made uncorrectable in the stack. One scrub pass of row 6
+// must log both, write neither back and insert both, which the record bit of
+// later host reads and of a second pass shows. Both lines sit in bank groups
+// 2 and 3, past the lines a pass can start on before the scrubber is stopped.
+
+task poison_record_scrub();
+  localparam int unsigned CHANNEL = 1;
+  localparam int unsigned ROW = 6;
+  longint unsigned        poisoned;
+  longint unsigned        broken;
+  int unsigned            poisoned_key;
+  int unsigned            broken_key;
+  stk_word_t              poisoned_word;
+  stk_word_t              broken_word;
+  stk_tb_axi_txn          txn;
+  stk_tb_elog_t           entries          [$];
+  stk_tb_elog_t           entry;
+  bit                     found;
+  bit              [71:0] mask;
+  int unsigned            reads            [int unsigned];
+  bit              [31:0] poisoned_address;
+  bit              [31:0] broken_address;
+
+  env.bring_up();
+  poisoned = line_at(0, CHANNEL, 2, 1, ROW, 5);
+  broken = line_at(0, CHANNEL, 3, 2, ROW, 12);
+  poisoned_key = key_of(0, poisoned);
+  broken_key = key_of(0, broken);
+  poisoned_address = elog_addr_of(0, poisoned);
+  broken_address = elog_addr_of(0, broken);
+
+  // Poisoned by a partial write, then a reset empties the record
+  env.phy.chan[CHANNEL].corrupt(poisoned_key, 9);
+  env.sb.mark_uncorrectable(0, poisoned);
+  txn = make_byte_write(0, 0, poisoned);
+  run_txn(txn);
+  env.quiesce();
+  if (!env.phy.chan[CHANNEL].stored_poison.exists(poisoned_key))
+    stk_tb_log::error("scrub insert: line not stored poisoned by the byte write");
+  env.reset(10);
+  env.bring_up();
+  expect_elog_count(0, 0, "scrub insert: after reset");
+  env.phy.chan[CHANNEL].corrupt(broken_key, 9);
+  env.sb.mark_uncorrectable(0, broken);
+
+  // Host reads find the poison in the check bytes and insert nothing
+  expect_poison_read(1, poisoned, 0, "scrub insert: first read before the pass");
+  expect_poison_read(2, poisoned, 0, "scrub insert: second read before the pass");
+  read_logged(3, broken, entry, found,
+              "scrub insert: read of the uncorrectable line before the pass");
+  if (found && (entry.info[1:0] != ECC_UNCORRECTABLE || entry.info[4]))
+    stk_tb_log::error({"scrub insert: uncorrectable line logged as ", elog_text(entry)});
+
+  // First pass: both lines logged as scrub results, neither written back
+  poisoned_word = env.phy.chan[CHANNEL].stored(poisoned_key);
+  broken_word   = env.phy.chan[CHANNEL].stored(broken_key);
+  env.phy.chan[CHANNEL].seen.delete();
+  env.phy.chan[CHANNEL].watch.delete();
+  env.phy.chan[CHANNEL].watch[poisoned_key] = 1;
+  env.phy.chan[CHANNEL].watch[broken_key]   = 1;
+  scrub_start(ROW, ROW, 2);
+  wait_passes(1, 20000, "scrub insert: first pass");
+  env.apb.write(REG_SCRUB_CTRL, 32'h0);
+  env.clock.wait_cycles(200);
+  env.apb.expect_read(REG_IRQ_STATUS, 1 << IRQ_SCRUB_PASS, 1 << IRQ_SCRUB_PASS,
+                      "scrub insert: IRQ_STATUS.SCRUB_PASS");
+  env.apb.expect_read(REG_POISON_STATUS, 0, 32'hFF,
+                      "scrub insert: POISON_STATUS after a pass over one row");
+  reads.delete();
+  foreach (env.phy.chan[CHANNEL].seen[k]) begin
+    stk_tb_phy_seen_t seen;
+    seen = env.phy.chan[CHANNEL].seen[k];
+    if (seen.kind inside {K_RD, K_RDA}) begin
+      if (!reads.exists(seen.key)) reads[seen.key] = 0;
+      reads[seen.key]++;
+    end else begin
+      stk_tb_log::error(
+          $sformatf(
+          "scrub insert: key 0x%0h written at cycle %0d during the pass", seen.key, seen.cycle));
+    end
+  end
+  if (!reads.exists(poisoned_key) || !reads.exists(broken_key))
+    stk_tb_log::error("scrub insert: the pass did not read both lines");
+  if (env.phy.chan[CHANNEL].memory[poisoned_key] != poisoned_word)
+    stk_tb_log::error("scrub insert: the poisoned line changed in the stack during the pass");
+  if (env.phy.chan[CHANNEL].memory[broken_key] != broken_word)
+    stk_tb_log::error("scrub insert: the uncorrectable line changed in the stack during the pass");
+  elog_drain(entries);
+  if (entries.size() != 2)
+    stk_tb_log::error(
+        $sformatf("scrub insert: %0d log entries after the first pass, expected 2", entries.size()
+        ));
+  foreach (entries[k]) begin
+    bit expected;
+    stk_tb_log::info({"scrub insert, first pass: ", elog_text(entries[k])});
+    expected = entries[k].info[3] && !entries[k].info[4] && !entries[k].info[2] &&
+        ((entries[k].addr == poisoned_address && entries[k].info[1:0] == ECC_POISON) ||
+         (entries[k].addr == broken_address && entries[k].info[1:0] == ECC_UNCORRECTABLE));
+    if (!expected)
+      stk_tb_log::error({"scrub insert: unexpected log entry ", elog_text(entries[k])});
+  end
+  env.apb.expect_read(REG_ELOG_DROPS, 0, '1, "scrub insert: ELOG_DROPS after the first pass");
+
+  // Host reads now hit the record
+  expect_poison_read(0, poisoned, 1, "scrub insert: read of the poisoned line after the pass");
+  expect_poison_read(1, broken, 1, "scrub insert: read of the uncorrectable line after the pass");
+
+  // Second pass from the first line: both are record hits
+  env.phy.chan[CHANNEL].seen.delete();
+  env.apb.write(REG_SCRUB_RANGE, {1'b0, 15'(ROW + 1), 1'b0, 15'(ROW + 1)});
+  scrub_start(ROW, ROW, 2);
+  wait_passes(1, 20000, "scrub insert: second pass");
+  env.apb.write(REG_SCRUB_CTRL, 32'h0);
+  env.clock.wait_cycles(200);
+  foreach (env.phy.chan[CHANNEL].seen[k]) begin
+    if (!(env.phy.chan[CHANNEL].seen[k].kind inside {K_RD, K_RDA}))
+      stk_tb_log::error("scrub insert: a recorded line was written during the second pass");
+  end
+  elog_drain(entries);
+  if (entries.size() != 2)
+    stk_tb_log::error(
+        $sformatf("scrub insert: %0d log entries after the second pass, expected 2", entries.size()
+        ));
+  foreach (entries[k]) begin
+    stk_tb_log::info({"scrub insert, second pass: ", elog_text(entries[k])});
+    if (entries[k].info[1:0] != ECC_POISON || !entries[k].info[3] || !entries[k].info[4] ||
+        !(entries[k].addr inside {poisoned_address, broken_address}))
+      stk_tb_log::error({"scrub insert: unexpected log entry ", elog_text(entries[k])});
+  end
+  env.phy.chan[CHANNEL].watch.delete();
+
+  // At eight erased garbage lanes only the record keeps both lines poison
+  env.apb.write(REG_POISON_CTRL, 32'hF);
+  mask = 72'hFF << 40;
+  commit_erasure(mask);
+  for (int c = 0; c < 4; c++)
+    env.wait_status_clear(ST_ERASURE_PEND + c, 200, "scrub insert: eight-lane commit");
+  env.phy.chan[CHANNEL].garbage_lanes = mask;
+  expect_poison_read(2, poisoned, 1, "scrub insert: read of the poisoned line at eight erasures");
+  expect_poison_read(3, broken, 1,
+                     "scrub insert: read of the uncorrectable line at eight erasures");
+  env.phy.chan[CHANNEL].garbage_lanes = '0;
+  commit_erasure('0);
+  for (int c = 0; c < 4; c++)
+    env.wait_status_clear(ST_ERASURE_PEND + c, 200, "scrub insert: mask removed");
   env.quiesce();
 endtask

@@ -30,7 +30,8 @@ TOP_CI_RUNS := \
   m2_scrub_race:1 m2_scrub_race:2 m2_scrub_race:3 m3_partial_uncorrectable:1 \
   scrub_correct:1 r5_elog:1 erasure8_refused:1 lc_isolation:1 qos_regs:1 \
   qos_entry_cap:1 lc_throttled:1 lc_row_bound:1 pwr_down:1 pwr_self:1 \
-  r13_counters:1 poison_record_clean:1 random_util:1 refresh_overrun:1 reset_apb_mid:1
+  r13_counters:1 poison_record_clean:1 random_util:1 refresh_overrun:1 reset_apb_mid:1 \
+  poison_record_overflow:1 poison_record_scrub:1
 
 # Runs that fail at this revision, each listed in doc/known_issues.rst
 TOP_KNOWN_FAIL := random_util:1
@@ -55,7 +56,8 @@ TOP_LONG_RUNS := $(TOP_CI_RUNS) \
   erasure_errors:2 timing_commit:2 reset_mid:2 reset_mid:3 random_init:8 random_init:9 \
   m1_slot_order:2 m4_b_after_admission:2 m5_rmw_then_read:2 p1_release_compare:2 \
   p2_rowhit_enqueue:2 p3_pre_rowhit:2 p3_pre_rowhit:3 p3_pre_rowhit:4 p3_pre_rowhit:5 \
-  p3_pre_rowhit:6 p4_pre_after_rda:2 reset_apb_mid:2 fair_share:1
+  p3_pre_rowhit:6 p4_pre_after_rda:2 reset_apb_mid:2 poison_record_overflow:2 \
+  poison_record_scrub:2 fair_share:1
 
 .PHONY: test-top test-top-long test-top-pending
 
