@@ -27,6 +27,7 @@ all: lint elab test
 include $(sort $(wildcard dv/*/unit.mk))
 -include dv/model/model.mk
 -include syn/syn.mk
+-include syn/pnr.mk
 -include dv/mutants/mutants.mk
 
 # ---- Lint ------------------------------------------------------------------

@@ -1,0 +1,117 @@
+# ============================================================================
+# pnr.mk
+# Place and route of one unit and its gate-level reset check
+# ============================================================================
+
+# make pnr SYN_TOP=<module> [SYN_F=<file list>]
+# The unit goes from the synthesis of make synth through floorplan, placement,
+# clock tree, global and detailed route and finish, from the same config.mk and
+# constraint.sdc. The routed design passes when every net is routed, the router
+# leaves no DRC violation, setup and hold slack are not negative at either
+# corner with extracted parasitics and propagated clocks, and make gate passes.
+# Units without a file list of their own name their sources below.
+
+PNR_SOURCES_stk_init  := rtl/common/stk_pkg.sv rtl/init/stk_init.sv
+PNR_SOURCES_stk_ref   := rtl/common/stk_pkg.sv rtl/ref/stk_ref.sv
+PNR_SOURCES_stk_power := rtl/common/stk_pkg.sv rtl/ref/stk_power.sv
+PNR_SOURCES_stk_elog  := rtl/common/stk_pkg.sv rtl/common/stk_fifo.sv rtl/scrub/stk_elog.sv
+PNR_SOURCES_stk_scrub := rtl/common/stk_pkg.sv rtl/common/stk_fifo.sv rtl/common/stk_find_first.sv \
+                         rtl/common/stk_rr_arb.sv rtl/scrub/stk_elog_queue.sv rtl/scrub/stk_elog_arb.sv \
+                         rtl/scrub/stk_elog.sv rtl/scrub/stk_scrub.sv
+PNR_SOURCES_stk_rmw   := rtl/common/stk_pkg.sv rtl/ecc/stk_ecc_pkg.sv rtl/common/stk_ram_1r1w.sv \
+                         rtl/ecc/stk_ecc_enc.sv rtl/rmw/stk_rmw.sv
+
+PNR_SOURCES        = $(PNR_SOURCES_$(SYN_TOP))
+PNR_F              = $(or $(SYN_F),$(if $(PNR_SOURCES),$(SYN_WORK)/sources.f))
+PNR_RESULTS        = $(SYN_WORK)/results/asap7/$(SYN_TOP)/base
+PNR_LOGS           = $(SYN_WORK)/logs/asap7/$(SYN_TOP)/base
+PNR_REPORT         = $(SYN_WORK)/pnr.rpt
+PNR_DRC            = $(SYN_REPORTS)/5_route_drc.rpt
+GATE_NETLIST      ?= $(PNR_RESULTS)/6_final.v
+GATE_WORK          = $(abspath $(BUILD)/gate/$(SYN_TOP))
+GATE_CELLS         = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+                     $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v \
+                     dv/ram/stk_regfile_model.sv $(wildcard dv/ram/fakeregfile_*.sv)
+IVERILOG          ?= iverilog
+VVP               ?= vvp
+
+.PHONY: pnr pnr-layout pnr-report gate
+
+pnr:
+	@test -n "$(FLOW_HOME)" || { echo "FAIL: pnr needs FLOW_HOME"; exit 1; }
+	@mkdir -p $(SYN_WORK)
+	@if test -n "$(PNR_SOURCES)" -a -z "$(SYN_F)"; then \
+	  printf '%s\n' $(PNR_SOURCES) > $(SYN_WORK)/sources.f; fi
+	@test -n "$(PNR_F)" -a -f "$(PNR_F)" || { echo "FAIL: pnr has no file list for $(SYN_TOP) (set SYN_F)"; exit 1; }
+	@$(MAKE) --no-print-directory pnr-layout SYN_TOP=$(SYN_TOP) SYN_F=$(PNR_F)
+	@$(MAKE) --no-print-directory pnr-report SYN_TOP=$(SYN_TOP) SYN_F=$(PNR_F)
+	@$(MAKE) --no-print-directory gate SYN_TOP=$(SYN_TOP) SYN_F=$(PNR_F)
+
+# ---- Layout --------------------------------------------------------------------
+
+pnr-layout: synth-netlist
+	@echo "pnr: layout of $(SYN_TOP), $$(free -g | awk '/^Mem:/ {print $$7}') GB available, log in $(SYN_WORK)/pnr.log"
+	@start=$$(date +%s); \
+	 $(SYN_FLOW) finish > $(SYN_WORK)/pnr.log 2>&1 \
+	   || { tail -20 $(SYN_WORK)/pnr.log; echo "FAIL: pnr $(SYN_TOP) layout"; exit 1; }; \
+	 echo "pnr: $(SYN_TOP) layout took $$(( ($$(date +%s) - start + 30) / 60 )) min"
+
+# ---- Checks --------------------------------------------------------------------
+# The router writes one "violation type" line per DRC marker in its report,
+# and its log ends with the count of the last iteration.
+
+pnr-report:
+	@rm -f $(PNR_REPORT)
+	@PNR_REPORT=$(PNR_REPORT) $(SYN_FLOW) run RUN_SCRIPT=$(abspath syn/pnr.tcl) \
+	  > $(SYN_WORK)/pnr_timing.log 2>&1 \
+	  || { tail -20 $(SYN_WORK)/pnr_timing.log; echo "FAIL: pnr $(SYN_TOP) timing"; exit 1; }
+	@test -f $(PNR_REPORT) || { tail -20 $(SYN_WORK)/pnr_timing.log; echo "FAIL: pnr $(SYN_TOP): no $(PNR_REPORT)"; exit 1; }
+	@test -f $(PNR_DRC) || { echo "FAIL: pnr $(SYN_TOP): no router DRC report $(PNR_DRC)"; exit 1; }
+	@field() { awk -v k="$$1" -v c="$$2" '($$1 == k && NF == 2) || ($$1 == "corner" && $$2 == c && $$3 == k) \
+	           {print $$NF}' $(PNR_REPORT); }; \
+	 cells=$$(field cells); area=$$(field cell_area); die=$$(field die_area); \
+	 unrouted=$$(field unrouted_nets); \
+	 setup_wc=$$(field worst_setup_slack WC); hold_bc=$$(field worst_hold_slack BC); \
+	 setup_bc=$$(field worst_setup_slack BC); hold_wc=$$(field worst_hold_slack WC); \
+	 drc=$$(grep -c '^ *violation type' $(PNR_DRC) || true); \
+	 drc_log=$$(awk '/Number of violations =/ {n = $$NF} END {sub(/[.]$$/, "", n); print n}' $(PNR_LOGS)/5_2_route.log); \
+	 for value in "$$cells" "$$area" "$$die" "$$unrouted" "$$setup_wc" "$$hold_bc" "$$setup_bc" "$$hold_wc" "$$drc_log"; do \
+	   test -n "$$value" || { echo "FAIL: pnr $(SYN_TOP): figure missing from $(PNR_REPORT) or the route log"; exit 1; }; \
+	 done; \
+	 echo "pnr: $(SYN_TOP) cells $$cells, cell area $$area um^2, die $$die um^2"; \
+	 echo "pnr: $(SYN_TOP) worst setup slack $$setup_wc ps at WC ($$setup_bc ps at BC)"; \
+	 echo "pnr: $(SYN_TOP) worst hold slack $$hold_bc ps at BC ($$hold_wc ps at WC)"; \
+	 echo "pnr: $(SYN_TOP) unrouted nets $$unrouted, router DRC violations $$drc in the report, $$drc_log in the log"; \
+	 echo "pnr: reports $(PNR_REPORT), $(PNR_DRC), logs in $(PNR_LOGS)"; \
+	 status=0; \
+	 test "$$unrouted" = 0 || { echo "FAIL: pnr $(SYN_TOP): $$unrouted unrouted nets"; status=1; }; \
+	 test "$$drc" = 0 -a "$$drc_log" = 0 || { echo "FAIL: pnr $(SYN_TOP): router DRC violations"; status=1; }; \
+	 for slack in "$$setup_wc" "$$hold_bc" "$$setup_bc" "$$hold_wc"; do \
+	   awk -v s="$$slack" 'BEGIN {exit !(s + 0 >= 0)}' || { echo "FAIL: pnr $(SYN_TOP): negative slack $$slack ps"; status=1; }; \
+	 done; \
+	 test $$status = 0 || exit 1; \
+	 echo "PASS: pnr $(SYN_TOP) layout"
+
+# ---- Gate-level reset check ----------------------------------------------------
+# make gate SYN_TOP=<module> [GATE_NETLIST=<netlist>]
+# The routed netlist runs in Icarus from X through reset with the platform's
+# cell models and the register-file models of dv/ram. dv/gate/stk_gate_tb.py
+# reads the ports from the netlist and holds the expected reset values and
+# the data outputs that may stay unknown while their valid is low.
+
+gate:
+	@test -n "$(FLOW_HOME)" || { echo "FAIL: gate needs FLOW_HOME"; exit 1; }
+	@test -f "$(GATE_NETLIST)" || { echo "FAIL: gate: no netlist $(GATE_NETLIST) (run make pnr)"; exit 1; }
+	@test -n "$(PNR_F)" -a -f "$(PNR_F)" || { echo "FAIL: gate has no file list for $(SYN_TOP) (set SYN_F)"; exit 1; }
+	@mkdir -p $(GATE_WORK)
+	@$(PYTHON) dv/gate/stk_gate_tb.py --netlist $(GATE_NETLIST) --top $(SYN_TOP) \
+	  --sources $(PNR_F) --out $(GATE_WORK)/stk_gate_tb.sv
+	@$(IVERILOG) -g2012 -o $(GATE_WORK)/sim -s stk_gate_tb $(GATE_WORK)/stk_gate_tb.sv \
+	  $(GATE_NETLIST) $(GATE_CELLS) > $(GATE_WORK)/build.log 2>&1 \
+	  || { tail -20 $(GATE_WORK)/build.log; echo "FAIL: gate $(SYN_TOP) build"; exit 1; }
+	@$(VVP) -n $(GATE_WORK)/sim > $(GATE_WORK)/sim.log 2>&1 \
+	  || { tail -20 $(GATE_WORK)/sim.log; echo "FAIL: gate $(SYN_TOP) simulation"; exit 1; }
+	@grep '^gate:' $(GATE_WORK)/sim.log || true
+	@grep -q '^PASS: gate $(SYN_TOP)$$' $(GATE_WORK)/sim.log \
+	  || { echo "FAIL: gate $(SYN_TOP) (see $(GATE_WORK)/sim.log)"; exit 1; }
+	@echo "PASS: gate $(SYN_TOP)"
