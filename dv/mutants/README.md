@@ -24,6 +24,9 @@ the same operators. Rows in the native port's files name test-port-nat. The
 second draw was run once before its rows were committed, against the rule
 above, and its rows were not changed after that run.
 
+m31 left the table when the admission choice of stk_qos was rebuilt around
+its late count compares and its line was gone.
+
 `make mutants` (`run.py`) lints each mutant copy and runs its test. A failing
 test, the testbench's cycle watchdog included, kills the mutant. A build error
 or a wall-clock time-out is not a kill. The run fails unless every mutant is
