@@ -29,10 +29,12 @@ test-sched: $(SCHED_BUILD)/Vtb_sched
 
 # ---- Formal ------------------------------------------------------------------
 
-# The bounded-wait tasks (live, live_k) have not been decided within
-# make formal's time, so they run only by their own target and are a known
-# issue. The same properties run in simulation by test-sched-live.
-SCHED_FORMAL_TASKS ?= prove cover
+# The bounded wait runs in make formal as a bounded proof (live_bmc) with
+# its reachability check (live_cover). The unbounded tasks (live, live_k)
+# have not been decided within make formal's time, so they run only by
+# their own target and are a known issue. The same properties run in
+# simulation by test-sched-live.
+SCHED_FORMAL_TASKS ?= prove cover live_bmc live_cover
 SCHED_LIVE_TASKS   ?= live live_k
 
 formal-sched-live:
@@ -56,20 +58,21 @@ formal-sched:
 # the directed old-data slot case.
 
 SCHED_LIVE_FV     := dv/sched/formal/stk_sched_live_fv.sv
+SCHED_LIVE_ENV    := dv/sched/formal/stk_sched_live_tb_env.svh
 SCHED_LIVE_DEPTHS := 2 3
 SCHED_LIVE_SEEDS  := 1 2 3
 SCHED_LIVE_VFLAGS := --binary --timing --assert -O2 --x-assign unique --x-initial unique \
-  --build-jobs 2 -Wno-SYNCASYNCNET
+  --build-jobs 2 -Wno-SYNCASYNCNET +incdir+dv/sched/formal
 
-$(SCHED_BUILD)/live%/Vtb_sched_live: $(SCHED_RTL) $(SCHED_LIVE_FV) dv/sched/formal/tb_sched_live.sv \
-    rtl/sched/stk_sched.f dv/sched/unit.mk
+$(SCHED_BUILD)/live%/Vtb_sched_live: $(SCHED_RTL) $(SCHED_LIVE_FV) $(SCHED_LIVE_ENV) \
+    dv/sched/formal/tb_sched_live.sv rtl/sched/stk_sched.f dv/sched/unit.mk
 	@mkdir -p $(SCHED_BUILD)/live$*
 	$(VERILATOR) $(SCHED_LIVE_VFLAGS) --top-module tb_sched_live -GQUEUE_DEPTH=$* -GRMW_SLOTS=1 \
 	  -GRSP_CREDITS=1 -Mdir $(SCHED_BUILD)/live$*/obj -o ../Vtb_sched_live $(SCHED_RTL) \
 	  $(SCHED_LIVE_FV) dv/sched/formal/tb_sched_live.sv > $(SCHED_BUILD)/live$*/build.log 2>&1 \
 	  || { tail -40 $(SCHED_BUILD)/live$*/build.log; echo "FAIL: test-sched-live (build)"; exit 1; }
 
-$(SCHED_BUILD)/livelock/Vtb_sched_slot_livelock: $(SCHED_RTL) $(SCHED_LIVE_FV) \
+$(SCHED_BUILD)/livelock/Vtb_sched_slot_livelock: $(SCHED_RTL) $(SCHED_LIVE_FV) $(SCHED_LIVE_ENV) \
     dv/sched/formal/tb_sched_slot_livelock.sv rtl/sched/stk_sched.f dv/sched/unit.mk
 	@mkdir -p $(SCHED_BUILD)/livelock
 	$(VERILATOR) $(SCHED_LIVE_VFLAGS) --top-module tb_sched_slot_livelock \
@@ -78,12 +81,25 @@ $(SCHED_BUILD)/livelock/Vtb_sched_slot_livelock: $(SCHED_RTL) $(SCHED_LIVE_FV) \
 	  > $(SCHED_BUILD)/livelock/build.log 2>&1 \
 	  || { tail -40 $(SCHED_BUILD)/livelock/build.log; echo "FAIL: test-sched-live (build)"; exit 1; }
 
+$(SCHED_BUILD)/resv/Vtb_sched_resv_service: $(SCHED_RTL) $(SCHED_LIVE_FV) $(SCHED_LIVE_ENV) \
+    dv/sched/formal/tb_sched_resv_service.sv rtl/sched/stk_sched.f dv/sched/unit.mk
+	@mkdir -p $(SCHED_BUILD)/resv
+	$(VERILATOR) $(SCHED_LIVE_VFLAGS) --top-module tb_sched_resv_service \
+	  -Mdir $(SCHED_BUILD)/resv/obj -o ../Vtb_sched_resv_service $(SCHED_RTL) \
+	  $(SCHED_LIVE_FV) dv/sched/formal/tb_sched_resv_service.sv \
+	  > $(SCHED_BUILD)/resv/build.log 2>&1 \
+	  || { tail -40 $(SCHED_BUILD)/resv/build.log; echo "FAIL: test-sched-live (build)"; exit 1; }
+
 test-sched-live: $(foreach depth,$(SCHED_LIVE_DEPTHS),$(SCHED_BUILD)/live$(depth)/Vtb_sched_live) \
-    $(SCHED_BUILD)/livelock/Vtb_sched_slot_livelock
+    $(SCHED_BUILD)/livelock/Vtb_sched_slot_livelock $(SCHED_BUILD)/resv/Vtb_sched_resv_service
 	@$(SCHED_BUILD)/livelock/Vtb_sched_slot_livelock > $(SCHED_BUILD)/livelock/test.log 2>&1; \
 	  grep '^PASS\|^FAIL\|Error' $(SCHED_BUILD)/livelock/test.log | head -3
 	@grep -q '^PASS: tb_sched_slot_livelock' $(SCHED_BUILD)/livelock/test.log \
 	  || { echo "FAIL: test-sched-live (slot livelock)"; exit 1; }
+	@$(SCHED_BUILD)/resv/Vtb_sched_resv_service > $(SCHED_BUILD)/resv/test.log 2>&1; \
+	  grep '^PASS\|^FAIL\|Error' $(SCHED_BUILD)/resv/test.log | head -3
+	@grep -q '^PASS: tb_sched_resv_service' $(SCHED_BUILD)/resv/test.log \
+	  || { echo "FAIL: test-sched-live (reservation service)"; exit 1; }
 	@for depth in $(SCHED_LIVE_DEPTHS); do \
 	  for seed in $(SCHED_LIVE_SEEDS); do \
 	    log=$(SCHED_BUILD)/live$$depth/test.$$seed.log; \

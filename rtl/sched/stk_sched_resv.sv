@@ -106,8 +106,10 @@ module stk_sched_resv
   // while the reserved entry needs an ACT no younger entry activates any
   // bank. An RMW read blocks younger RMW reads everywhere, so the next free
   // old-data slot goes to it. Latency-class entries pass until passes_q
-  // reaches LC_PASS_MAX. RMW writes keep their old-data slots moving while the
-  // reserved RMW read waits for one.
+  // reaches LC_PASS_MAX, except an RMW read while the reserved RMW read waits,
+  // because a pass that took the last slot would hold it for its whole RMW.
+  // RMW writes keep their old-data slots moving while the reserved RMW read
+  // waits for one.
 
   entry_vec_t col_scope;
   entry_vec_t row_scope;
@@ -116,10 +118,11 @@ module stk_sched_resv
   always_comb begin
     for (int unsigned i = 0; i < DEPTH; i++) begin
       logic same_bank;
-      same_bank    = (bank_i[i] == bank_q);
+      same_bank = (bank_i[i] == bank_q);
       col_scope[i] = younger_q[i] && (same_bank || (rmw_read && rmw_i[i] && phase_read_i[i]));
       row_scope[i] = younger_q[i] && (same_bank || (needs_act && !bank_open_i[i]));
-      exempt[i]    = (lc_i[i] && pass_ok) || (slot_wait && rmw_i[i] && phase_write_i[i]);
+      exempt[i]    = (lc_i[i] && pass_ok && !(rmw_read && rmw_i[i] && phase_read_i[i])) ||
+          (slot_wait && rmw_i[i] && phase_write_i[i]);
     end
   end
 

@@ -436,6 +436,7 @@ module stk_sched_live_fv
   logic [     DEPTH-1:0] elder        [    DEPTH];
   logic [     DEPTH-1:0] same_line    [    DEPTH];
   logic [     DEPTH-1:0] aged_expect;
+  logic [ AGE_CAP_W-1:0] entry_cap    [    DEPTH];
   logic [     DEPTH-1:0] slot_owner   [RMW_SLOTS];
   logic [     DEPTH-1:0] slot_holder;
   logic                  resv_active;
@@ -477,6 +478,7 @@ module stk_sched_live_fv
       logic [AGE_CAP_W-1:0] cap;
       cap = dut.lc_q[e] ? POLICY.age_cap_lc :
           ((sh_kind_q[e] == SH_READ) ? POLICY.age_cap_rd : POLICY.age_cap_wr);
+      entry_cap[e] = cap;
       aged_expect[e] = (32'(wait_q[e]) > 32'(cap));
       slot_holder[e] = sh_held_q[e] && (sh_kind_q[e] == SH_RMW) && sh_rmw_read_q[e];
     end
@@ -498,6 +500,40 @@ module stk_sched_live_fv
 
   assign resv_active = dut.u_resv.valid_q && ((dut.u_resv.onehot_q & sh_pend_q) != '0);
 
+  // ---- Registered row command owner ---------------------------------------------
+  // The entry that chose the registered command cannot have issued a column
+  // command since, so it is still pending and still misses.
+
+  logic [DEPTH-1:0] row_owner;
+
+  always_comb begin
+    for (int unsigned e = 0; e < DEPTH; e++) begin
+      row_owner[e] = sh_pend_q[e] && dut.settled_q[e] && !dut.hit_q[e] &&
+          (entry_bank[e] == dut.u_row.cmd_q.bank) &&
+          ((dut.u_row.cmd_q.op != ROW_ACT) || (entry_row[e] == dut.u_row.cmd_q.row));
+    end
+  end
+
+  // ---- Reservation timer -----------------------------------------------------------
+  // Cycles since the reservation in force was loaded, 0 in its first cycle
+
+  logic [   WAIT_W-1:0] resv_time_q;
+  logic [   WAIT_W-1:0] resv_wait;
+  logic [AGE_CAP_W-1:0] resv_cap;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      resv_time_q <= '0;
+    end else if (dut.u_resv.load) begin
+      resv_time_q <= '0;
+    end else if (resv_active && (resv_time_q != '1)) begin
+      resv_time_q <= resv_time_q + 1'b1;
+    end
+  end
+
+  assign resv_wait = wait_q[resv_index];
+  assign resv_cap  = entry_cap[resv_index];
+
   // ---- Queue-wide state -------------------------------------------------------
   h_credit :
   assert property (@(posedge clk_i) !rst_ni ||
@@ -510,9 +546,24 @@ module stk_sched_live_fv
   assert property (@(posedge clk_i) !rst_ni || !dut.u_row.cmd_q.valid ||
       ((dut.u_row.cmd_q.op inside {ROW_ACT, ROW_PRE}) && (32'(dut.u_row.cmd_q.bank) < MODEL_BANKS) &&
        (dut.u_row.cmd_q.row[ROW_W-1:1] == '0)));
+  h_row_act_closed :
+  assert property (@(posedge clk_i) !rst_ni || !dut.u_row.cmd_q.valid ||
+      (dut.u_row.cmd_q.op != ROW_ACT) || !open_q[dut.u_row.cmd_q.bank[0]]);
+  h_row_owner :
+  assert property (@(posedge clk_i) !rst_ni || !dut.u_row.cmd_q.valid || (row_owner != '0));
   h_pass_ok :
   assert property (@(posedge clk_i) !rst_ni ||
       !dut.u_resv.pass_ok_q || (dut.u_resv.passes_q < POLICY.lc_pass_max));
+  h_pass_exact :
+  assert property (@(posedge clk_i) !rst_ni || !dut.u_resv.valid_q ||
+      (dut.u_resv.pass_ok_q == (dut.u_resv.passes_q < POLICY.lc_pass_max)));
+  h_resv_passes :
+  assert property (@(posedge clk_i) !rst_ni || !resv_active ||
+      ((dut.u_resv.passes_q <= POLICY.lc_pass_max + 1'b1) &&
+       (32'(dut.u_resv.passes_q) <= 32'(resv_time_q))));
+  h_resv_wait_low :
+  assert property (@(posedge clk_i) !rst_ni || !resv_active ||
+      (32'(resv_wait) >= 32'(resv_cap) + 2 + 32'(resv_time_q)));
   h_resv_onehot :
   assert property (@(posedge clk_i) !rst_ni || !dut.u_resv.valid_q ||
       ((dut.u_resv.onehot_q != '0) &&
@@ -579,6 +630,12 @@ module stk_sched_live_fv
     h_settled :
     assert property (@(posedge clk_i) !rst_ni || !sh_pend_q[e] ||
         (dut.settled_q[e] == !(dut.stage_valid_q && (32'(dut.stage_index_q) == e))));
+    h_new_staged :
+    assert property (@(posedge clk_i) !rst_ni || !sh_pend_q[e] || (wait_q[e] != '0) ||
+        (dut.stage_valid_q && (32'(dut.stage_index_q) == e)));
+    h_read_wait :
+    assert property (@(posedge clk_i) !rst_ni || !sh_pend_q[e] ||
+        ((!sh_rmw_read_q[e] || (wait_q[e] >= 2)) && (!sh_merged_q[e] || (wait_q[e] >= 3))));
     h_dep_issued :
     assert property (@(posedge clk_i) !rst_ni || !sh_rmw_read_q[e] || !sh_pend_q[e] ||
         (dut.dep_q[e] == '0));
@@ -597,6 +654,25 @@ module stk_sched_live_fv
     h_resv_younger :
     assert property (@(posedge clk_i) !rst_ni || !resv_active || !sh_pend_q[e] ||
         (32'(resv_index) == e) || (dut.u_resv.younger_q[e] == older[resv_index][e]));
+    // an older entry was not age-capped when the reservation was loaded
+    h_other_older :
+    assert property (@(posedge clk_i) !rst_ni || !resv_active || !sh_pend_q[e] ||
+        (32'(resv_index) == e) || dut.u_resv.younger_q[e] ||
+        (32'(wait_q[e]) <= 32'(entry_cap[e]) + 1 + 32'(resv_time_q)));
+    // With two entries a younger entry either came after the reserved entry
+    // reached its cap, or it took the place of the entry whose reservation
+    // held the reserved entry back and is newer than the reservation.
+    if (DEPTH == 2) begin : g_two
+      h_other_younger :
+      assert property (@(posedge clk_i) !rst_ni || !resv_active || !sh_pend_q[e] ||
+          (32'(resv_index) == e) || !dut.u_resv.younger_q[e] ||
+          (32'(wait_q[e]) <= 32'(resv_cap) + 1 + 32'(resv_time_q)));
+      h_other_fresh :
+      assert property (@(posedge clk_i) !rst_ni || !resv_active || !sh_pend_q[e] ||
+          (32'(resv_index) == e) || !dut.u_resv.younger_q[e] ||
+          (32'(resv_wait) == 32'(resv_cap) + 2 + 32'(resv_time_q)) ||
+          (32'(wait_q[e]) < 32'(resv_time_q)));
+    end
   end
 
   for (genvar i = 0; i < DEPTH; i++) begin : g_pair

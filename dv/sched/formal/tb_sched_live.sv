@@ -9,55 +9,9 @@ module tb_sched_live #(
     parameter int unsigned RSP_CREDITS = 1
 );
 
-  localparam int unsigned IDX_W = stk_pkg::stk_clog2(QUEUE_DEPTH);
   localparam int unsigned MIN_FINALS = 1000;
-  localparam logic [1:0] KIND_READ = 2'd0;
-  localparam logic [1:0] KIND_RMW = 2'd2;
 
-  logic             clk;
-  logic             rst_n;
-  logic             enq_valid;
-  logic             enq_write;
-  logic             enq_partial;
-  logic             enq_scrub;
-  logic             enq_lc;
-  logic             enq_bank;
-  logic             enq_row;
-  logic             enq_column;
-  logic             rmw_done_valid;
-  logic [IDX_W-1:0] rmw_done_entry;
-  logic             rmw_done_skip;
-  logic             wbuf_free_valid;
-  logic [IDX_W-1:0] wbuf_free_entry;
-
-  stk_sched_live_fv #(
-      .QUEUE_DEPTH(QUEUE_DEPTH),
-      .RMW_SLOTS  (RMW_SLOTS),
-      .RSP_CREDITS(RSP_CREDITS)
-  ) fv (
-      .clk_i            (clk),
-      .rst_ni           (rst_n),
-      .enq_valid_i      (enq_valid),
-      .enq_write_i      (enq_write),
-      .enq_partial_i    (enq_partial),
-      .enq_scrub_i      (enq_scrub),
-      .enq_lc_i         (enq_lc),
-      .enq_bank_i       (enq_bank),
-      .enq_row_i        (enq_row),
-      .enq_column_i     (enq_column),
-      .rmw_done_valid_i (rmw_done_valid),
-      .rmw_done_entry_i (rmw_done_entry),
-      .rmw_done_skip_i  (rmw_done_skip),
-      .wbuf_free_valid_i(wbuf_free_valid),
-      .wbuf_free_entry_i(wbuf_free_entry)
-  );
-
-  // ---- Clock -------------------------------------------------------------------
-
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
+  `include "stk_sched_live_tb_env.svh"
 
   // ---- Stimulus ------------------------------------------------------------------
   // Inputs change at the falling edge and follow the harness assumptions:
@@ -79,11 +33,10 @@ module tb_sched_live #(
     int                     pick;
 
     for (int unsigned e = 0; e < QUEUE_DEPTH; e++) begin
-      done_ok[e] = fv.sh_pend_q[e] && (2'(fv.sh_kind_q[e]) == KIND_RMW) && fv.sh_rmw_read_q[e] &&
-          !fv.sh_merged_q[e];
-      done_due[e] = done_ok[e] && (32'(fv.owed_done_q[e]) >= fv.RETURN_DELAY);
-      free_ok[e] = fv.sh_held_q[e] && !fv.sh_pend_q[e] && (2'(fv.sh_kind_q[e]) != KIND_READ);
-      free_due[e] = free_ok[e] && (32'(fv.owed_free_q[e]) >= fv.RETURN_DELAY);
+      done_ok[e]  = old_line_ok(e);
+      done_due[e] = old_line_due(e);
+      free_ok[e]  = line_free_ok(e);
+      free_due[e] = line_free_due(e);
     end
 
     enq_valid      = fv.enq_ready && (($urandom % 100) < mix);
@@ -135,23 +88,11 @@ module tb_sched_live #(
       cycles = 50000;
     end
     void'($urandom(seed));
-    rst_n           = 1'b0;
-    enq_valid       = 1'b0;
-    enq_write       = 1'b0;
-    enq_partial     = 1'b0;
-    enq_scrub       = 1'b0;
-    enq_lc          = 1'b0;
-    enq_bank        = 1'b0;
-    enq_row         = 1'b0;
-    enq_column      = 1'b0;
-    rmw_done_valid  = 1'b0;
-    rmw_done_entry  = '0;
-    rmw_done_skip   = 1'b0;
-    wbuf_free_valid = 1'b0;
-    wbuf_free_entry = '0;
-    finals          = 0;
-    max_wait        = 0;
-    mix             = 60;
+    rst_n = 1'b0;
+    clear_inputs();
+    finals   = 0;
+    max_wait = 0;
+    mix      = 60;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     for (int unsigned c = 0; c < cycles; c++) begin

@@ -6,7 +6,8 @@
 module tb_sched_slot_livelock;
 
   localparam int unsigned QUEUE_DEPTH = 3;
-  localparam int unsigned IDX_W = 2;
+  localparam int unsigned RMW_SLOTS = 1;
+  localparam int unsigned RSP_CREDITS = 1;
   localparam int unsigned RUN_CYCLES = 200;
 
   // ---- Requests ------------------------------------------------------------------
@@ -30,45 +31,7 @@ module tb_sched_slot_livelock;
       '{cycle: 7, write: 1'b1, partial: 1'b1, lc: 1'b1, row: 1'b1, column: 1'b1}
   };
 
-  logic             clk;
-  logic             rst_n;
-  logic             enq_valid;
-  logic             enq_write;
-  logic             enq_partial;
-  logic             enq_lc;
-  logic             enq_row;
-  logic             enq_column;
-  logic             rmw_done_valid;
-  logic [IDX_W-1:0] rmw_done_entry;
-  logic             wbuf_free_valid;
-  logic [IDX_W-1:0] wbuf_free_entry;
-
-  stk_sched_live_fv #(
-      .QUEUE_DEPTH(QUEUE_DEPTH),
-      .RMW_SLOTS  (1),
-      .RSP_CREDITS(1)
-  ) fv (
-      .clk_i            (clk),
-      .rst_ni           (rst_n),
-      .enq_valid_i      (enq_valid),
-      .enq_write_i      (enq_write),
-      .enq_partial_i    (enq_partial),
-      .enq_scrub_i      (1'b0),
-      .enq_lc_i         (enq_lc),
-      .enq_bank_i       (1'b1),
-      .enq_row_i        (enq_row),
-      .enq_column_i     (enq_column),
-      .rmw_done_valid_i (rmw_done_valid),
-      .rmw_done_entry_i (rmw_done_entry),
-      .rmw_done_skip_i  (1'b0),
-      .wbuf_free_valid_i(wbuf_free_valid),
-      .wbuf_free_entry_i(wbuf_free_entry)
-  );
-
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
+  `include "stk_sched_live_tb_env.svh"
 
   // ---- Environment -----------------------------------------------------------------
   // An old line returns in the cycle after its read is seen, and a written
@@ -78,12 +41,8 @@ module tb_sched_slot_livelock;
   bit          verbose;
 
   task automatic drive(input int unsigned cycle);
-    enq_valid = 1'b0;
-    enq_write = 1'b0;
-    enq_partial = 1'b0;
-    enq_lc = 1'b0;
-    enq_row = 1'b0;
-    enq_column = 1'b0;
+    clear_inputs();
+    enq_bank = 1'b1;
     for (int unsigned r = 0; r < REQUESTS; r++) begin
       if (REQUEST[r].cycle == cycle) begin
         enq_valid   = 1'b1;
@@ -99,17 +58,12 @@ module tb_sched_slot_livelock;
       $fatal(1);
     end
 
-    rmw_done_valid  = 1'b0;
-    rmw_done_entry  = '0;
-    wbuf_free_valid = 1'b0;
-    wbuf_free_entry = '0;
     for (int unsigned e = 0; e < QUEUE_DEPTH; e++) begin
-      if (fv.sh_pend_q[e] && fv.sh_rmw_read_q[e] && !fv.sh_merged_q[e] && !rmw_done_valid) begin
+      if (old_line_ok(e) && !rmw_done_valid) begin
         rmw_done_valid = 1'b1;
         rmw_done_entry = IDX_W'(e);
       end
-      if (fv.sh_held_q[e] && !fv.sh_pend_q[e] && (2'(fv.sh_kind_q[e]) != 2'd0) &&
-          !wbuf_free_valid) begin
+      if (line_free_ok(e) && !wbuf_free_valid) begin
         wbuf_free_valid = 1'b1;
         wbuf_free_entry = IDX_W'(e);
       end
