@@ -285,12 +285,19 @@ the next pass back until it reaches zero. The pass pulse follows two cycles
 after the last decoder result of the pass, and RECORD_COMPLETE changes in the
 same cycle.
 
-The error log takes the four ``ecc_evt`` into a register stage, classifies them
-and chooses one in the next cycle with ``stk_rr_arb``, whose pointer is shared
-by both groups and moves past the channel taken. The chosen entry is pushed
-into a 32-entry ``stk_fifo``, and the number of classified events minus the
-entry stored is added to the drop count. An event is therefore at the log head
-two cycles after its decoder result when the log was empty.
+The error log takes the four ``ecc_evt`` into a register stage and classifies
+them. ``stk_elog_arb`` then holds one ``stk_elog_queue`` of four entries in
+flops for each channel and group (``LOG_QUEUE_DEPTH`` in ``stk_scrub``). A
+queue offers its head, or the arriving event when it is empty, and it takes an
+arrival while full when its head leaves in the same cycle. Two ``stk_rr_arb``
+choose among the heads, one per group, and the pointer of the second moves only
+in cycles without a first-group head. The chosen entry is pushed into a
+32-entry ``stk_fifo``. The arbiter reports the entry offered plus the arrivals
+refused by full queues, and ``stk_elog`` adds that number minus the entry
+stored to the drop count, so up to five drops are counted in one cycle. An
+event is at the log head two cycles after its decoder result when its queue
+and the log were empty. The wait bound of a queued event is given in the
+interface specification, section 9.2.
 
 8 Verification
 ==============
@@ -322,10 +329,16 @@ against its own model in the testbench.
 ============ ================================================================================
 Test         Contents
 ============ ================================================================================
-``elog``     Events of every class on four channels at rates up to one per channel per
-             cycle, random pops and drop clears, a reset under traffic. A directed cycle with
-             four events (two uncorrectable, two corrections) checks the choice and a drop
-             count of 3. Head, count, drops and the overflow pulse are compared every cycle.
+``elog``     Three directed cases, each with the log drained and compared with entries in
+             an order worked out by hand. Both groups on all four channels in two cycles: all eight
+             logged, first group in turn, no drop. Six cycles of first-group events on all
+             channels: 22 logged, the two arrivals at full queues dropped. A full log: a
+             take dropped, also in the cycle of a pop, five drops in one cycle with every
+             queue full, and a clear in a cycle of drops. Then events of every class at
+             rates up to one per channel per cycle, random pops and drop clears, phases
+             without pops, a reset under traffic. Head, count, drops and the overflow
+             pulse are compared every cycle with a model, which also checks the wait bound
+             of every event taken.
 ``record``   Random RD, WR (good or poisoned) and scrub results over pools of 12 and 40
              lines, two inserts in one cycle, returns in issue order, two resets. Every
              popped hit, the number of lines held and the overflow flag are compared every

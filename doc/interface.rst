@@ -981,15 +981,31 @@ ECC_CORRECTED only inside erased lanes                 no          none
 ECC_CLEAN                                              no          none
 ====================================================== =========== =====================
 
-At most one event enters the log per cycle. When events of the first group
-are present, one of them is taken, otherwise one of the second group. Within the
-group the channels take turns, starting after the channel taken last. Every
-logged event that is not taken, or that finds the log holding 32 entries, is
-dropped. A full log drops events even in the cycle of an ELOG_POP. Each dropped
-event adds one to ELOG_DROPS, which saturates at 2^32 - 1, and a cycle with any
-drop sets IRQ_STATUS.LOG_OVERFLOW. A write to ELOG_DROPS clears it, and the
-events dropped in the cycle of the write are counted after the clear. An event
-is visible in ELOG_STATUS at most three cycles after its decoder result.
+Each channel has two event queues of four entries ahead of the log, one for
+each group. A logged event arrives at the queue of its channel and group in the
+cycle after its decoder result. It is dropped there when the queue holds four
+events and none of them leaves in that cycle. An event that arrives at an empty
+queue can be taken in the cycle it arrives.
+
+At most one event enters the log per cycle, taken from the head of a queue.
+When a queue of the first group holds an event, a first-group head is taken,
+otherwise a second-group head. Within each group the channels take turns,
+starting after the channel last taken from that group. A head taken while the
+log holds 32 entries is dropped, even in the cycle of an ELOG_POP. So every
+logged event is stored in the log or dropped, and up to five events (one
+arrival on each channel and the head taken) are dropped in one cycle. An event
+refused by its queue is dropped in the cycle it arrives, and a head refused by
+the log in the cycle it is taken. Each dropped event adds one to ELOG_DROPS,
+which saturates at 2^32 - 1, and a cycle with any drop sets
+IRQ_STATUS.LOG_OVERFLOW. A write to ELOG_DROPS clears it, and the events
+dropped in the cycle of the write are counted after the clear.
+
+The wait in the queues is bounded by the queue depth D (4) and the number of
+channels N (4). An event of the first group is taken at most D x N + 1 cycles
+after its decoder result, and unless it is dropped it is visible in ELOG_STATUS
+at most D x N + 3 cycles after it, which is 19 cycles. An event of the second
+group has the same bound plus one cycle for every first-group event taken while
+it waits, so a steady stream of first-group events delays it without limit.
 
 The log is a FIFO read from its head. ELOG_ADDR and ELOG_INFO describe the
 oldest entry while ELOG_STATUS.HEAD_VALID is set, and a write of 1 to ELOG_POP
@@ -1170,7 +1186,7 @@ Bit   Name              Set by
 ===== ================= ==========================================================
 0     UNCORRECTABLE     A line decoded as uncorrectable on any channel
 1     POISON            A line decoded as poison on any channel
-2     LOG_OVERFLOW      An error-log event that did not fit in the log (ELOG_DROPS)
+2     LOG_OVERFLOW      An error-log event was dropped (ELOG_DROPS, section 9.2)
 3     RECORD_OVERFLOW   Rising edge of any channel's POISON_STATUS.RECORD_OVERFLOW
 4     PHY_ERROR         A missing or unexpected read-valid on any channel
 5     INIT_FAIL         Rising edge of STATUS.INIT_FAIL
@@ -1394,7 +1410,7 @@ Offset Name           Access Reset Fields
                                    [3] scrub read, [4] found in the poison record,
                                    [11:8] errors, [15:12] erasures
 0x94C  ELOG_POP       WO     -     [0] write 1 removes the head
-0x950  ELOG_DROPS     RW     0     [31:0] events that did not fit in the log,
+0x950  ELOG_DROPS     RW     0     [31:0] error-log events dropped (section 9.2),
                                    saturating, any write clears it
 0x960  POISON_STATUS  RO     0     [3:0] RECORD_COMPLETE per channel,
                                    [7:4] RECORD_OVERFLOW per channel, held until reset

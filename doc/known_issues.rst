@@ -53,18 +53,28 @@ targets, so they run and report without failing CI.
        ``make test-top-nat-long`` 40.03 / 29.85 / 19.97 / 10.15 % with half the
        requests full writes. No top-level test has a single port per tenant
        over several channels.
-   * - Bounded-wait proof undecided
-     - The bounded-wait tasks of dv/sched/stk_sched.sby, ``live`` (abc pdr)
-       and ``live_k`` (k-induction, k = 28), both at two entries, one
-       old-data slot and a bound of 33 cycles, have not ended with a proof
-       (verification plan, section 9.3). abc pdr proved every strengthening
-       invariant but one in 25 minutes and left the bound open, and the
-       induction step failed at k = 22 and k = 28 from start states that the
-       invariants do not exclude. No depth of three or more entries is
-       attempted. The tasks run only by ``make formal-sched-live``, outside
-       ``make formal``. The bound is checked in simulation by
-       ``test-sched-live`` at two and three entries and, in its oldest-entry
-       form, by ``test-sched``.
+   * - Bounded-wait proof only to a bounded depth
+     - The bound of 33 cycles at two entries and one old-data slot is
+       proved by ``live_bmc`` of dv/sched/stk_sched.sby in ``make formal``,
+       a BMC to depth 52, which checks the whole wait of every entry
+       enqueued in the first 15 cycles after reset. ``live_cover`` shows that
+       a 20-cycle wait and the reservation are reached within that depth.
+       The unbounded tasks ``live`` (abc pdr) and ``live_k`` (k-induction,
+       k = 28) have not ended with a proof (verification plan, section 9.3).
+       abc pdr proved every strengthening invariant but one in 25 minutes
+       and left the bound open, and the induction step failed at k = 22 and
+       k = 28 from start states that the invariants do not exclude. They run
+       only by ``make formal-sched-live``. No formal task runs at three or
+       more entries, because BMC at three entries had not passed step 50 of
+       the 59 or more that a useful depth needs. The bound is checked in
+       simulation by ``test-sched-live`` at two and three entries and, in its
+       oldest-entry form, by ``test-sched``. The service time S of a
+       reservation does not count a reserved RMW read that waits for an
+       old-data slot held by an older RMW or by one that read before the
+       reservation (channel scheduler datasheet, section 8.4), so the bound
+       W is not derived for that case. A latency-class pass that took the
+       slot made a reservation last 14 cycles against S = 12, and such a pass
+       is now blocked (``tb_sched_resv_service``).
    * - Mutants proved equivalent, and m11 caught only inside the buffer
      - No mutant survives unexplained. m03, m37 and m44 survive their tests
        and ``make mutants-equiv`` proves each equivalent to the original
@@ -90,17 +100,26 @@ targets, so they run and report without failing CI.
      - Once a read transaction has begun returning beats, R waits for its
        next line. If that line's tenant is throttled, R of the whole port
        waits with it.
-   * - Simultaneous uncorrectable events
-     - The error log takes one event per cycle. When several channels report
-       uncorrectable, poison or missing-read-valid lines in one cycle, one is
-       logged and the others are counted in ELOG_DROPS. Each is still counted
-       per channel and raises its interrupt. A per-channel queue ahead of the
-       arbiter is not built.
+   * - Error-log corrections wait behind uncorrectable events
+     - Each channel queues four events of each group ahead of the error log,
+       which takes one per cycle (interface specification, section 9.2). A
+       correction is taken only in a cycle with no uncorrectable, poison or
+       missing-read-valid event queued, so a steady stream of those on any
+       channel delays corrections without limit, and further corrections are
+       dropped at their full queues and counted in ELOG_DROPS. In
+       ``make test-scrub`` (``elog``, seeds 1 and 2) a correction waited up to
+       5,400 cycles under random traffic, against at most 17 cycles for the
+       first group.
    * - Poison record capacity
      - Each channel records 16 poisoned lines. An overflow clears
        RECORD_COMPLETE until reset, so an eight-lane erasure commit is then
        refused until reset. A complete record needs either a scrub pass over
        all 2^15 rows (2^23 scrub requests per channel) or POISON_CTRL.CLEAN.
+       ``poison_record_overflow`` checks these outcomes and the state after
+       the reset. The scrub pass over all rows is run only by
+       ``poison_record`` in ``make test-top-pending``. It takes about 8.4
+       million cycles, and the top-level testbench simulated 200 to 300
+       cycles a second on a loaded 8-core machine, so the run takes hours.
    * - Starvation caps serve throttled heads
      - A head that waits STARVE_CAP cycles is served whether or not its
        tenant has tokens. The leak is at most one line per head per
@@ -165,20 +184,21 @@ below with its best figure and the make target that measured it.
    * - Random 2:1 traffic at 60 % of the data bus
      - 59.4 % lowest channel, 59.9 % mean (``make test-top``, ``random_util``)
      - See section 1.
-   * - 360 MHz, native admission arbiter
-     - -10.5 ps worst setup before placement, +1,631 ps register to
-       register (``make synth SYN_TOP=stk_qos SYN_F=rtl/qos/stk_qos.f``
-       with ``VERILOG_TOP_PARAMS="CFG stk_pkg::STK_CFG_NAT"``)
-     - The write-first pick and the carried deficit, which bring the native
-       shares within 5 %, cost 138 ps on the path from ``req_valid_i`` to
-       ``grant_o``, which the SDC gives 30 % of the period at each port. The
-       four-port build was not run again.
-   * - Every cover point of the test plan
-     - 64 of 66 cover points, 98.5 % of lines and 96.9 % of branches
-       (``make coverage``, verification plan, section 8.6)
-     - The poison record never overflows in a CI run, and a scrub read of a
-       poisoned line happens only in the pending run ``poison_record``. Both
-       points are named in ``COVERAGE_KNOWN_MISS``.
+   * - Every unit routed with no DRC violation and no negative slack at
+       either corner (``make pnr``)
+     - stk_power, stk_ref, stk_init and stk_elog pass ``make pnr`` and
+       ``make gate`` (README, Layout)
+     - The block is laid out unit by unit. stk_regs (99,880 cells),
+       stk_ecc_dec (120,968) and stk_chan (346,989) are well past 30,000
+       cells, which take about an hour to route here, and no reduced-size
+       build of them exists. stk_ecc_enc (9,271 cells), stk_amap (13,587), stk_qos, stk_rmw
+       (14,281 cells with 21 register-file macros), stk_scrub, stk_bank
+       (29,976), stk_sched, the port units, stk_xbar and stk_core have not
+       been laid out. Detailed route alone took about seven minutes for a
+       unit of 900 cells and 22 minutes for stk_elog, and the shared machine
+       ran out of free memory during the runs, which stalled one layout for
+       about 45 minutes. ``make gate`` has expected reset values only for
+       the units listed in dv/gate/stk_gate_tb.py and fails for any other.
    * - CI time of ten minutes for lint, elab and test
      - 46 minutes for lint, elab, formal, test and mutants together
        (``.ci/run`` on a clean clone, 8 cores, sharing the machine with three
@@ -191,6 +211,9 @@ below with its best figure and the make target that measured it.
 
 The features below are required and not yet built.
 
-* ``make pnr`` and the gate-level check of the netlist.
-* A per-channel queue for uncorrectable events ahead of the error-log
-  arbiter.
+* A top-level test of the synthesized netlist. The stk_axi netlist holds about
+  2.7 million cells, and the top-level testbench uses classes, so it runs in
+  Verilator and not in Icarus. Verilator 5.052 lints the platform's cell
+  models with their specify blocks ignored. The test would need the netlist
+  behind a wrapper that rebuilds the struct ports of stk_axi, and a Verilator
+  build of that size is expected to take hours. It was not attempted.

@@ -456,7 +456,9 @@ RMW or scrub read to any bank                          While r is an RMW read
 
 Two kinds of younger entries pass. A latency-class entry passes until
 LC_PASS_MAX of its commands that would otherwise have been blocked have issued
-during the reservation. An RMW entry in phase WRITE passes while r is an RMW
+during the reservation. A latency-class RMW or scrub read does not pass while r
+is an RMW read, because the old-data slot it took would stay held for its
+whole read-modify-write. An RMW entry in phase WRITE passes while r is an RMW
 read and no old-data slot is free, so that the slots it holds are freed. A
 blocked row hit does not keep its row open (section 7.3), so a stream of row
 hits cannot keep restarting the read-to-precharge wait of the bank. Column
@@ -499,11 +501,16 @@ ceil(T_RFC / 4) + S. At the reference timing set with the reset policy
 (C_max = 1,024, P = 4, G = 12, R = 5, D = 5, F = 6, M = 0) S is 84 cycles for a
 plain access.
 
+S does not count the wait of an RMW or scrub r for an old-data slot that is
+held when the reservation starts, by an older RMW or by one whose read issued
+before the reservation. No bound of that wait is derived here.
+
 The bound is derived from the rules of this section. The form C + 3 + S is
 checked by the ``bounded`` phase of ``test-sched``. W is checked in simulation
-at two and three entries by ``test-sched-live``, and the formal tasks ``live``
-and ``live_k`` try to prove it at two entries but have not decided (section
-13). It is not proved at any queue depth.
+at two and three entries by ``test-sched-live``. At two entries it is proved
+by BMC to depth 52 in ``make formal`` (task ``live_bmc``), which covers the
+whole wait of every entry enqueued in the first 15 cycles after reset. The
+unbounded tasks ``live`` and ``live_k`` have not decided (section 13).
 
 9 Writes and read-modify-write
 ==============================
@@ -675,9 +682,9 @@ in the cycle, which is covered by the scheduler's own idle flag.
 
 The checks are listed below. ``make test-sched`` runs ``test-sched-live`` and
 then the testbench on seed 1 (``SCHED_SEED`` selects another). ``make
-formal-sched`` runs the SymbiYosys tasks ``prove`` and ``cover`` of
-dv/sched/stk_sched.sby, and ``make formal-sched-live`` runs ``live`` and
-``live_k``, which are not part of ``make formal``.
+formal-sched`` runs the SymbiYosys tasks ``prove``, ``cover``, ``live_bmc``
+and ``live_cover`` of dv/sched/stk_sched.sby, and ``make formal-sched-live``
+runs ``live`` and ``live_k``, which are not part of ``make formal``.
 
 ================= ===========================================================================
 Target            What it checks
@@ -722,8 +729,10 @@ formal-sched-live Bounded wait on the harness dv/sched/formal/stk_sched_live_fv.
                   strengthening invariants. Task ``live`` uses abc pdr with a 45-minute
                   limit, and task ``live_k`` k-induction (smtbmc) at k = 28 with a
                   30-minute limit. Neither has decided (Stikine-HBMC Top-Level
-                  Verification, section 9.3), so the bound is not proved and the target
-                  fails.
+                  Verification, section 9.3), so the target fails. In ``make formal``
+                  task ``live_bmc`` proves the same properties by BMC (abc bmc3) to
+                  depth 52, and ``live_cover`` shows a 20-cycle wait and the
+                  reservation reached within that depth.
 test-sched-live   The properties of the bounded-wait harness as concurrent assertions in
                   Verilator. dv/sched/formal/tb_sched_slot_livelock.sv runs the old-data
                   slot livelock of section 7.3 at 3 entries and 1 old-data slot, and every
@@ -733,6 +742,10 @@ test-sched-live   The properties of the bounded-wait harness as concurrent asser
                   3 entries, 1 old-data slot and 1 response credit, for 50,000 cycles on
                   seeds 1, 2 and 3. W is 33 cycles at 2 entries and 45 at 3, and a run
                   with fewer than 1,000 final commands fails.
+                  dv/sched/formal/tb_sched_resv_service.sv replays at 2 entries a case in
+                  which a latency-class RMW read passed a reserved RMW read and took the
+                  only old-data slot, so the reservation lasted 14 cycles against S = 12.
+                  The reservation must end within S (section 8.4).
 ================= ===========================================================================
 
 The directed phases of ``test-sched`` are listed below. Every expected value

@@ -337,63 +337,89 @@ Test                 Stimulus and figure                                        
 
 The power, scrub, QoS and counter features have the tests below.
 
-==================== ================================================================ ==============
-Test                 Stimulus and checks                                              Review finding
-==================== ================================================================ ==============
-``pwr_down``         PD_EN with PD_IDLE 32. Every channel enters power-down when      None
-                     idle (POWER_STATUS 0x0F) and refreshes over four T_REFI. Then
-                     requests after idle gaps swept across the entry, pairs of
-                     requests right after PDE and within T_XP of the first, and
-                     bursts of random traffic with idle gaps.
-``pwr_self``         SR_EN with SR_IDLE 600. Every channel ends in self-refresh       None
-                     (POWER_STATUS 0xF0) and stays there for ten T_REFI. Requests
-                     around the entry and within T_XS of the first, data kept, then
-                     SR_REQ held for three T_REFI and released.
-``scrub_correct``    Up to four symbol errors in 16 lines of row 5, each at its own   None
-                     position of the walk, one scrub pass of row 5. Each line is a
-                     clean codeword of its data in the stack, each is a corrected
-                     scrub entry of the log or a counted drop, SCRUB_PASS is set,
-                     and host reads see OKAY with no rise of CNT_CORRECTED.
-``r5_elog``          Lane 5 erased and garbage on every channel under streaming       R5
-                     reads: CNT_CORRECTED equals the corrupted lines and the log
-                     stays empty. One uncorrectable line on channel 2: the log
-                     holds exactly it. Then up to three errors outside the erased
-                     lane on every read of channel 0: the log holds 32 entries,
-                     ELOG_DROPS equals the events past 32, LOG_OVERFLOW is set, a
-                     write clears ELOG_DROPS.
-``erasure8_refused`` POISON_STATUS clear after reset, an eight-lane COMMIT.ERASURE    S3
-                     refused, a seven-lane one taken, a commit naming a seven-lane
-                     and an eight-lane channel refused whole, seven garbage lanes
-                     read good.
-``poison_record``    A poisoned line, a scrub pass over all 2^15 rows until           S3
-                     RECORD_COMPLETE, then eight erased garbage lanes: a read
-                     returns SLVERR and a one-byte write keeps the line poisoned.
-``qos_commit``       Tenants 0 and 1 saturate channel 0 at quanta 1:1, then 3:1 is    None
-                     committed under traffic. QUANTUM reads the shadow before the
-                     commit, an illegal value is refused, and the shares are 50/50
-                     and then 75/25, each within 5 %.
-``qos_regs``         Reset values of the QoS page, the illegal values of every        None
-                     field refused with the shadow unchanged, edge values committed
-                     under traffic.
-``qos_entry_cap``    Tenant 0 with ENTRY_CAP 4 floods one bank of channel 0 next to   None
-                     tenant 1. Its admitted read lines (RD_LINES snapshot) less the
-                     RD commands the PHY model has seen may never exceed the cap by
-                     more than 2, and must reach the cap less 1.
-``lc_throttled``     Tenant 1 with TOKEN_RATE 1 and TOKEN_DEPTH 1, not work-          S6
-                     conserving, 32 reads queued on port 0. Tenant 0 latency-
-                     critical on the same port and channel, per-bank refresh:
-                     each read within its idle worst latency plus 35 cycles (the
-                     admission bound R + P - 2 of a latency-class head) plus one
-                     per-bank refresh (58 cycles).
-``lc_row_bound``     Tenant 0 latency-critical opens a new row of bank 0 of channel   S5
-                     0 every 16 cycles. Each read of tenant 1 to that bank returns
-                     within the scheduler's bound W = C_max + 3 + Q S, plus
-                     ceil(T_RFC_PB / 4) + S for every per-bank refresh in that
-                     time, plus 64 cycles for port, admission and read return.
-``r13_counters``     All ports read with RREADY always high, 85 % reads. Counters     R13
-                     are snapshot and cleared under traffic, and that snapshot plus
-                     the final one must equal the scoreboard's counts.
-==================== ================================================================ ==============
+========================== ================================================================ ==============
+Test                       Stimulus and checks                                              Review finding
+========================== ================================================================ ==============
+``pwr_down``               PD_EN with PD_IDLE 32. Every channel enters power-down when      None
+                           idle (POWER_STATUS 0x0F) and refreshes over four T_REFI. Then
+                           requests after idle gaps swept across the entry, pairs of
+                           requests right after PDE and within T_XP of the first, and
+                           bursts of random traffic with idle gaps.
+``pwr_self``               SR_EN with SR_IDLE 600. Every channel ends in self-refresh       None
+                           (POWER_STATUS 0xF0) and stays there for ten T_REFI. Requests
+                           around the entry and within T_XS of the first, data kept, then
+                           SR_REQ held for three T_REFI and released.
+``scrub_correct``          Up to four symbol errors in 16 lines of row 5, each at its own   None
+                           position of the walk, one scrub pass of row 5. Each line is a
+                           clean codeword of its data in the stack, each is a corrected
+                           scrub entry of the log or a counted drop, SCRUB_PASS is set,
+                           and host reads see OKAY with no rise of CNT_CORRECTED.
+``r5_elog``                Lane 5 erased and garbage on every channel under streaming       R5
+                           reads: CNT_CORRECTED equals the corrupted lines and the log
+                           stays empty. One uncorrectable line on channel 2: the log
+                           holds exactly it. Then up to three errors outside the erased
+                           lane on every read of channel 0: the log holds 32 entries,
+                           ELOG_DROPS equals the events past 32, LOG_OVERFLOW is set, a
+                           write clears ELOG_DROPS.
+``erasure8_refused``       POISON_STATUS clear after reset, an eight-lane COMMIT.ERASURE    S3
+                           refused, a seven-lane one taken, a commit naming a seven-lane
+                           and an eight-lane channel refused whole, seven garbage lanes
+                           read good.
+``poison_record``          A poisoned line, a scrub pass over all 2^15 rows until           S3
+                           RECORD_COMPLETE, then eight erased garbage lanes: a read
+                           returns SLVERR and a one-byte write keeps the line poisoned.
+``poison_record_clean``    A line stored poisoned by a one-byte write over an uncorrectable S3
+                           line, POISON_CTRL.CLEAN on every channel, then eight erased
+                           garbage lanes: a read returns SLVERR and a one-byte write keeps
+                           the line poisoned.
+``poison_record_overflow`` Seventeen uncorrectable lines of channel 2 written back          S3
+                           poisoned by one-byte writes, one at a time, with CLEAN set.
+                           The seventeenth insert overflows the record: RECORD_OVERFLOW
+                           of channel 2 is set, its RECORD_COMPLETE and CLEAN clear and
+                           stay clear after a CLEAN write, IRQ_STATUS.RECORD_OVERFLOW
+                           and ``irq_o`` are set, and a second lost insert after a clear
+                           does not set them again. An eight-lane commit of channel 2,
+                           alone or with channel 0, is refused with PSLVERR, and one of
+                           channel 0 alone is taken. Every line reads SLVERR, and the
+                           log shows the first 16 as record hits and the last as poison
+                           from its check bytes. A full write frees a place and the next
+                           insert is kept. After a reset POISON_STATUS, CLEAN and the
+                           interrupt bit are clear, the lines read as poison without the
+                           record bit, and CLEAN and an eight-lane commit are taken.
+``poison_record_scrub``    A line of row 6 of channel 1 stored poisoned before a reset,     V2
+                           and one made uncorrectable in the stack after it. Host reads
+                           log both without the record bit, the poisoned line twice. One
+                           scrub pass of row 6 logs both as scrub results without the
+                           record bit, writes neither and leaves POISON_STATUS clear.
+                           Host reads then log both as poison with the record bit, and
+                           so does a second pass, again without a write. At eight erased
+                           garbage lanes both read SLVERR.
+``qos_commit``             Tenants 0 and 1 saturate channel 0 at quanta 1:1, then 3:1 is    None
+                           committed under traffic. QUANTUM reads the shadow before the
+                           commit, an illegal value is refused, and the shares are 50/50
+                           and then 75/25, each within 5 %.
+``qos_regs``               Reset values of the QoS page, the illegal values of every        None
+                           field refused with the shadow unchanged, edge values committed
+                           under traffic.
+``qos_entry_cap``          Tenant 0 with ENTRY_CAP 4 floods one bank of channel 0 next to   None
+                           tenant 1. Its admitted read lines (RD_LINES snapshot) less the
+                           RD commands the PHY model has seen may never exceed the cap by
+                           more than 2, and must reach the cap less 1.
+``lc_throttled``           Tenant 1 with TOKEN_RATE 1 and TOKEN_DEPTH 1, not work-          S6
+                           conserving, 32 reads queued on port 0. Tenant 0 latency-
+                           critical on the same port and channel, per-bank refresh:
+                           each read within its idle worst latency plus 35 cycles (the
+                           admission bound R + P - 2 of a latency-class head) plus one
+                           per-bank refresh (58 cycles).
+``lc_row_bound``           Tenant 0 latency-critical opens a new row of bank 0 of channel   S5
+                           0 every 16 cycles. Each read of tenant 1 to that bank returns
+                           within the scheduler's bound W = C_max + 3 + Q S, plus
+                           ceil(T_RFC_PB / 4) + S for every per-bank refresh in that
+                           time, plus 64 cycles for port, admission and read return.
+``r13_counters``           All ports read with RREADY always high, 85 % reads. Counters     R13
+                           are snapshot and cleared under traffic, and that snapshot plus
+                           the final one must equal the scoreboard's counts.
+========================== ================================================================ ==============
 
 The bounds of ``lc_throttled`` and ``lc_row_bound`` come from the Admission
 Arbiter datasheet (section 5) and the Channel Scheduler datasheet (section
@@ -867,10 +893,14 @@ in that list stands in the known issues.
 8.6 Results
 -----------
 
-The figures below were measured by ``make coverage`` on a clean export of the
-present revision. The target passed, merging 45 ``stk_axi`` runs and 14
-``stk_nat`` runs, the known-failure run ``random_util`` included, in 11
-minutes on 8 cores. The coverage of each unit folder is listed below.
+The figures below were measured by ``make coverage`` with ``COV_RTL_ROOT``
+naming an export of the committed RTL to which the registered timing set of
+``stk_chan`` had been added. RTL changes made after that export were not
+measured. The target passed with ``COVERAGE_KNOWN_MISS`` empty, merging 47
+``stk_axi`` runs and 14 ``stk_nat`` runs, the known-failure run
+``random_util`` included, in 23 minutes on a shared 8-core machine with the
+``stk_axi`` coverage build already made. The coverage of each unit folder is
+listed below.
 
 ========== =========== ======== ============== ========
 Unit       Lines       Lines    Branches       Branches
@@ -878,7 +908,7 @@ Unit       Lines       Lines    Branches       Branches
 ========== =========== ======== ============== ========
 amap       56 / 56     100.0    24 / 24        100.0
 bank       470 / 470   100.0    85 / 85        100.0
-chan       85 / 88     96.6     51 / 54        94.4
+chan       89 / 89     100.0    56 / 56        100.0
 common     22 / 22     100.0    25 / 25        100.0
 core       41 / 41     100.0    30 / 30        100.0
 ecc        168 / 168   100.0    36 / 36        100.0
@@ -889,44 +919,50 @@ ref        107 / 117   91.5     77 / 84        91.7
 regs       535 / 548   97.6     336 / 351      95.7
 rmw        29 / 29     100.0    39 / 39        100.0
 sched      364 / 364   100.0    166 / 167      99.4
-scrub      53 / 57     93.0     39 / 45        86.7
-Total      2303 / 2337 98.5     1260 / 1300    96.9
+scrub      55 / 57     96.5     40 / 45        88.9
+Total      2309 / 2338 98.8     1266 / 1302    97.2
 ========== =========== ======== ============== ========
 
-Sixty-four of the 66 cover points were hit. The two missed points are
-listed below and stand in ``COVERAGE_KNOWN_MISS``.
-
-========================= ================================================================
-Point                     Reason
-========================= ================================================================
-``c_record_overflow``     Needs more poisoned lines than the poison record holds, and no
-                          run of the CI lists fills it.
-``c_record_scrub_insert`` Needs a scrub read of a poisoned or uncorrectable line.
-                          ``poison_record`` scrubs one, but it is a pending run outside
-                          the CI lists.
-========================= ================================================================
+All 66 cover points were hit. ``c_record_overflow`` is reached only by
+``poison_record_overflow`` (twice, at the seventeenth insert and at the second
+lost insert), and ``c_record_scrub_insert`` only by ``poison_record_scrub``
+(once for each of its two lines).
 
 9 Formal proofs
 ===============
 
-``make formal`` runs ``formal-sched``, which runs the tasks ``prove`` and
-``cover`` of dv/sched/stk_sched.sby. The bounded-wait tasks ``live`` and
-``live_k`` run only by ``make formal-sched-live``, because neither has ended
-with a proof within the time of ``make formal`` (section 9.3). ``make
-formal`` takes about one minute. Every property of the bounded-wait harness
-is also a concurrent assertion that Verilator checks in ``make test-sched``
-(section 9.5). The tasks are listed below.
+``make formal`` runs ``formal-sched``, which runs the tasks ``prove``,
+``cover``, ``live_bmc`` and ``live_cover`` of dv/sched/stk_sched.sby one
+after the other and fails on any result other than a pass. The bounded wait
+is proved there to a bounded depth (section 9.3). The unbounded bounded-wait
+tasks ``live`` and ``live_k`` run only by ``make formal-sched-live``, because
+neither has ended with a proof within the time of ``make formal``. Every
+property of the bounded-wait harness is also a concurrent assertion that
+Verilator checks in ``make test-sched`` (section 9.5).
 
-========== =================== ============================== =================== ================================
-Task       Harness             Size                           Engine              Result at this revision
-========== =================== ============================== =================== ================================
-``prove``  stk_sched_fv        4 entries, 2 old-data slots,   abc pdr, unbounded  Proved
-                               2 response credits
-``cover``  stk_sched_fv        as ``prove``                   smtbmc, depth 16    Every cover point reached
-``live``   stk_sched_live_fv   2 entries, 1 old-data slot,    abc pdr, unbounded  Not decided (section 9.3)
-                               1 response credit
-``live_k`` stk_sched_live_fv   as ``live``                    smtbmc, k = 28      Not decided (section 9.3)
-========== =================== ============================== =================== ================================
+The tasks are listed below. The times are from one run of ``make formal``, as
+processor time with the elapsed time in parentheses. Other jobs held the
+machine at a load average of 20 to 30 during the run, and its memory was full
+while ``prove`` ran, which stretched the elapsed time of that task. The whole
+run took 34.2 minutes elapsed and 9.2 minutes of processor time.
+
+============== ==================== =================== ============ ============== ============================ =============== ==========================
+Task           Harness              Size                Engine       Depth          Result at this revision      Time            Target
+============== ==================== =================== ============ ============== ============================ =============== ==========================
+``prove``      stk_sched_fv         4 entries, 2        abc pdr      Unbounded      Proved                       1.6 min         ``make formal``
+                                    old-data slots,                                                              (15.7 min)
+                                    2 response credits
+``cover``      stk_sched_fv         as ``prove``        smtbmc       16             Every cover point reached    10 s (17 s)     ``make formal``
+                                                        yices
+``live_bmc``   stk_sched_live_fv    2 entries, 1        abc bmc3     52             No failure, a bounded proof  4.7 min         ``make formal``
+                                    old-data slot,                                  (section 9.3)                (7.4 min)
+                                    1 response credit
+``live_cover`` stk_sched_live_cover as ``live_bmc``     btormc       52, searched   Every cover point reached    About 4 min     ``make formal``
+                                                                     from step 25   (section 9.3)
+``live``       stk_sched_live_fv    as ``live_bmc``     abc pdr      Unbounded      Not decided (section 9.3)    45-minute limit ``make formal-sched-live``
+``live_k``     stk_sched_live_fv    as ``live_bmc``     smtbmc       k = 28         Not decided (section 9.3)    30-minute limit ``make formal-sched-live``
+                                                        yices
+============== ==================== =================== ============ ============== ============================ =============== ==========================
 
 9.1 Bounded-wait harness
 ------------------------
@@ -943,7 +979,7 @@ bound. The choices are listed below.
 ========================== ==================================================================
 Item                       Setting
 ========================== ==================================================================
-Queue                      2 entries (``live``, ``live_k``), 1 old-data slot, 1 response credit
+Queue                      2 entries, 1 old-data slot, 1 response credit
 Addresses                  Banks 0 and 1 of bank group 0, rows 0 and 1, columns 0 and 1, so
                            entries meet on a line, on a row and on a bank
 Requests                   Free in every cycle: read, write, RMW or scrub, latency class or not
@@ -1004,13 +1040,82 @@ Invariants                        Statement
 ``h_row_choice``
 ``h_enq_free``, ``h_owed``        The offered entry is free, and the environment's delay
                                   counters run only for events still owed
+``h_row_act_closed``,             A registered ACT targets a closed bank, and the entry behind
+``h_row_owner``                   the registered row command is pending, settled and misses
+``h_pass_exact``,                 The registered pass limit equals passes below LC_PASS_MAX,
+``h_resv_passes``                 and the passes are at most LC_PASS_MAX + 1 and at most the
+                                  cycles since the reservation started
+``h_new_staged``, ``h_read_wait`` A pending entry with wait 0 is the staged one, and an RMW
+                                  that has read has waited at least 2 cycles (3 once merged)
+``h_other_older``,                An older entry has waited at most its cap + 1 + the cycles
+``h_other_younger``,              since the reservation started, a younger one at most the
+``h_other_fresh``,                reserved entry's cap + 1 + those cycles, and the reserved
+``h_resv_wait_low``               entry at least its cap + 2 + those cycles
 ================================= ===========================================================
 
 9.3 Bounded-wait results
 ------------------------
 
-The bounded wait is not proved at this revision, at any queue depth. The
-runs below used the committed scheduler with the change of section 9.4.
+The bounded wait is proved at two entries to a bounded depth, and it is not
+proved unboundedly at any queue depth.
+
+``live_bmc`` is a BMC of the harness of section 9.1 by abc bmc3 to depth 52,
+with every assertion of sections 9.1 and 9.2. Reset is held in step 0. A
+clocked property is checked one step after the state that it samples, so
+states 0 to 50 are checked, and an entry enqueued in step s has waited k
+cycles in state s + 1 + k. A wait of W + 1 = 34 cycles is therefore found
+for every entry enqueued in cycles 1 to 15 after reset. A later entry is
+checked only for the part of its wait that lies inside the depth. The
+harness assumes only the environment rules, so the run covers every request
+sequence and every event timing that they allow in those 52 steps. No
+assertion fails.
+
+``live_cover`` shows that the depth is not empty. It runs
+dv/sched/formal/stk_sched_live_cover.sv, which places the harness under the
+cover points below, and it fails if one of them is not reached within 52
+steps. The search starts at step 25, three steps before the first 20-cycle
+wait that a BMC of the harness sees, because proving the earlier steps empty is
+most of the cost of the run.
+
+==================== ================================================================
+Cover point          Shows
+==================== ================================================================
+``c_long_wait``      A wait of at least 20 cycles (W - 13)
+``c_resv_blocks``    A reservation in force with a younger pending entry
+``c_resv_served``    A reservation that ends with the final command of its entry
+``c_last_cycle``     A final command in state 50, the last state that ``live_bmc``
+                     checks
+==================== ================================================================
+
+At this revision ``c_resv_blocks`` and ``c_resv_served`` are reached in step
+25, ``c_long_wait`` in step 28 and ``c_last_cycle`` in step 51, in about four
+minutes. Before the change of section 9.6 the cover point asked for a
+25-cycle wait, which was reached in step 35. After the change no 25-cycle
+wait was reached up to step 36, so the point was lowered to 20 cycles.
+
+Before the change of section 9.6, the longest waits were found by BMC (abc
+bmc3) of copies of the harness in which ``a_bounded_wait`` has a lower bound. A wait of 20 cycles is first
+reported in step 28, 24 cycles in step 34 and 25 cycles in step 35, and no
+wait of 29 cycles or more occurs within 56 steps. Random simulation at the
+same size never showed a wait above 16 cycles (section 9.5).
+
+The engines were compared on this harness while the machine ran other jobs
+at a load average of 10 to 29, so the times are rough. To depth 30, smtbmc
+used 138 s of processor time with yices and 122 s with bitwuzla. boolector
+had reached only step 12 after 33 s, where the others needed about 4 s, and
+was stopped there. Run side by side, abc bmc3 reached step 42 in 34 s of
+elapsed time, bitwuzla step 38 in 153 s and yices step 32 in 146 s. The step
+time is small and grows slowly up to about step 40. It then rises steeply,
+as states in which an entry may have waited past the bound come within the
+depth, peaks at steps 49 to 52 and falls again. In a deeper run abc bmc3
+passed step 52 after about 4 minutes of processor time, step 54 after 5.0
+and step 55 after 5.3, with no failure. At three entries (W = 45) it used 3.0 minutes to step 49
+and had not ended step 50 after 3.5 minutes. A useful three-entry depth lies
+well past step 49, in the steeply rising range, so no three-entry task is
+part of ``make formal``.
+
+The unbounded runs below used the committed scheduler with the change of
+section 9.4.
 
 =========================================== =====================================================
 Run                                         Result
@@ -1023,6 +1128,14 @@ Run                                         Result
                                             failed after 4.5 minutes.
 ``live_k``, k-induction, 2 entries, k = 28  Base case passed to depth 28. The induction step
                                             failed after 9.3 minutes.
+``live``, abc pdr, 2 entries, with the      Stopped after 33 minutes with 64 of 72 assertions
+invariants added last in section 9.2        proved. ``a_bounded_wait``, ``h_age``, one
+                                            ``h_age_order``, ``h_other_fresh`` and
+                                            ``h_resv_wait_low`` were still open, with no
+                                            counterexample.
+``live_k``, k-induction, 2 entries, k = 18, Base case passed to depth 18. The induction step
+with the same invariants                    failed after 2.4 minutes, from a reservation
+                                            already 15 cycles old.
 =========================================== =====================================================
 
 Both induction failures start from a state in which one of the two entries
@@ -1030,13 +1143,16 @@ has already waited more than 20 cycles (24 and 21 cycles). That entry is
 served and enqueued again, once or twice, before the other entry issues its
 final command, and the other entry's wait passes 33 cycles. Random
 simulation at two entries (section 9.5, and 1.6 million cycles on 16 seeds)
-never showed a wait above 18 cycles, so those start states are most likely
-unreachable, but the invariants of section 9.2 do not exclude them. The
+never showed a wait above 18 cycles, but the BMC runs above reach waits of 24
+and 25 cycles from reset. Whether the start states themselves are reachable
+is open, and the invariants of section 9.2 do not exclude them. ``live_bmc``
+finds no run from reset that passes the bound within its depth. The
 induction needs a depth above the longest remaining service time from any
 state that satisfies the invariants, and each step takes longer with the
-depth. A proof within the time of ``make formal`` needs invariants that bound
-the remaining service of an entry by the reservation state (for example a
-count of the cycles since the reservation started), which are not written.
+depth. The harness counts the cycles since the reservation started
+(``resv_time_q``) and ties the waits to it (section 9.2), but a proof within
+the time of ``make formal`` also needs a true bound on the length of one
+reservation, and S is not one (section 9.6).
 The bound is checked in simulation by ``test-sched-live`` (section 9.5) and,
 in its oldest-entry form, by the ``bounded`` phase of ``test-sched``.
 
@@ -1102,3 +1218,37 @@ Before the change of section 9.4, every seed at three entries failed
 ``a_bounded_wait``. The properties of stk_sched_fv run in simulation as the
 scheduler's own assertions (a_col_no_dependency, a_dep_complete,
 a_col_pending, a_enq_entry_free).
+
+9.6 Reservation held by a latency-class pass
+--------------------------------------------
+
+A BMC of the harness with a bound of S = 12 on the cycles since the
+reservation started failed in step 27. A latency-class RMW read to the other
+bank passed the reserved RMW read as its one latency-class pass and took the
+only old-data slot. The reserved entry had its row one cycle later but could
+not read until the slot was freed after the other entry's write, so the
+reservation lasted 13 cycles. A latency-class RMW or scrub read no longer
+passes a reserved RMW read (channel scheduler datasheet, section 8.4).
+
+The case is dv/sched/formal/tb_sched_resv_service.sv, part of
+``test-sched-live``, at two entries with the environment of section 9.1. All
+requests are partial writes, listed below. The two scrubs are skipped in the
+cycles given, and every other old line and write-buffer line comes back as
+late as the environment rules allow. Before the change the reservation lasted
+14 cycles and the test failed, and after it the reservation lasts at most 8.
+
+===== ============================================ ===== ==============
+Cycle Request                                      Entry Skipped in
+===== ============================================ ===== ==============
+1     Scrub, bank 0, row 0, column 0               0     Cycle 6
+4     Latency-class scrub, bank 1, row 0, column 1 1     Cycle 11
+8     Latency-class RMW, bank 1, row 1, column 1   0
+13    Latency-class RMW, bank 0, row 0, column 0   1
+===== ============================================ ===== ==============
+
+S still does not count a reserved RMW read that waits for a slot held by an
+older RMW or by one whose read issued before the reservation (channel
+scheduler datasheet, section 8.4). Random runs of a copy of
+``tb_sched_live`` with request mixes weighted to RMWs, about 50 million cycles
+in all, showed reservations of up to 15 cycles and waits of up to 22 of the
+33 cycles of W, before the change.

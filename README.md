@@ -47,13 +47,14 @@ verification plan (doc/verification.rst).
 | Programmable mode-register sequence and PHY training handshake | stk_init |
 | Partial writes by read-modify-write, poisoned lines never re-encoded as good, a per-channel poison record that holds at eight erased lanes | stk_rmw, stk_poison_rec |
 | RS(72,64) errors-and-erasures decoder, fixed latency, reformulated inversionless Berlekamp-Massey with two iterations per stage, poison recognition | stk_ecc_enc, stk_ecc_dec |
-| Patrol scrub of every line with write-back of corrected lines, error log with a four-to-one arbiter and a drop counter | stk_scrub, stk_elog |
+| Patrol scrub of every line with write-back of corrected lines, error log with four-entry queues per channel and group ahead of a four-to-one arbiter, and a drop counter | stk_scrub, stk_elog_queue, stk_elog_arb, stk_elog |
 | Per-port channel response queues and a round-robin channel-to-port matching | stk_chan_rsp, stk_xbar |
 | APB registers with PSLVERR checks, interrupts, ECC and PHY error counters, per-tenant line counters and 16-bin read-latency histograms with snapshot and clear, C header (rtl/regs/stk_hbmc_regs.h) | stk_regs |
 | RAM wrappers that map arrays above 4,096 bits to the ASAP7 register-file macros in synthesis | stk_ram_1r1w, stk_ram_tiles |
 
-Not yet built: `make pnr` and the gate-level check of the netlist. doc/known_issues.rst lists these, every open fault and every missed
-target.
+Not yet built: the layout of the larger units and a top-level test of the
+synthesized netlist. doc/known_issues.rst lists these, every open fault and
+every missed target.
 
 ## Layout
 
@@ -68,8 +69,9 @@ target.
 
 The test command is `make lint elab test formal mutants` followed by `make coverage`. The tools are Verilator 5.052,
 Yosys with read_slang, slang, Python 3 with galois and reedsolo, and for
-`make model` rumur, for `make formal` SymbiYosys, and for `make synth` the
-OpenROAD flow with ASAP7 in `$FLOW_HOME`.
+`make model` rumur, for `make formal` SymbiYosys, for `make synth` and
+`make pnr` the OpenROAD flow with ASAP7 in `$FLOW_HOME`, and for `make gate`
+Icarus Verilog.
 
 | Target | What it runs |
 |---|---|
@@ -78,12 +80,14 @@ OpenROAD flow with ASAP7 in `$FLOW_HOME`.
 | `make test` | Every unit test and the top-level tests on fixed seeds |
 | `make test-long` | More seeds and the 200,000-cycle share runs |
 | `make test-top-pending` | Top-level runs that wait on a listed issue, with the tenant counter check |
-| `make formal` | SymbiYosys proofs (the bounded-wait tasks run alone by `make formal-sched-live`, see the known issues) |
+| `make formal` | SymbiYosys proofs: scheduler order without a depth bound, and the scheduler's bounded wait by BMC to depth 52 (the unbounded bounded-wait tasks run alone by `make formal-sched-live`, see the known issues) |
 | `make mutants` | The deliberate one-line faults of dv/mutants/mutants.tsv, each against its test, and the equivalence proofs of `make mutants-equiv` |
 | `make coverage` | Line, branch and cover-point coverage of both top-level testbenches |
 | `make model` | Murphi models of the ordering protocol, outside CI |
 | `make synth SYN_TOP=<module> SYN_F=<list>` | ASAP7 synthesis and pre-placement timing of one unit |
-| `make synth-block SYN_TOP=stk_axi` (or `stk_nat`) | The whole block: one stk_chan netlist linked four times into the rest, timed together |
+| `make -j2 synth-block SYN_TOP=stk_axi` (or `stk_nat`) | The whole block: one stk_chan netlist linked four times into the rest, timed together; `make synth-block-report` times the two netlists again |
+| `make pnr SYN_TOP=<module> [SYN_F=<list>]` | Place and route of one unit from the same configuration and SDC, then its checks: every net routed, no router DRC violation, no negative setup or hold slack at either corner after extraction, and `make gate` |
+| `make gate SYN_TOP=<module>` | The routed netlist of one unit in Icarus with the ASAP7 cell models, from X through reset: every output known in every cycle after reset and the control outputs at their reset values |
 
 ## Measured results
 
@@ -105,7 +109,8 @@ at the slow ASAP7 corner before placement.
 | stk_ecc_enc: cells, worst setup slack | 0 ps or more | 9,271 cells, +1,368 ps | `make synth SYN_TOP=stk_ecc_enc` |
 | stk_bank: cells, worst setup slack | 0 ps or more | 29,976 cells, +1,056 ps | `make synth SYN_TOP=stk_bank SYN_F=rtl/bank/stk_bank.f` |
 | stk_regs: cells, worst setup slack | 0 ps or more | 99,880 cells, +177.8 ps | `make synth SYN_TOP=stk_regs SYN_F=rtl/regs/stk_regs.f` |
-| stk_qos at eight ports (stk_nat) | 0 ps or more | -10.5 ps port to port, +1,631 ps register to register, missed | `make synth SYN_TOP=stk_qos SYN_F=rtl/qos/stk_qos.f VERILOG_TOP_PARAMS="CFG stk_pkg::STK_CFG_NAT"` |
+| stk_qos at four ports (stk_axi): cells, worst setup slack | 0 ps or more | 10,473 cells, 1,282 um^2, +226.0 ps (register to register +1,664.9 ps) | `make synth SYN_TOP=stk_qos SYN_F=rtl/qos/stk_qos.f` |
+| stk_qos at eight ports (stk_nat): cells, worst setup slack | 0 ps or more | 17,990 cells, 2,240 um^2, +223.2 ps (register to register +1,635.3 ps) | `make synth SYN_TOP=stk_qos SYN_F=rtl/qos/stk_qos.f VERILOG_TOP_PARAMS="CFG stk_pkg::STK_CFG_NAT"` |
 | Whole stk_axi (four channels, four ports, RAMs on register-file macros) | 0 ps or more | 2,733,245 cells, 387,209 um^2, -526.9 ps, missed | `make synth-block SYN_TOP=stk_axi` |
 | stk_chan with the 64-entry scheduler, timing checker, refresh, RMW and decoder | 0 ps or more | 346,989 cells, 48,233 um^2, +23.7 ps (register to register +415.9 ps) | `make synth SYN_TOP=stk_chan SYN_F=rtl/chan/stk_chan.f SYNTH_HIERARCHICAL=1` |
 
@@ -120,3 +125,24 @@ placement. Every unit but the channels meets inside the block (stk_regs
 stk_qos alone was run with its inputs given 30 % of the period as port delay,
 although they come from registers in the block. doc/known_issues.rst lists
 these with the open faults.
+
+### Layout
+
+The block holds about 2.7 million cells, far past 40,000, so `make pnr` lays
+it out unit by unit.
+Each unit is laid out at its full size from the shared configuration and SDC,
+with its ports constrained as in synthesis. The units in the table below pass
+every check of `make pnr`, and their routed netlists pass `make gate`. Slack is
+measured after detailed route and extraction with propagated clocks, and
+includes reset recovery and removal. Run time is the sum of the flow steps from
+floorplan to finish, with two threads on the shared machine.
+
+| Unit | Cells | Cell area (um^2) | Setup slack, WC | Hold slack, BC | Router DRC | Run time | Make target |
+|---|---|---|---|---|---|---|---|
+| stk_power | 912 | 96.8 | +374.9 ps | +47.2 ps | 0 | 12 min | `make pnr SYN_TOP=stk_power` |
+| stk_ref | 1,307 | 141.0 | +706.4 ps | +59.5 ps | 0 | 12 min | `make pnr SYN_TOP=stk_ref` |
+| stk_init | 3,584 | 316.2 | +735.9 ps | +38.6 ps | 0 | 22 min | `make pnr SYN_TOP=stk_init` |
+| stk_elog | 6,930 | 981.2 | +833.5 ps | +42.7 ps | 0 | 29 min | `make pnr SYN_TOP=stk_elog` |
+
+The other units have not been laid out, and no top-level test has been run on
+a synthesized netlist (doc/known_issues.rst, sections 2 and 3).
