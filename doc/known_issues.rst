@@ -168,19 +168,27 @@ below with its best figure and the make target that measured it.
        387,209 um^2 (``make synth-block SYN_TOP=stk_axi``)
      - Second attempt. The first, a single hierarchical run of the whole
        stk_axi, was stopped by its 170-minute limit with no figure. This one
-       synthesizes stk_chan once (+23.7 ps alone) and the rest with the
-       channels emptied, and times the linked block. The ten worst paths all
-       start at bit 194 of the timing register output of stk_regs, whose one
-       inverter drives 453 inputs of the bank timers in four channels
-       across the hierarchy, and end at the precharge timers of channel 0
-       (1.9 ns of the path is that unbuffered net). Every other unit meets
-       inside the block (stk_regs +89.3 ps, ports +383.4 ps or more). The
-       fix is a per-channel register stage on the committed timing set, or
-       the buffering that placement adds; neither was run. The rest of the
-       block was synthesized before the side-payload change of stk_amap and
-       the carried-deficit change of stk_qos.
-       stk_nat was synthesized the same way (3,154,030 cells, 453,178 um^2
-       with four channels) but its block timing was not run.
+       synthesizes stk_chan once and the rest with the channels emptied, and
+       times the linked block. The ten worst paths all started at bit 194 of
+       the timing register output of stk_regs, whose one inverter drove 453
+       inputs of the bank timers in four channels across the hierarchy, and
+       ended at the precharge timers of channel 0 (1.9 ns of the path was that
+       unbuffered net). Every other unit met inside the block (stk_regs
+       +89.3 ps, ports +383.4 ps or more). stk_chan now registers the
+       committed timing set and its commit pulse at its boundary, so that net
+       ends at four registers. The block was synthesized again with that
+       change, but its synthesis had not finished when this revision was
+       recorded, so the figure above is from the revision before it. The
+       channel alone now gives -36.7 ps (``make synth SYN_TOP=stk_chan
+       SYN_F=rtl/chan/stk_chan.f SYNTH_HIERARCHICAL=1``) on a path from the
+       static RL field of ``chan_ctrl_i``, given 30 % of the period as input
+       delay, through the scheduler and the power-state machine into the bank
+       timers, and +413.5 ps register to register. A register stage on the
+       channel control at the channel boundary would remove it and was not
+       made. The earlier stk_nat figure (3,154,030 cells, 453,178 um^2) linked
+       a channel built for four ports, not the eight of stk_nat, and
+       ``synth-block`` now builds the channel with the top's configuration.
+       No stk_nat block figure exists.
    * - Random 2:1 traffic at 60 % of the data bus
      - 59.4 % lowest channel, 59.9 % mean (``make test-top``, ``random_util``)
      - See section 1.
@@ -200,9 +208,9 @@ below with its best figure and the make target that measured it.
        about 45 minutes. ``make gate`` has expected reset values only for
        the units listed in dv/gate/stk_gate_tb.py and fails for any other.
    * - CI time of ten minutes for lint, elab and test
-     - 46 minutes for lint, elab, formal, test and mutants together
-       (``.ci/run`` on a clean clone, 8 cores, sharing the machine with three
-       synthesis runs), 31 minutes at the previous revision on an idle machine
+     - 50 minutes for lint, elab, formal, test, mutants and coverage together
+       (``.ci/run`` on a clean clone of this revision, 8 cores, sharing the
+       machine with two synthesis runs)
      - The decoders make large C++ models, and both top-level testbenches and
        several unit testbenches build them.
 

@@ -663,14 +663,22 @@ registered state and the pass limit and the window count are registered.
 The commands are ``make synth SYN_TOP=stk_sched_syn_small SYN_F=dv/sched/syn/stk_sched_syn.f BUILD=build/sched``
 and, for 64 entries, ``make synth SYN_TOP=stk_sched_syn SYN_F=dv/sched/syn/stk_sched_syn.f BUILD=build/sched SYNTH_HIERARCHICAL=1``.
 
-The present design, with both rank matrices and the RMW-read rule, was
-synthesized in the whole channel by ``make synth SYN_TOP=stk_chan
-SYN_F=rtl/chan/stk_chan.f SYNTH_HIERARCHICAL=1``: 346,989 cells and
-48,233 um^2 for the channel, worst setup slack +23.7 ps and worst
-register-to-register slack +415.9 ps. The worst path runs from the channel
+The channel with the register stage on the committed timing set (section 4
+of the timing datasheet), before the latency-class pass rule of section 8.4,
+was synthesized by ``make synth SYN_TOP=stk_chan SYN_F=rtl/chan/stk_chan.f
+SYNTH_HIERARCHICAL=1``: 347,349 cells and 48,305 um^2, worst setup slack
+-36.7 ps and worst register-to-register slack +413.5 ps. The worst path runs
+from bit 2 of RL in ``chan_ctrl_i``, which the SDC gives 30 % of the period as
+input delay, through the scheduler and the power-state machine into the
+precharge timers of ``stk_bank``. RL is static once init starts, so a register
+stage at the channel boundary would remove the path, but it was not made.
+
+The run before it, with both rank matrices and the RMW-read rule, gave
+346,989 cells and 48,233 um^2, worst setup slack +23.7 ps and worst
+register-to-register slack +415.9 ps. The worst path ran from the channel
 control input through the issue path into the precharge timers of
 ``stk_bank``, and the worst endpoint of the scheduler is the row command
-register (+70.1 ps). The channel run before it, with the earlier row select,
+register (+70.1 ps). The channel run before that, with the earlier row select,
 gave −106.1 ps on a path from the same input to the row command register
 (+273.3 ps register to register). A first channel run gave −663.3 ps on a
 path from the column pick through the RMW idle flag and the power-state

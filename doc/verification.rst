@@ -893,14 +893,11 @@ in that list stands in the known issues.
 8.6 Results
 -----------
 
-The figures below were measured by ``make coverage`` with ``COV_RTL_ROOT``
-naming an export of the committed RTL to which the registered timing set of
-``stk_chan`` had been added. RTL changes made after that export were not
-measured. The target passed with ``COVERAGE_KNOWN_MISS`` empty, merging 47
-``stk_axi`` runs and 14 ``stk_nat`` runs, the known-failure run
-``random_util`` included, in 23 minutes on a shared 8-core machine with the
-``stk_axi`` coverage build already made. The coverage of each unit folder is
-listed below.
+The figures below were measured by ``make coverage`` in ``.ci/run`` on a
+clean clone of this revision, merging 47 ``stk_axi`` runs and 14 ``stk_nat``
+runs, the known-failure run ``random_util`` included. The target passed with
+``COVERAGE_KNOWN_MISS`` empty. The coverage of each unit folder is listed
+below.
 
 ========== =========== ======== ============== ========
 Unit       Lines       Lines    Branches       Branches
@@ -913,14 +910,14 @@ common     22 / 22     100.0    25 / 25        100.0
 core       41 / 41     100.0    30 / 30        100.0
 ecc        168 / 168   100.0    36 / 36        100.0
 init       35 / 39     89.7     21 / 25        84.0
-port       260 / 260   100.0    284 / 288      98.6
-qos        78 / 78     100.0    47 / 47        100.0
+port       239 / 239   100.0    268 / 271      98.9
+qos        99 / 99     100.0    33 / 33        100.0
 ref        107 / 117   91.5     77 / 84        91.7
 regs       535 / 548   97.6     336 / 351      95.7
 rmw        29 / 29     100.0    39 / 39        100.0
 sched      364 / 364   100.0    166 / 167      99.4
-scrub      55 / 57     96.5     40 / 45        88.9
-Total      2309 / 2338 98.8     1266 / 1302    97.2
+scrub      57 / 59     96.6     56 / 61        91.8
+Total      2311 / 2340 98.8     1252 / 1287    97.3
 ========== =========== ======== ============== ========
 
 All 66 cover points were hit. ``c_record_overflow`` is reached only by

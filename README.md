@@ -112,19 +112,22 @@ at the slow ASAP7 corner before placement.
 | stk_qos at four ports (stk_axi): cells, worst setup slack | 0 ps or more | 10,473 cells, 1,282 um^2, +226.0 ps (register to register +1,664.9 ps) | `make synth SYN_TOP=stk_qos SYN_F=rtl/qos/stk_qos.f` |
 | stk_qos at eight ports (stk_nat): cells, worst setup slack | 0 ps or more | 17,990 cells, 2,240 um^2, +223.2 ps (register to register +1,635.3 ps) | `make synth SYN_TOP=stk_qos SYN_F=rtl/qos/stk_qos.f VERILOG_TOP_PARAMS="CFG stk_pkg::STK_CFG_NAT"` |
 | Whole stk_axi (four channels, four ports, RAMs on register-file macros) | 0 ps or more | 2,733,245 cells, 387,209 um^2, -526.9 ps, missed | `make synth-block SYN_TOP=stk_axi` |
-| stk_chan with the 64-entry scheduler, timing checker, refresh, RMW and decoder | 0 ps or more | 346,989 cells, 48,233 um^2, +23.7 ps (register to register +415.9 ps) | `make synth SYN_TOP=stk_chan SYN_F=rtl/chan/stk_chan.f SYNTH_HIERARCHICAL=1` |
+| stk_chan with the 64-entry scheduler, timing checker, refresh, RMW and decoder | 0 ps or more | 347,349 cells, 48,305 um^2, -36.7 ps from the static RL input, missed (register to register +413.5 ps) | `make synth SYN_TOP=stk_chan SYN_F=rtl/chan/stk_chan.f SYNTH_HIERARCHICAL=1` |
 
-The whole-block figure links one stk_chan netlist of this revision four times
-into the rest of the block, which was synthesized before the side-payload
-change of stk_amap and the carried-deficit change of stk_qos. Its worst paths
-start at one timing register of stk_regs, whose inverter drives 453 bank-timer
-inputs of the four channels across the hierarchy, unbuffered before
-placement. Every unit but the channels meets inside the block (stk_regs
-+89.3 ps, the ports +383 ps or more). stk_nat was synthesized the same way
-(3,154,030 cells), and its block timing has not been run. The synthesis of
-stk_qos alone was run with its inputs given 30 % of the period as port delay,
-although they come from registers in the block. doc/known_issues.rst lists
-these with the open faults.
+The whole-block figure is from the revision before this one. It linked one
+stk_chan netlist four times into the rest of the block, and its worst paths
+started at one timing register of stk_regs, whose inverter drove 453
+bank-timer inputs of the four channels across the hierarchy, unbuffered before
+placement. Every unit but the channels met inside the block (stk_regs
++89.3 ps, the ports +383 ps or more). stk_chan now registers the committed
+timing set at its boundary. The block was synthesized again with that change,
+but the run had not finished when this revision was recorded. The stk_chan
+figure above is from that run. Its worst path starts at the static RL field
+of the channel control input, which the SDC gives 30 % of the period as input
+delay. No stk_nat block figure exists. The synthesis of stk_qos alone was run
+with its inputs given 30 % of the period as port delay, although they come
+from registers in the block. doc/known_issues.rst lists these with the open
+faults.
 
 ### Layout
 
