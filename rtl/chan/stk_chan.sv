@@ -102,6 +102,25 @@ module stk_chan #(
 
   assign timing_pending_o = timing_commit_q || bank_commit_pending;
 
+  // The control, power and policy fields reach deep into the scheduler, the
+  // refresh unit and the power-state machine, so they take one register here
+  // and every change to them applies one cycle after it leaves stk_regs.
+  stk_chan_ctrl_t  chan_ctrl;
+  stk_power_cfg_t  power_cfg;
+  stk_sched_cfg_t  sched_cfg;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chan_ctrl <= CHAN_CTRL_RESET;
+      power_cfg <= POWER_CFG_RESET;
+      sched_cfg <= STK_SCHED_CFG_RESET;
+    end else begin
+      chan_ctrl <= chan_ctrl_i;
+      power_cfg <= power_cfg_i;
+      sched_cfg <= sched_cfg_i;
+    end
+  end
+
   stk_bank #(
       .CFG(CFG)
   ) u_bank (
@@ -145,7 +164,7 @@ module stk_chan #(
       .rst_ni        (rst_ni),
       .enable_i      (enable_i),
       .timing_i      (timing),
-      .ctrl_i        (chan_ctrl_i),
+      .ctrl_i        (chan_ctrl),
       .busy_i        (sched_busy),
       .flush_i       (ref_flush),
       .self_refresh_i(self_refresh),
@@ -166,16 +185,16 @@ module stk_chan #(
 
   // Read data is registered once at the PHY edge, and its command once on the
   // way out
-  assign sched_rl = {1'b0, chan_ctrl_i.rl} + 6'd2;
+  assign sched_rl = {1'b0, chan_ctrl.rl} + 6'd2;
 
-  assign quiet_cycles = (chan_ctrl_i.rl > chan_ctrl_i.wl) ? {1'b0, chan_ctrl_i.rl} + 6'd1 :
-      {1'b0, chan_ctrl_i.wl} + 6'd1;
+  assign quiet_cycles = (chan_ctrl.rl > chan_ctrl.wl) ? {1'b0, chan_ctrl.rl} + 6'd1 :
+      {1'b0, chan_ctrl.wl} + 6'd1;
 
   stk_power u_power (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .enable_i      (enable_i),
-      .cfg_i         (power_cfg_i),
+      .cfg_i         (power_cfg),
       .quiet_cycles_i(quiet_cycles),
       .enq_valid_i   (enq_valid_i),
       .idle_i        (idle_o),
@@ -224,9 +243,9 @@ module stk_chan #(
       .ref_req_i          (ref_req),
       .row_cmd_o          (sched_row_cmd),
       .col_cmd_o          (col_cmd),
-      .idle_close_i       (chan_ctrl_i.idle_close),
+      .idle_close_i       (chan_ctrl.idle_close),
       .rl_i               (sched_rl),
-      .sched_cfg_i        (sched_cfg_i),
+      .sched_cfg_i        (sched_cfg),
       .t_faw_i            (timing.t_faw),
       .rsp_credit_return_i(rsp_credit_return),
       .rmw_free_i         (rmw_free),
@@ -281,7 +300,7 @@ module stk_chan #(
   ) u_rmw (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .wl_i        (chan_ctrl_i.wl),
+      .wl_i        (chan_ctrl.wl),
       .alloc_i     (alloc),
       .wdata_i     (wdata_i),
       .fill_i      (fill),

@@ -435,6 +435,15 @@ package stk_pkg;
     logic [7:0]    idle_close;
   } stk_chan_ctrl_t;
 
+  localparam stk_chan_ctrl_t CHAN_CTRL_RESET = '{
+      rl               : 5'd8,
+      wl               : 5'd6,
+      ref_mode         : REF_ALL_BANK,
+      ref_postpone_max : 4'd8,
+      ref_pullin_max   : 4'd8,
+      idle_close       : 8'd16
+  };
+
   // ---- Address map registers -------------------------------------------------
   // Each select names a bit of the low sixteen bits of the window offset.
 
@@ -544,6 +553,14 @@ package stk_pkg;
     logic [23:0] sr_idle;
     logic        sr_request;
   } stk_power_cfg_t;
+
+  localparam stk_power_cfg_t POWER_CFG_RESET = '{
+      pd_enable  : 1'b0,
+      pd_idle    : 16'd64,
+      sr_enable  : 1'b0,
+      sr_idle    : 24'd65536,
+      sr_request : 1'b0
+  };
 
   typedef enum logic [1:0] {
     POWER_ACTIVE = 2'd0,

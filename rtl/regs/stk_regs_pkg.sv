@@ -143,7 +143,6 @@ package stk_regs_pkg;
       16'h00FF  // T_MOD
   };
 
-
   // ---- Channel control -------------------------------------------------------
 
   localparam int unsigned RL_MIN = 2;
@@ -151,15 +150,6 @@ package stk_regs_pkg;
   localparam int unsigned POSTPONE_MIN = 1;
   localparam int unsigned POSTPONE_MAX = 8;
   localparam int unsigned PULLIN_MAX = 8;
-
-  localparam stk_chan_ctrl_t CHAN_CTRL_RESET = '{
-      rl               : 5'd8,
-      wl               : 5'd6,
-      ref_mode         : REF_ALL_BANK,
-      ref_postpone_max : 4'd8,
-      ref_pullin_max   : 4'd8,
-      idle_close       : 8'd16
-  };
 
   // ---- Init page -------------------------------------------------------------
 
@@ -287,14 +277,6 @@ package stk_regs_pkg;
   localparam int unsigned ELOG_COUNT_W = 6;
   localparam int unsigned ELOG_DEPTH = 32;
   localparam int unsigned ELOG_HEAD_VALID = 8;
-
-  localparam stk_power_cfg_t POWER_CFG_RESET = '{
-      pd_enable  : 1'b0,
-      pd_idle    : 16'd64,
-      sr_enable  : 1'b0,
-      sr_idle    : 24'd65536,
-      sr_request : 1'b0
-  };
 
   localparam stk_scrub_cfg_t SCRUB_CFG_RESET = '{
       enable    : 1'b0,
