@@ -20,6 +20,9 @@ PNR_SOURCES_stk_scrub := rtl/common/stk_pkg.sv rtl/common/stk_fifo.sv rtl/common
                          rtl/scrub/stk_elog.sv rtl/scrub/stk_scrub.sv
 PNR_SOURCES_stk_rmw   := rtl/common/stk_pkg.sv rtl/ecc/stk_ecc_pkg.sv rtl/common/stk_ram_1r1w.sv \
                          rtl/ecc/stk_ecc_enc.sv rtl/rmw/stk_rmw.sv
+PNR_SOURCES_stk_chan_rsp   := rtl/common/stk_pkg.sv rtl/common/stk_ram_1r1w.sv rtl/chan/stk_chan_rsp.sv
+PNR_SOURCES_stk_poison_rec := rtl/common/stk_pkg.sv rtl/common/stk_fifo.sv rtl/chan/stk_poison_rec.sv
+PNR_SOURCES_stk_xbar       := rtl/common/stk_pkg.sv rtl/common/stk_rr_arb.sv rtl/core/stk_xbar.sv
 
 PNR_SOURCES        = $(PNR_SOURCES_$(SYN_TOP))
 PNR_F              = $(or $(SYN_F),$(if $(PNR_SOURCES),$(SYN_WORK)/sources.f))
