@@ -1303,7 +1303,9 @@ value. Bank bits in CONFINE are ``{bank_group, bank}``, bank group high.
 The QoS registers are SH. A write of 1 to COMMIT.QOS copies every one of them
 into the active set (``stk_qos_cfg_t``) at the end of the cycle of the COMMIT
 write, so the whole set changes together and is in force in every channel from
-the next cycle. Reads return the shadow. Tenant t uses the offsets given with
+the next cycle. The scheduling-policy fields (section 8.6) are the exception:
+each channel registers them once, so they are in force in its pickers from the
+second cycle after the COMMIT write. Reads return the shadow. Tenant t uses the offsets given with
 t below. The registers are listed below.
 
 ============= ============ ====== ========== ===============================================

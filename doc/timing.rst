@@ -251,6 +251,15 @@ of the channel. The drain therefore starts one cycle after the pulse of
 ``stk_regs``. The channel's ``timing_pending_o`` includes the registered pulse,
 so STATUS.TIMING_PENDING stays set without a gap from the commit to the copy.
 
+The channel control fields (RL, WL, the refresh mode and limits, IDLE_CLOSE),
+the power-state fields (POWER_CTRL, PD_IDLE, SR_IDLE) and the scheduling-policy
+fields of the active QoS set are registered at the ``stk_chan`` boundary in the
+same way, because they reach deep into the scheduler, the refresh unit and the
+power-state machine. A change to any of them is in force in the channel one
+cycle after it is in force at the outputs of ``stk_regs``. RL, WL and the
+refresh fields are static and written before init, so the added cycle is seen
+only in IDLE_CLOSE, the power fields and the policy fields.
+
 5 Refresh
 =========
 
