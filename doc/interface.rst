@@ -351,6 +351,48 @@ interleaved with another transaction's beats. RRESP is per beat: OKAY, SLVERR
 for a line that was uncorrectable, poisoned or missing its read-valid, and
 DECERR for a line outside the window.
 
+A read transaction starts on R only when every one of its line requests has
+been admitted into a channel queue or found outside the window, its first line
+has returned, and every older transaction of its ID has started. From then on
+R waits only for the transaction's own lines, which are already held by their
+channels, so the wait is bounded by channel service (section 8.6) and never by
+the tokens, weights, entry caps or port caps of any tenant. Transactions that
+are ready to start are taken round robin over the read trackers, one at a
+time. A read therefore waits on R behind another tenant's transaction for at
+most that transaction's beats, the cycles in which RREADY is low and the time
+its channels take to return lines already admitted. A throttled tenant takes R
+cycles only for lines its token bucket has already let through.
+
+A transaction of more than 128 line requests cannot hold all its lines at
+once. Only an INCR burst that crosses 4 KiB or a FIXED burst longer than 16
+beats has that many, and AXI4 allows neither. Such a transaction starts once
+it holds all 128 response slots of its port and every one of those lines has
+been admitted. Its later lines pass admission while it is on R, so R of the
+port then waits on its tenant's admission. Every burst that AXI4 allows has at
+most 64 line requests and is not affected.
+
+The two properties below follow from this rule and are checked by the
+testbenches.
+
+============== ==================================================================
+Property       Check
+============== ==================================================================
+Start rule     No R beat of a transaction of at most 128 line requests is sent
+               before every one of its line requests has been granted by
+               admission or found outside the window.
+Isolation      Two tenants share one ``stk_axi`` port, the tenant taken from
+               AxUSER and each tenant on IDs of its own. Tenant A is throttled
+               by its token bucket to a small rate and sends long INCR read
+               bursts, and tenant B sends single-line reads. The 99th
+               percentile of B's read latency (``lat_sample_o``, AR handshake
+               to the last R handshake) is at most 1.2 times its value with A
+               idle.
+============== ==================================================================
+
+The isolation property holds while A's admitted lines keep R busy for only a
+small share of cycles, because R carries one transaction at a time and every
+beat of A's admitted lines is sent on it.
+
 5 Ordering
 ==========
 
