@@ -67,6 +67,7 @@ rtl/port/stk_port_wbuf.sv
 rtl/port/stk_port_wmerge.sv
 rtl/port/stk_port_tq.sv
 rtl/port/stk_port_map.sv
+rtl/port/stk_port_admit.sv
 rtl/port/stk_port_release.sv
 rtl/port/stk_port_bresp.sv
 rtl/port/stk_port_axi.sv

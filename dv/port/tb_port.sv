@@ -38,7 +38,10 @@ module tb_port;
 
   for (genvar c = 0; c < CHANNELS; c++) begin : g_grant
     assign bus.adm_grant[c] = pick_grant(
-        bus.grant_en[c], bus.grant_start[c], bus.adm_valid[c], bus.tenant_hold
+        bus.grant_en[c],
+        bus.grant_start[c],
+        bus.adm_valid[c],
+        bus.tenant_hold | bus.chan_hold[c] | bus.rate_hold[c]
     );
   end
 
@@ -121,6 +124,8 @@ module tb_port;
     foreach (bus.grant_en[c]) begin
       bus.grant_en[c]    = 1'b0;
       bus.grant_start[c] = 0;
+      bus.chan_hold[c]   = '0;
+      bus.rate_hold[c]   = '0;
     end
   endtask
 
@@ -868,6 +873,323 @@ module tb_port;
   endtask
 
   // ==========================================================================
+  // Read start rule
+  // ==========================================================================
+  // The scoreboard checks at the first beat of every read that each of its
+  // line requests has been granted or lies outside the window. The phases
+  // below build the cases in which a read would otherwise start early.
+
+  function automatic axi_burst shaped_read(bit [7:0] id, int unsigned tenant, longint unsigned line,
+                                           bit [1:0] kind, int unsigned size, int unsigned len,
+                                           int unsigned offset = 0);
+    axi_burst b;
+    b = master.random_burst(0);
+    b.id = id;
+    b.tenant = tenant;
+    b.kind = kind;
+    b.size = size;
+    b.len = len;
+    b.addr = line * LINE_BYTES + longint'(offset);
+    return b;
+  endfunction
+
+  function automatic longint unsigned tenant_line(int unsigned tenant, int unsigned index,
+                                                  int unsigned channel, int unsigned column);
+    return windows[tenant].base + (longint'(index) << 6) + (longint'(channel) << 4) +
+        longint'(column);
+  endfunction
+
+  task automatic wait_accepted(axi_burst b, string phase);
+    int unsigned waited;
+    waited = 0;
+    while (b.ar_cycle == 0 && waited < 2000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (b.ar_cycle == 0) sb.fail({phase, ": read not accepted"});
+  endtask
+
+  task automatic expect_no_beat(axi_burst b, string phase);
+    if (b.beats_seen != 0) begin
+      sb.fail(
+          $sformatf(
+          "%s: %0d beats sent before every line was admitted, %s", phase, b.beats_seen, b.describe()
+          ));
+    end
+  endtask
+
+  task automatic expect_started_after_admission(axi_burst b, string phase);
+    if (b.done_cycle == 0) sb.fail({phase, ": read did not complete"});
+    else if (b.start_cycle <= b.last_admit_cycle) begin
+      sb.fail($sformatf(
+              "%s: first beat in cycle %0d, last line admitted in cycle %0d",
+              phase,
+              b.start_cycle,
+              b.last_admit_cycle
+              ));
+    end
+  endtask
+
+  // A 64-line read over four channels whose channels grant one after the
+  // other in the order 3, 1, 2, 0, and a read over two channels granted
+  // last channel first
+  task automatic phase_admit_order();
+    int unsigned order[4] = '{3, 1, 2, 0};
+    axi_burst    wide;
+    axi_burst    pair;
+    $display("port: a read whose lines are admitted out of order across channels");
+    default_knobs();
+    master.r_stall_pct = 0;
+    foreach (chan.grant_pct[c]) chan.grant_pct[c] = 0;
+    wide = shaped_read(8'd60, 0, tenant_line(0, 20, 0, 0), AXI_BURST_INCR, 6, 63);
+    master.queue_read(wide);
+    wait_accepted(wide, "admit order");
+    repeat (100) @(posedge clk);
+    foreach (order[k]) begin
+      chan.grant_pct[order[k]] = 100;
+      repeat (150) @(posedge clk);
+      if (k < 3) expect_no_beat(wide, "admit order");
+    end
+    drain("admit order");
+    expect_started_after_admission(wide, "admit order");
+
+    foreach (chan.grant_pct[c]) chan.grant_pct[c] = 0;
+    pair = shaped_read(8'd61, 0, tenant_line(0, 21, 1, 12), AXI_BURST_INCR, 6, 7);
+    master.queue_read(pair);
+    wait_accepted(pair, "admit order");
+    chan.grant_pct[2] = 100;
+    repeat (200) @(posedge clk);
+    expect_no_beat(pair, "admit order");
+    chan.grant_pct[1] = 100;
+    drain("admit order");
+    expect_started_after_admission(pair, "admit order");
+    $display("  64 lines over channels 3, 1, 2, 0: last grant in cycle %0d, first beat in %0d",
+             wide.last_admit_cycle - wide.ar_cycle, wide.start_cycle - wide.ar_cycle);
+  endtask
+
+  // Tenant 0 reads two lines, on channels 0 and 1, and admission holds
+  // tenant 0 on channel 1 only. Its first line is admitted and lands. Reads
+  // of tenant 3 on every channel, on other IDs, must complete meanwhile.
+  task automatic phase_admit_held(int unsigned r_stall);
+    axi_burst    held;
+    axi_burst    others[$];
+    int unsigned before_3;
+    int unsigned waited;
+    longint unsigned worst;
+    $display("port: a read with one line held by admission, R stalled %0d %%", r_stall);
+    default_knobs();
+    master.r_stall_pct = r_stall;
+    bus.chan_hold[1] = NUM_TENANTS'(1);
+    held = shaped_read(8'd62, 0, tenant_line(0, 30, 0, 15), AXI_BURST_INCR, 6, 1);
+    master.queue_read(held);
+    wait_accepted(held, "admit held");
+    repeat (400) @(posedge clk);
+    if (held.lines_admitted != 1) begin
+      sb.fail($sformatf(
+              "admit held: %0d lines of the held read admitted, expected 1", held.lines_admitted));
+    end
+    before_3 = sb.tenant_reads[3];
+    for (int i = 0; i < 40; i++) begin
+      axi_burst b;
+      b = line_read(8'(i % 8), i % 4, 200 + i, 3);
+      others.push_back(b);
+      master.queue_read(b);
+    end
+    wait_tenant(0, 3, before_3 + 40, 5000, waited);
+    if (sb.tenant_reads[3] - before_3 != 40) begin
+      sb.fail($sformatf(
+              "admit held: %0d of 40 reads of tenant 3 completed beside the held read",
+              sb.tenant_reads[3] - before_3
+              ));
+    end
+    expect_no_beat(held, "admit held");
+    worst = 0;
+    foreach (others[i]) begin
+      if (others[i].done_cycle != 0 && others[i].done_cycle - others[i].ar_cycle > worst) begin
+        worst = others[i].done_cycle - others[i].ar_cycle;
+      end
+    end
+    $display("  40 reads of tenant 3 completed in %0d cycles, longest %0d, beside the held read",
+             waited, worst);
+    bus.chan_hold[1] = '0;
+    drain("admit held");
+    expect_started_after_admission(held, "admit held");
+  endtask
+
+  // A read of tenant 1 whose first two lines lie below its window and last
+  // two inside it sends nothing while no channel grants. Reads wholly
+  // outside a window, or of the disabled tenant 2, complete meanwhile.
+  task automatic phase_admit_decerr();
+    axi_burst    mixed;
+    axi_burst    outside;
+    axi_burst    disabled;
+    int unsigned waited;
+    $display("port: DECERR lines and the read start");
+    default_knobs();
+    master.r_stall_pct = 0;
+    foreach (chan.grant_pct[c]) chan.grant_pct[c] = 0;
+    mixed = shaped_read(8'd70, 1, windows[1].base - 2, AXI_BURST_INCR, 6, 3);
+    outside = shaped_read(8'd71, 1, windows[1].base + 64, AXI_BURST_INCR, 6, 3);
+    disabled = shaped_read(8'd72, 2, windows[0].base + 64'h400, AXI_BURST_INCR, 5, 5, 32);
+    master.queue_read(mixed);
+    master.queue_read(outside);
+    master.queue_read(disabled);
+    waited = 0;
+    while ((outside.done_cycle == 0 || disabled.done_cycle == 0) && waited < 1000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (outside.done_cycle == 0 || disabled.done_cycle == 0) begin
+      sb.fail("admit decerr: a read wholly outside its window waited for admission");
+    end
+    repeat (300) @(posedge clk);
+    if (mixed.lines_in_window != 2) begin
+      sb.fail($sformatf("admit decerr: %0d lines in the window, expected 2", mixed.lines_in_window
+              ));
+    end
+    expect_no_beat(mixed, "admit decerr");
+    foreach (chan.grant_pct[c]) chan.grant_pct[c] = 60;
+    drain("admit decerr");
+    expect_started_after_admission(mixed, "admit decerr");
+  endtask
+
+  // Shapes at slow grants: a WRAP whose start line is requested twice, an
+  // INCR over a 4 KiB boundary, and an INCR of 256 lines that is longer than
+  // the slots and starts once it holds all of them
+  task automatic phase_admit_shapes();
+    axi_burst wrap;
+    axi_burst crossing;
+    axi_burst long_read;
+    $display("port: the read start for WRAP, 4 KiB crossing and 256-line reads");
+    default_knobs();
+    foreach (chan.grant_pct[c]) chan.grant_pct[c] = 3;
+    wrap = shaped_read(8'd80, 0, tenant_line(0, 40, 2, 4), AXI_BURST_WRAP, 5, 7, 96);
+    crossing = shaped_read(8'd81, 0, tenant_line(0, 50, 3, 8), AXI_BURST_INCR, 6, 15);
+    master.queue_read(wrap);
+    master.queue_read(crossing);
+    drain("admit shapes");
+    if (wrap.line_requests != 5) begin
+      sb.fail($sformatf("admit shapes: WRAP has %0d line requests, expected 5", wrap.line_requests
+              ));
+    end
+    expect_started_after_admission(wrap, "admit shapes, wrap");
+    expect_started_after_admission(crossing, "admit shapes, 4 KiB");
+
+    foreach (chan.grant_pct[c]) chan.grant_pct[c] = 30;
+    long_read = shaped_read(8'd82, 0, tenant_line(0, 60, 0, 0), AXI_BURST_INCR, 6, 255);
+    master.queue_read(long_read);
+    drain("admit shapes, long");
+    if (long_read.line_requests != 256) begin
+      sb.fail($sformatf(
+              "admit shapes: long read has %0d line requests, expected 256", long_read.line_requests
+              ));
+    end
+    if (sb.start_checks_long == 0) sb.fail("admit shapes: no read longer than the slots started");
+  endtask
+
+  // Random traffic with R mostly stalled and slow grants
+  task automatic phase_admit_backpressure();
+    $display("port: random reads and writes with R stalled 70 %% and slow grants");
+    default_knobs();
+    master.r_stall_pct = 70;
+    foreach (chan.grant_pct[c]) chan.grant_pct[c] = 15;
+    queue_random(200, 60);
+    drain("admit backpressure");
+  endtask
+
+  // ---- Isolation between tenants ---------------------------------------------
+  // Tenant 3 sends single-line reads. Tenant 0 is throttled by a token
+  // bucket to one line every ISO_PERIOD cycles and keeps two 64-line reads
+  // waiting. Its slot cap of one such read leaves the other slots to tenant
+  // 3, whose 99th percentile latency is compared with its value with tenant
+  // 0 idle.
+
+  localparam int unsigned ISO_READS = 3000;
+  localparam int unsigned ISO_PERIOD = 256;
+  localparam int unsigned ISO_LIMIT = 200000;
+  localparam int unsigned ISO_CAP = 64;
+
+  task automatic isolation_run(bit loaded, output longint unsigned p99, output int unsigned a_done);
+    axi_burst        reads    [$];
+    longint unsigned latency  [$];
+    int unsigned     sent;
+    int unsigned     a_before;
+    int unsigned     b_before;
+    int unsigned     waited;
+    int unsigned     a_queued;
+    int unsigned     index;
+    default_knobs();
+    master.r_stall_pct = 0;
+    master.ar_gap_pct  = 0;
+    foreach (chan.grant_pct[c]) chan.grant_pct[c] = 100;
+    chan.throttle_period[0] = loaded ? ISO_PERIOD : 0;
+    chan.tokens[0] = 0;
+    bus.qos_cfg.rd_slot_cap[0] = 8'(ISO_CAP);
+    a_before = sb.tenant_reads[0];
+    a_queued = 0;
+    sent = 0;
+    index = 0;
+    b_before = sb.tenant_reads[3];
+    waited = 0;
+    while (sb.tenant_reads[3] - b_before < ISO_READS && waited < ISO_LIMIT) begin
+      if (sent < ISO_READS && master.ar_q.size() == 0 && $urandom_range(0, 9) == 0) begin
+        axi_burst b;
+        b = line_read(8'(sent % 8), $urandom_range(0, 3), sent % 512, 3);
+        reads.push_back(b);
+        master.queue_read(b);
+        sent++;
+      end
+      if (loaded && a_queued - (sb.tenant_reads[0] - a_before) < 2 && master.ar_q.size() == 0) begin
+        master.queue_read(
+            shaped_read(
+            8'(100 + a_queued % 4), 0, tenant_line(0, 100 + index, 0, 0), AXI_BURST_INCR, 6, 63));
+        a_queued++;
+        index = (index + 1) % 200;
+      end
+      @(posedge clk);
+      waited++;
+    end
+    if (waited == ISO_LIMIT) begin
+      sb.fail($sformatf(
+              "isolation: %0d of %0d reads of tenant 3 completed in %0d cycles",
+              sb.tenant_reads[3] - b_before,
+              ISO_READS,
+              ISO_LIMIT
+              ));
+    end
+    a_done = sb.tenant_reads[0] - a_before;
+    // A read still waiting counts with its wait so far
+    foreach (reads[i]) begin
+      if (reads[i].done_cycle != 0) latency.push_back(reads[i].done_cycle - reads[i].ar_cycle);
+      else if (reads[i].ar_cycle != 0) latency.push_back(cycle - reads[i].ar_cycle);
+      else latency.push_back(ISO_LIMIT);
+    end
+    latency.sort();
+    p99 = latency[(latency.size()*99+99)/100-1];
+    chan.throttle_period[0] = 0;
+    drain("isolation");
+    bus.qos_cfg = STK_QOS_CFG_RESET;
+  endtask
+
+  task automatic phase_isolation();
+    longint unsigned idle_p99;
+    longint unsigned loaded_p99;
+    int unsigned     a_done;
+    $display("port: single-line reads beside a throttled tenant's 64-line reads");
+    isolation_run(0, idle_p99, a_done);
+    isolation_run(1, loaded_p99, a_done);
+    $display("  tenant 3 p99 %0d cycles alone, %0d beside tenant 0 at one line per %0d cycles",
+             idle_p99, loaded_p99, ISO_PERIOD);
+    $display("  (%0d reads of 64 lines of tenant 0 completed)", a_done);
+    if (a_done == 0) sb.fail("isolation: no read of the throttled tenant completed");
+    if (real'(loaded_p99) > 1.2 * real'(idle_p99)) begin
+      sb.fail(
+          $sformatf(
+          "isolation: p99 %0d beside the throttled tenant, above 1.2 x %0d", loaded_p99, idle_p99));
+    end
+  endtask
+
+  // ==========================================================================
   // Sequence
   // ==========================================================================
 
@@ -922,6 +1244,13 @@ module tb_port;
     phase_id_tenant();
     phase_write_rotation();
     phase_partial_split();
+    phase_admit_order();
+    phase_admit_held(0);
+    phase_admit_held(60);
+    phase_admit_decerr();
+    phase_admit_shapes();
+    phase_admit_backpressure();
+    phase_isolation();
 
     $display("port: streaming");
     phase_stream(0, stream_rate);
@@ -944,7 +1273,10 @@ module tb_port;
              sb.reads_done, sb.writes_done, sb.r_beats, sb.b_count, sb.lines_read,
              sb.lines_written);
     $display("  latency samples: %0d checked, %0d saturated", sb.lat_samples, sb.lat_saturated);
+    $display("  start rule checked on %0d reads and %0d reads longer than the slots",
+             sb.start_checks, sb.start_checks_long);
     if (sb.lat_samples < 1000) pass = 0;
+    if (sb.start_checks < 1000) pass = 0;
     if (pass && sb.reads_done > 1000 && sb.writes_done > 300) begin
       $display("PASS: test-port");
       $finish;

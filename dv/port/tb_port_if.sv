@@ -11,15 +11,17 @@ interface tb_port_if
     input logic clk
 );
 
-  logic          rst_n;
-  logic          open;
-  stk_axi_req_t  axi_req;
-  stk_axi_rsp_t  axi_rsp;
+  logic                              rst_n;
+  logic                              open;
+  stk_axi_req_t                      axi_req;
+  stk_axi_rsp_t                      axi_rsp;
   logic            [NUM_TENANTS-1:0] adm_valid   [CHANNELS];
   stk_chan_req_t                     adm_req     [CHANNELS] [NUM_TENANTS];
   logic                              grant_en    [CHANNELS];
   int unsigned                       grant_start [CHANNELS];
   logic            [NUM_TENANTS-1:0] tenant_hold;
+  logic            [NUM_TENANTS-1:0] chan_hold   [CHANNELS];
+  logic            [NUM_TENANTS-1:0] rate_hold   [CHANNELS];
   logic            [NUM_TENANTS-1:0] adm_grant   [CHANNELS];
   stk_wdata_t                        wdata;
   logic                              rsp_valid;

@@ -108,8 +108,8 @@ package tb_port_pkg;
     int unsigned           size;
     bit              [1:0] kind;
     int unsigned           tenant;
-    stk_data_t             wdata           [$];
-    stk_strb_t             wstrb           [$];
+    stk_data_t             wdata                  [$];
+    stk_strb_t             wstrb                  [$];
     int unsigned           serial;
     // Scoreboard progress
     int unsigned           beats_seen;
@@ -119,6 +119,13 @@ package tb_port_pkg;
     longint unsigned       ar_cycle;
     longint unsigned       done_cycle;
     int unsigned           lines_in_window;
+    // Read admission, attributed by the model
+    int unsigned           line_requests;
+    int unsigned           early_in_window;
+    int unsigned           lines_admitted;
+    int unsigned           need[longint unsigned];
+    longint unsigned       last_admit_cycle;
+    longint unsigned       start_cycle;
 
     function automatic longint unsigned beat_addr(int unsigned i);
       longint unsigned bytes;
@@ -223,8 +230,15 @@ package tb_port_pkg;
     longint unsigned cycles;
   } lat_expect_t;
 
+  // A read of more line requests than the port has slots starts once it
+  // holds every slot, so only its first SLOT_COUNT requests are admitted by then
+  localparam int unsigned SLOT_COUNT = 128;
+
   class scoreboard;
     axi_burst        read_q[int]                                [$];
+    axi_burst        admit_q                      [NUM_TENANTS] [$];
+    int unsigned     start_checks;
+    int unsigned     start_checks_long;
     axi_burst        write_q[int]                               [$];
     write_line_t     write_lines[longint unsigned]              [$];
     int unsigned     read_lines[longint unsigned];
@@ -252,6 +266,8 @@ package tb_port_pkg;
 
     function new();
       errors = 0;
+      start_checks = 0;
+      start_checks_long = 0;
       foreach (tenant_reads[t]) begin
         tenant_reads[t]  = 0;
         tenant_writes[t] = 0;
@@ -264,6 +280,7 @@ package tb_port_pkg;
       write_q.delete();
       write_lines.delete();
       read_lines.delete();
+      foreach (admit_q[t]) admit_q[t].delete();
       current = null;
       lat_q.delete();
       foreach (rd_out[t]) begin
@@ -319,12 +336,68 @@ package tb_port_pkg;
       read_q[b.id].push_back(b);
       b.ar_cycle = now;
       b.lines_in_window = 0;
+      b.early_in_window = 0;
+      b.lines_admitted = 0;
+      b.last_admit_cycle = 0;
+      b.start_cycle = 0;
+      b.need.delete();
       b.visits(v);
+      b.line_requests = v.size();
       foreach (v[i]) begin
         if (in_window(b.tenant, v[i].line)) begin
           b.lines_in_window++;
+          if (i < SLOT_COUNT) b.early_in_window++;
           if (!read_lines.exists(v[i].line)) read_lines[v[i].line] = 0;
           read_lines[v[i].line]++;
+          if (!b.need.exists(v[i].line)) b.need[v[i].line] = 0;
+          b.need[v[i].line]++;
+        end
+      end
+      if (b.lines_in_window != 0) admit_q[b.tenant].push_back(b);
+    endfunction
+
+    // Reads of a tenant are split in acceptance order, and its lines to one
+    // channel keep that order in their queue, so a granted line belongs to
+    // the oldest read of the tenant still waiting for that line
+    function automatic void attribute_grant(int unsigned tenant, longint unsigned line);
+      foreach (admit_q[tenant][i]) begin
+        axi_burst b;
+        b = admit_q[tenant][i];
+        if (b.need.exists(line)) begin
+          b.need[line]--;
+          if (b.need[line] == 0) b.need.delete(line);
+          b.lines_admitted++;
+          b.last_admit_cycle = now;
+          if (b.need.num() == 0) admit_q[tenant].delete(i);
+          return;
+        end
+      end
+      fail($sformatf("read of line %h of tenant %0d admitted for no waiting read", line, tenant));
+    endfunction
+
+    // Start rule: the first beat comes only after every line request is
+    // admitted or outside the window
+    function automatic void check_start(axi_burst b);
+      b.start_cycle = now;
+      if (b.line_requests <= SLOT_COUNT) begin
+        start_checks++;
+        if (b.lines_admitted != b.lines_in_window) begin
+          fail($sformatf(
+               "R started with %0d of %0d lines admitted, %s",
+               b.lines_admitted,
+               b.lines_in_window,
+               b.describe()
+               ));
+        end
+      end else begin
+        start_checks_long++;
+        if (b.lines_admitted < b.early_in_window) begin
+          fail($sformatf(
+               "R of a long read started with %0d lines admitted, below its first %0d, %s",
+               b.lines_admitted,
+               b.early_in_window,
+               b.describe()
+               ));
         end
       end
     endfunction
@@ -372,6 +445,7 @@ package tb_port_pkg;
           return;
         end
         current = read_q[r.id][0];
+        check_start(current);
       end
       b    = current;
       line = b.beat_addr(b.beats_seen) / LINE_BYTES;
@@ -440,6 +514,7 @@ package tb_port_pkg;
         fail($sformatf("read of line %h admitted with none expected", line));
         return;
       end
+      attribute_grant(tenant, line);
       rd_out[tenant]++;
       if (rd_out[tenant] > rd_out_max[tenant]) rd_out_max[tenant] = rd_out[tenant];
       read_lines[line]--;
@@ -707,16 +782,21 @@ package tb_port_pkg;
   class channel_model;
     virtual tb_port_if vif;
     scoreboard         sb;
-    pending_t          pending     [CHANNELS] [$];
+    pending_t          pending        [   CHANNELS] [$];
     capture_t          capture;
     longint unsigned   cycle;
     // Knobs
-    int unsigned       grant_pct   [CHANNELS];
+    int unsigned       grant_pct      [   CHANNELS];
     int unsigned       rsp_pct;
     int unsigned       min_latency;
     int unsigned       max_latency;
     bit                in_order;
     int unsigned       grants;
+    // Token bucket per tenant, shared by the channels. A period of zero is
+    // no limit.
+    int unsigned       throttle_period[NUM_TENANTS];
+    int unsigned       tokens         [NUM_TENANTS];
+    int unsigned       bucket;
 
     function new(virtual tb_port_if vif, scoreboard sb);
       this.vif = vif;
@@ -728,6 +808,11 @@ package tb_port_pkg;
       in_order    = 0;
       cycle       = 0;
       grants      = 0;
+      bucket      = 2;
+      foreach (throttle_period[t]) begin
+        throttle_period[t] = 0;
+        tokens[t]          = 0;
+      end
       flush();
     endfunction
 
@@ -745,6 +830,11 @@ package tb_port_pkg;
 
     function automatic void sample ();
       cycle++;
+      foreach (throttle_period[t]) begin
+        if (throttle_period[t] != 0 && cycle % throttle_period[t] == 0 && tokens[t] < bucket) begin
+          tokens[t]++;
+        end
+      end
       if (capture.valid) begin
         sb.on_write_data(capture.line, capture.req, vif.wdata);
         capture.valid = 0;
@@ -759,6 +849,10 @@ package tb_port_pkg;
         longint unsigned line;
         if (!(vif.adm_valid[c][t] && vif.adm_grant[c][t])) continue;
         grants++;
+        if (throttle_period[t] != 0) begin
+          if (tokens[t] == 0) sb.fail($sformatf("tenant %0d granted without a token", t));
+          else tokens[t]--;
+        end
         req = vif.adm_req[c][t];
         if (req.port != PORT_W'(PORT_INDEX)) sb.fail($sformatf("request port %0d", req.port));
         if (int'(req.tenant) != t)
@@ -794,6 +888,17 @@ package tb_port_pkg;
       for (int c = 0; c < CHANNELS; c++) begin
         vif.grant_en[c]    = ($urandom_range(0, 99) < grant_pct[c]);
         vif.grant_start[c] = $urandom_range(0, NUM_TENANTS - 1);
+        vif.rate_hold[c]   = '0;
+      end
+
+      // A throttled tenant with a token may be granted on one channel
+      foreach (throttle_period[t]) begin
+        int unsigned open_channel;
+        if (throttle_period[t] == 0) continue;
+        open_channel = $urandom_range(0, CHANNELS - 1);
+        for (int c = 0; c < CHANNELS; c++) begin
+          vif.rate_hold[c][t] = (tokens[t] == 0) || (c != open_channel);
+        end
       end
 
       // At most one line a cycle into the port, from a random channel and a

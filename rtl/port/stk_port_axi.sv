@@ -512,7 +512,23 @@ module stk_port_axi #(
   stk_resp_e                   rbuf_rd_resp;
   stk_data_t                   rbuf_rd_data;
   logic                        rd_idle;
+  logic      [       CH_N-1:0] rd_admit;
+  logic      [RSP_SLOT_IW-1:0] rd_admit_slot[CH_N];
 
+  // Read lines granted, one per channel
+  always_comb begin
+    for (int unsigned c = 0; c < CH_N; c++) begin
+      rd_admit[c]      = 1'b0;
+      rd_admit_slot[c] = '0;
+      for (int unsigned t = 0; t < NUM_TENANTS; t++) begin
+        if (adm_valid_o[c][t] && adm_grant_i[c][t] && !adm_req_o[c][t].write) begin
+          rd_admit[c] = 1'b1;
+        end
+        rd_admit_slot[c] |= {RSP_SLOT_IW{adm_grant_i[c][t]}} &
+            adm_req_o[c][t].slot[RSP_SLOT_IW-1:0];
+      end
+    end
+  end
 
   stk_port_rbuf #(
       .SLOTS(RSP_SLOTS)
@@ -555,6 +571,8 @@ module stk_port_axi #(
       .link_first_i    (rd_line.first),
       .link_last_i     (rd_line.last),
       .link_beats_i    (LINE_BEATS_W'(rd_line.beats)),
+      .admit_i         (rd_admit),
+      .admit_slot_i    (rd_admit_slot),
       .arrive_a_i      (rsp_valid_i),
       .arrive_a_slot_i (rsp_i.slot[RSP_SLOT_IW-1:0]),
       .arrive_b_i      (out_read_decerr),

@@ -8,7 +8,8 @@ module stk_port_release #(
     localparam int unsigned       TRK_N  = CFG.rd_outstanding,
     localparam int unsigned       SLOTS  = CFG.rd_outstanding,
     localparam int unsigned       TRK_IW = (TRK_N <= 1) ? 1 : $clog2(TRK_N),
-    localparam int unsigned       SLOT_W = (SLOTS <= 1) ? 1 : $clog2(SLOTS)
+    localparam int unsigned       SLOT_W = (SLOTS <= 1) ? 1 : $clog2(SLOTS),
+    localparam int unsigned       CH_N   = CFG.num_channels
 ) (
     input  logic                                                      clk_i,
     input  logic                                                      rst_ni,
@@ -27,6 +28,9 @@ module stk_port_release #(
     input  logic                                                      link_first_i,
     input  logic                                                      link_last_i,
     input  logic                     [stk_port_pkg::LINE_BEATS_W-1:0] link_beats_i,
+    // Read lines granted by admission, one per channel
+    input  logic                     [                      CH_N-1:0] admit_i,
+    input  logic                     [                    SLOT_W-1:0] admit_slot_i    [CH_N],
     // Lines landing in the response buffer
     input  logic                                                      arrive_a_i,
     input  logic                     [                    SLOT_W-1:0] arrive_a_slot_i,
@@ -112,12 +116,10 @@ module stk_port_release #(
   // ==========================================================================
   // Split progress
   // ==========================================================================
-  // At most one transaction is part way through its split. It may start on R
-  // only while the slots held by all other transactions leave at least two,
-  // because it frees its own slots only as it takes new ones, and the others
-  // free none while it is active. Its line being sent and the slot of its
-  // next line are the two. The held count of the others only falls until it
-  // starts, so the check is made at the pick.
+  // At most one transaction is part way through its split. A transaction of
+  // more line requests than slots can never be split whole, so it may start
+  // once it holds every slot and all of them are admitted. It then frees its
+  // own slots only as it takes new ones, and no other transaction holds any.
 
   localparam int unsigned USED_W = $clog2(SLOTS + 1);
 
@@ -126,8 +128,7 @@ module stk_port_release #(
   logic [      TRK_IW-1:0] partial_trk_q;
   logic [      USED_W-1:0] partial_held_q;
   logic                    partial_free;
-  logic [      USED_W-1:0] others_held;
-  logic                    partial_ok;
+  logic                    partial_full;
 
   // ==========================================================================
   // Line lists
@@ -169,13 +170,37 @@ module stk_port_release #(
   end
 
   // ==========================================================================
+  // Lines admitted
+  // ==========================================================================
+
+  logic [ TRK_N-1:0] trk_admitted;
+  logic [USED_W-1:0] trk_pending  [TRK_N];
+
+  stk_port_admit #(
+      .CFG(CFG)
+  ) u_admit (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .link_i        (link_i),
+      .link_tracker_i(link_tracker_i),
+      .grant_i       (admit_i),
+      .grant_slot_i  (admit_slot_i),
+      .refuse_i      (arrive_b_i),
+      .refuse_slot_i (arrive_b_slot_i),
+      .slot_owner_i  (slot_owner_q),
+      .admitted_o    (trk_admitted),
+      .pending_o     (trk_pending)
+  );
+
+  // ==========================================================================
   // Pick the next transaction
   // ==========================================================================
-  // A transaction may start once its first line has landed and no older
-  // transaction of its ID remains, other than the one active or queued next,
-  // which finish before it. The queued transaction keeps only its tracker
-  // index, and its fields are read from the tracker at load, to keep the
-  // tracker field mux out of the pick path.
+  // A transaction may start once every one of its lines is admitted, its
+  // first line has landed and no older transaction of its ID remains, other
+  // than the one active or queued next, which finish before it. While active
+  // it then waits only on channels, never on admission. The queued
+  // transaction keeps only its tracker index, and its fields are read from
+  // the tracker at load, to keep the tracker field mux out of the pick path.
 
   logic                    act_valid_q;
   logic [      TRK_IW-1:0] act_trk_q;
@@ -207,7 +232,7 @@ module stk_port_release #(
   end
 
   assign eligible = trk_valid & trk_first_ready_q & (trk_head | after_active | after_next) &
-      (trk_split_done | {TRK_N{partial_ok}});
+      trk_admitted & (trk_split_done | {TRK_N{partial_full}});
 
   stk_rr_arb #(
       .N(TRK_N)
@@ -333,8 +358,7 @@ module stk_port_release #(
   // ---- Split progress --------------------------------------------------------
 
   assign partial_free      = free_o && partial_q && (act_trk_q == partial_trk_q);
-  assign others_held       = used_q - (partial_q ? partial_held_q : '0);
-  assign partial_ok        = 32'(others_held) + 2 <= SLOTS;
+  assign partial_full      = partial_q && (32'(partial_held_q) == SLOTS);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -555,7 +579,18 @@ module stk_port_release #(
   a_one_partial :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    pick_take && !trk_split_done[pick_index] |->
-                   partial_q && pick_index == partial_trk_q);
+                   partial_q && pick_index == partial_trk_q && used_q == USED_W'(SLOTS));
+  a_pick_admitted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pick_take |-> trk_admitted[pick_index]);
+  a_load_admitted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) load |-> trk_admitted[nxt_trk_q]);
+  a_alloc_clear :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   alloc_i |-> trk_pending[alloc_index_o] == '0);
+  for (genvar t = 0; t < TRK_N; t++) begin : g_pending_live
+    a_pending_live :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) trk_pending[t] != '0 |-> trk_valid[t]);
+  end
   a_partial_first :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    link_i && !link_first_i |-> partial_q && link_tracker_i == partial_trk_q);
