@@ -353,7 +353,7 @@ DECERR for a line outside the window.
 
 A read transaction starts on R only when every one of its line requests has
 been admitted into a channel queue or found outside the window, its first line
-has returned, and every older transaction of its ID has started. From then on
+has returned, and no older transaction of its ID is still to start. From then on
 R waits only for the transaction's own lines, which are already held by their
 channels, so the wait is bounded by channel service (section 8.6) and never by
 the tokens, weights, entry caps or port caps of any tenant. Transactions that
@@ -371,8 +371,8 @@ been admitted. Its later lines pass admission while it is on R, so R of the
 port then waits on its tenant's admission. Every burst that AXI4 allows has at
 most 64 line requests and is not affected.
 
-The two properties below follow from this rule and are checked by the
-testbenches.
+The two properties below follow from this rule. The port testbench checks
+both (AXI Host Port datasheet, section 11).
 
 ============== ==================================================================
 Property       Check
@@ -384,14 +384,18 @@ Isolation      Two tenants share one ``stk_axi`` port, the tenant taken from
                AxUSER and each tenant on IDs of its own. Tenant A is throttled
                by its token bucket to a small rate and sends long INCR read
                bursts, and tenant B sends single-line reads. The 99th
-               percentile of B's read latency (``lat_sample_o``, AR handshake
-               to the last R handshake) is at most 1.2 times its value with A
-               idle.
+               percentile of B's read latency, from the AR handshake to the
+               handshake of the last R beat, is at most 1.2 times its value
+               with A idle.
 ============== ==================================================================
 
-The isolation property holds while A's admitted lines keep R busy for only a
-small share of cycles, because R carries one transaction at a time and every
-beat of A's admitted lines is sent on it.
+The isolation property holds under two conditions. A's admitted lines must
+keep R busy for only a small share of cycles, because R carries one
+transaction at a time and every beat of A's admitted lines is sent on it. A's
+PORT_CAP.RD_SLOTS must leave response slots for B, because a line holds its
+slot from the split until it is sent, and without a cap a tenant whose lines
+wait for admission can hold all 128 slots of the port. B's reads then wait for
+slots, and so for A's admission.
 
 5 Ordering
 ==========

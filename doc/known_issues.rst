@@ -91,15 +91,35 @@ targets, so they run and report without failing CI.
        of its model (Data Path, section 4). By reasoning, m11 changes no
        output of ``stk_chan_rsp`` while pushes respect the read credits. No
        proof of that was run.
-   * - Writes of a stuck tenant stall the port's later writes
+   * - Writes of a stuck or throttled tenant stall the port's later writes
      - W beats follow AW order, so write bursts are split in AW order. A
        tenant whose writes are never admitted stops every later write of its
-       port once its next write is the oldest one without lines. Reads are
-       split per tenant and are not affected.
-   * - A started read waits for its own next line
-     - Once a read transaction has begun returning beats, R waits for its
-       next line. If that line's tenant is throttled, R of the whole port
-       waits with it.
+       port once its next write is the oldest one without lines. A throttled
+       tenant that offers writes faster than its tokens does the same at its
+       token rate, because its next write waits at the head of the AW order
+       for room under PORT_CAP.WR_LINES, or for free write buffer lines when
+       no cap is set (AXI Host Port datasheet, section 8.1). The
+       ``write_isolation`` check of ``make test-port`` measures it and is a
+       known failure of that target: WRITE_ISO_RESULT. Reads are split per
+       tenant and are not affected.
+   * - A read longer than the response slots waits on R for admission
+     - A read starts on R only once every one of its lines is admitted
+       (interface specification, section 4.4), except a read of more than
+       128 line requests, which only an INCR burst crossing 4 KiB or a FIXED
+       burst longer than 16 beats can be, and AXI4 allows neither. It starts
+       once it holds all 128 slots, and its later lines pass admission while
+       it is on R, so R of the whole port waits with them if its tenant is
+       throttled.
+   * - Response slots held by a throttled tenant
+     - A read line holds its response slot from the split until its last
+       beat is sent. With PORT_CAP.RD_SLOTS at its reset value, a tenant
+       whose lines wait for admission can take all 128 slots of a port, and
+       the other tenants' reads of that port then wait for slots, and so for
+       its admission. The read isolation phase of ``make test-port``, run once
+       without a slot cap on the throttled tenant, completed 728 of 3,000
+       single-line reads of the other tenant in 200,000 cycles. The phase now
+       sets a cap of 64 slots, and the read isolation of section 4.4 of the
+       interface specification holds only with such a cap.
    * - Error-log corrections wait behind uncorrectable events
      - Each channel queues four events of each group ahead of the error log,
        which takes one per cycle (interface specification, section 9.2). A

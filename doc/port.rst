@@ -15,7 +15,8 @@ Each AXI4 slave port of ``stk_axi`` is one ``stk_port_axi`` with its own
 line requests, maps every line to a physical address, and holds the lines in one
 queue per channel and tenant until the channel's admission arbiter grants
 them. Returning lines land in a response buffer at the slot that the line took
-at split, and a release engine sends them on R in per-ID order. Write data is
+at split, and a release engine sends them on R in per-ID order, starting a
+transaction only once every one of its lines has been admitted. Write data is
 merged into whole lines in a write buffer before the line is queued, and B is
 sent once every line of the burst has been admitted.
 
@@ -41,6 +42,7 @@ Module                      Contents
 ``stk_port_id_order``       Per-ID acceptance order of trackers
 ``stk_port_tracker``        Tracker allocation, ID order, tenant check, split state
 ``stk_port_release``        Read trackers, line lists, R release
+``stk_port_admit``          Read lines not yet admitted, per tracker
 ``stk_port_bresp``          Write trackers, B release
 ``stk_port_wmerge``         W beats merged into lines
 ``stk_port_wbuf``           Write buffer (64 lines with strobes)
@@ -130,6 +132,8 @@ AW queue                  64      Burst, tenant, tracker            RAM
 Read trackers             128     ID, beats, first slot, flags      Flops
 Write trackers            64      ID, lines pending, flags          Flops
 Line lists                128     Owner, next slot, beats of next   Flops
+Admission counts          128     Read lines not yet admitted       Flops
+Admission events          5       Granted or refused slot           Flops
 Response buffer           128     512 data bits and response        RAM
 Write buffer              64      512 data bits and 64 strobes      RAM
 Write line descriptors    8       Buffer line, beats, address       Flops
@@ -310,53 +314,98 @@ every queued line in finite time and the master accepts R. Two facts hold by
 construction. First, at most one transaction is part way through its split,
 and every older transaction of its ID is fully split, because those have the
 same tenant and one tenant splits in acceptance order. Second, a transaction
-starts on R only when it is fully split, or when the slots held by all other
-transactions leave at least two (section 7).
+starts on R only when every line it has split is admitted, and only when it is
+fully split or holds all 128 slots (section 7).
 
 1. A fully split transaction finishes. Its lines hold slots and queue
-   entries, are admitted and land. The older transactions of its ID are fully
-   split and finish first, by induction on ID order, so it becomes the head of
-   its ID, is picked, and while active waits only for its own lines.
-2. A transaction that starts part way through its split finishes. While it is
-   active no other transaction frees or takes a slot. It takes one slot per
-   new line and frees one per line sent, except the last line split, so the
-   free slots plus its own stay at two or more. When no slot is free it holds
-   a line that is not its last split, and sending that line frees its slot.
-3. The burst in the splitter gets all its slots. Every slot that is not its
-   own belongs to a fully split transaction, which finishes by step 1, or it
-   is active itself and step 2 applies.
+   entries, are admitted and land, so its count of lines not yet admitted
+   reaches zero. The older transactions of its ID are fully split and finish
+   first, by induction on ID order, so it becomes the head of its ID, is
+   picked, and while active waits only for its own admitted lines.
+2. A transaction that starts holding all 128 slots finishes. While it is
+   active no other transaction holds or takes a slot. It frees one slot per
+   line sent, except its last line split, whose slot waits for the next link,
+   and each freed slot goes to its own next line. Those lines pass admission
+   and land, and a line that is not its last split always has its successor
+   linked, so its slot can be freed.
+3. The burst in the splitter gets all its slots, or all 128 of them. Every
+   slot that is not its own belongs to a fully split transaction, which
+   finishes by step 1. The burst is then fully split and finishes by step 1,
+   or it holds every slot and finishes by step 2.
 4. The oldest waiting read of a tenant starts. Its tenant starts no other
    read meanwhile, so the tenant's held slots only fall, and they belong to
    transactions that finish by steps 1 to 3. Once the burst has room it keeps
    it, and the round robin over eight tenants takes it after at most seven
    other bursts, each split in finite time by step 3.
 
-The second fact closes a case that the rule before it allowed. With 127
-single-line reads whose lines admission does not take, a two-line read takes
-the last slot for its first line. That line lands, and the read, once picked,
-sends it and then waits for a slot that only the held reads can free, while
-they wait behind it for R. Under the rule of section 7 the two-line read is
-not picked until the held reads have freed slots. The ``Partial split`` phase
-of section 11 builds this case.
+The second fact also closes a case that an earlier rule, which started a
+transaction when its first line landed, allowed. With 127 single-line reads
+whose lines admission does not take, a two-line read takes the last slot for
+its first line. That line lands, and the read, once picked, would send it and
+then wait for a slot that only the held reads can free, while they wait behind
+it for R. The two-line read is not picked until it is fully split and
+admitted. The ``Partial split`` phase of section 11 builds this case.
 
 7 Read release
 ==============
 
-A read transaction may start when its first line has landed and no older
+A read transaction may start when it is fully split, every one of its lines
+has been admitted or refused, its first line has landed and no older
 transaction of its ID remains, other than the transaction that is active or
-queued to start next. A transaction part way through its split may start only
-while the slots held by all other transactions number at most 126. The release
-engine counts the slots in use and those of the transaction being split, and
-the check is made when the transaction is queued to start next. One transaction is active at a time and sends one beat
-per cycle while its lines are in the response buffer. When the next line of
-the active transaction has not landed, R waits for it, because beats of one
-transaction are never interleaved with another's. A slot is freed when the last
-beat of its line is issued and its successor in the transaction is known. A
-tracker is freed when its last beat enters the R output queue.
+queued to start next. The transactions that may start are taken round robin
+over the trackers, and the one taken is queued to start next. One transaction
+is active at a time and sends one beat per cycle while its lines are in the
+response buffer. When the next line of the active transaction has not landed,
+R waits for it, because beats of one transaction are never interleaved with
+another's. That line is already in its channel queue, so R waits on the
+channel and never on the admission of any tenant. A slot is freed when the
+last beat of its line is issued and its successor in the transaction is
+known. A tracker is freed when its last beat enters the R output queue.
+
+A transaction of more line requests than response slots is never split
+whole. Only an INCR burst that crosses 4 KiB or a FIXED burst longer than 16
+beats can have more than 128, and AXI4 allows neither. Such a transaction may
+start once it holds all 128 slots and every one of those lines is admitted.
+Its later lines take the slots it frees and pass admission while it is
+active, so R of the port then waits on its tenant's admission.
 
 Read trackers and response slots are allocated by lowest free index. Slots are
 taken at split in the order of section 6.4, and the splitter waits while none
 is free.
+
+7.1 Admission counts
+--------------------
+
+``stk_port_admit`` keeps, for every read tracker, the count of its lines that
+have been split and not yet admitted or refused. Its state is listed below.
+
+============================== ========== ==============================================
+State                          Bits       Meaning
+============================== ========== ==============================================
+Count, one per tracker         128 x 8    Lines split and not yet admitted or refused
+Event valid, one per channel   5 x 1      A read head of the channel was granted, or a
+and one for refusals                      read line was found outside the window
+Event slot                     5 x 7      Slot of that line
+============================== ========== ==============================================
+
+A count rises in the cycle of the split. ``stk_port_axi`` finds the granted
+read head of each channel from the one-hot grant and ``adm_req_o``, and the
+grant and its slot are registered, because the grant comes late from the
+admission arbiter. A line found outside the window is registered from the map
+output in the same way. In the next cycle each event's tracker is read from
+the slot owner of the line lists, a 128-to-1 select, and every tracker
+subtracts the number of events that name it. A grant at the end of cycle N
+therefore lowers the count at the end of cycle N + 1, and the transaction can
+be picked in cycle N + 2. A slot keeps its owner for at least two cycles after
+its event, because its line must land, be sent and its slot be split again.
+The count is eight bits, since every line it counts holds its own slot.
+
+The assertions of the release engine check that a transaction is never picked
+or loaded to start with a count above zero, that a split transaction is
+picked before it is fully split only while it holds every slot, that a
+tracker is allocated only with a count of zero and that only trackers in use
+have counts. ``stk_port_admit`` checks that no count falls below zero and that
+the counts together never exceed the 128 slots.
 
 7.1 Latency samples
 -------------------
@@ -382,6 +431,39 @@ A write tracker counts the lines that are split and not yet admitted or
 refused. B is queued once the burst is fully split, the count is zero and the
 tracker is the oldest of its ID. BRESP is DECERR when any line was outside the
 window and OKAY otherwise. B responses of different IDs can pass each other.
+
+8.1 Writes beside a throttled tenant
+------------------------------------
+
+The write path shares three resources among the tenants of a port, and they
+give different isolation.
+
+B responses do not tie tenants together. A write's B waits only for the
+admission of its own lines and for the older writes of its ID, which carry
+the same tenant. Ready B responses are taken round robin over the trackers
+into a two-entry queue, so a B waits behind at most one B of every other
+ready tracker and never for another tenant's admission.
+
+The write buffer is shared. A line holds its buffer line from the split until
+it is admitted or refused. With PORT_CAP.WR_LINES at its reset value a tenant
+whose writes wait for admission can hold all 64 lines, and no other write of
+the port can be split until they are admitted.
+
+The split order ties tenants together. Writes are split in AW order, because
+AXI4 sends W beats in AW order and a beat is accepted only for a line already
+cut. A tenant at its write-line cap keeps its next write at the head of the
+AW order until its own lines are admitted, and every later write of the port
+waits, whatever its tenant. A throttled tenant that offers writes faster than
+its tokens therefore sets the write rate of the port, and the others' writes
+see its token rate. This is the write counterpart of the read case of
+interface specification section 4.4, and it is left open. The
+``Write isolation`` phase of section 11 builds it: WRITE_ISO_DETAIL.
+
+Splitting a later write first would not help, because its W beats arrive
+only after those of the waiting write. Taking the throttled tenant's beats
+into the buffer beyond its cap would only move the stall to the full buffer.
+On a shared port the wait is bounded only when the master keeps the writes
+that a tenant has outstanding within its write-line cap.
 
 9 Reset and idle
 ================
@@ -514,6 +596,53 @@ Long latency                Single reads held on R for 20,000, 65,400, 70,000
                             and 140,000 cycles. The last two saturate.
 =========================== =====================================================
 
+The scoreboard attributes every read grant to a transaction. A tenant's reads
+are split in acceptance order and its lines to one channel keep their order,
+so a granted line belongs to the oldest read of that tenant still waiting for
+that line. At the first beat of every read the scoreboard checks that each of
+its line requests has been granted or lies outside the window. For a read of
+more than 128 line requests it checks those among its first 128. The phases
+for the read start rule are listed below.
+
+=========================== =====================================================
+Phase                       Check
+=========================== =====================================================
+Admission order             A 64-line read over four channels whose channels
+                            start granting one at a time, in the order 3, 1,
+                            2, 0, 150 cycles apart, and an 8-line read over two
+                            channels granted last channel first. No beat may
+                            be sent before the last channel grants.
+Held line                   Tenant 0 reads two lines on channels 0 and 1, and
+                            channel 1 never grants tenant 0. Its first line is
+                            admitted and lands. 40 single-line reads of tenant
+                            3 on all channels and other IDs must complete
+                            within 5,000 cycles and the held read must send no
+                            beat. Run with R never stalled and stalled 60 % of
+                            cycles.
+DECERR lines                With no channel granting, a read of two lines below
+                            tenant 1's window and two inside it sends no beat,
+                            while a read wholly outside the window and one of
+                            the disabled tenant 2 complete within 1,000
+                            cycles.
+Shapes                      At 3 % grants, a WRAP of 8 beats of 32 bytes from
+                            the second half of its second line (5 line
+                            requests, the start line twice) and a 16-line INCR
+                            over a 4 KiB boundary. At 30 % grants, a 256-line
+                            INCR, which starts only once it holds every slot.
+R back-pressure             200 random reads and 60 writes with R stalled 70 %
+                            of cycles and 15 % grants.
+Read isolation              Tenant 3 sends 3,000 single-line reads, one AR in
+                            about ten cycles. Tenant 0 keeps two 64-line INCR
+                            reads waiting, with a token bucket of one line per
+                            256 cycles (depth 2) and a slot cap of 64. Tenant
+                            3's 99th percentile latency must be at most 1.2
+                            times its value with tenant 0 idle.
+Write isolation             The same for 1,500 single-line writes of tenant 3,
+                            AW handshake to B handshake, beside four 4-line
+                            writes of tenant 0 under a write-line cap of 8.
+                            This is a known failure (section 8.1).
+=========================== =====================================================
+
 The map testbench
 compares the map with a bit-level reference and checks that confined windows
 are one to one and that tenants allowed by the conflict rule do not share lines.
@@ -563,8 +692,9 @@ Read pick path                   +1,527.0 ps, active tracker to the queued
 ================================ ==============================================
 
 These results were taken before the tenant queues, the tenant caps, the
-latency samples, the per-tenant read split order and the one-tenant-per-ID
-check were added and have not been measured again.
+latency samples, the per-tenant read split order, the one-tenant-per-ID
+check and the admission counts of the read release were added and have not
+been measured again.
 
 The figures were measured by ``make synth SYN_TOP=stk_port_axi
 SYN_F=<list with the stand-in>``. The synthesis step passed, but the timing

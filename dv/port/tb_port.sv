@@ -1162,7 +1162,7 @@ module tb_port;
     foreach (reads[i]) begin
       if (reads[i].done_cycle != 0) latency.push_back(reads[i].done_cycle - reads[i].ar_cycle);
       else if (reads[i].ar_cycle != 0) latency.push_back(cycle - reads[i].ar_cycle);
-      else latency.push_back(ISO_LIMIT);
+      else latency.push_back(64'(ISO_LIMIT));
     end
     latency.sort();
     p99 = latency[(latency.size()*99+99)/100-1];
@@ -1187,6 +1187,107 @@ module tb_port;
           $sformatf(
           "isolation: p99 %0d beside the throttled tenant, above 1.2 x %0d", loaded_p99, idle_p99));
     end
+  endtask
+
+  // ---- Writes beside a throttled tenant -------------------------------------
+  // The same measurement for writes, from AW handshake to B handshake.
+  // Tenant 0 keeps four 4-line writes outstanding under a write-line cap of
+  // eight. Writes are split in AW order, so tenant 3's writes queue behind
+  // tenant 0's write that waits for room under its cap. This is a known
+  // failure of the port.
+
+  localparam int unsigned WISO_WRITES = 1500;
+  localparam int unsigned WISO_CAP = 8;
+
+  function automatic bit known_fail(string name);
+    string list;
+    if (!$value$plusargs("known_fail=%s", list)) return 0;
+    for (int i = 0; i + name.len() <= list.len(); i++) begin
+      if (list.substr(i, i + name.len() - 1) == name) return 1;
+    end
+    return 0;
+  endfunction
+
+  // A failed check named in the known-failure list is reported and not
+  // counted. A listed check that passes fails the run, so the list stays true.
+  task automatic check_known(string name, bit ok, string what);
+    if (known_fail(name)) begin
+      if (ok) sb.fail({"XPASS: ", name, " is listed as a known failure and passed: ", what});
+      else $display("XFAIL: %s: %s", name, what);
+    end else if (!ok) begin
+      sb.fail({name, ": ", what});
+    end
+  endtask
+
+  task automatic write_isolation_run(bit loaded, output longint unsigned p99);
+    axi_burst        writes   [$];
+    longint unsigned latency  [$];
+    int unsigned     sent;
+    int unsigned     a_before;
+    int unsigned     b_before;
+    int unsigned     a_queued;
+    int unsigned     waited;
+    default_knobs();
+    master.b_stall_pct = 0;
+    master.aw_gap_pct  = 0;
+    master.w_gap_pct   = 0;
+    foreach (chan.grant_pct[c]) chan.grant_pct[c] = 100;
+    chan.throttle_period[0] = loaded ? ISO_PERIOD : 0;
+    chan.tokens[0] = 0;
+    bus.qos_cfg.wr_line_cap[0] = 7'(WISO_CAP);
+    a_before = sb.tenant_writes[0];
+    b_before = sb.tenant_writes[3];
+    a_queued = 0;
+    sent = 0;
+    waited = 0;
+    while (sb.tenant_writes[3] - b_before < WISO_WRITES && waited < ISO_LIMIT) begin
+      if (sent < WISO_WRITES && master.aw_q.size() == 0 && $urandom_range(0, 9) == 0) begin
+        axi_burst b;
+        b = line_write($urandom_range(0, 3), sent % 512, 3, int'(sent % 8));
+        writes.push_back(b);
+        master.queue_write(b);
+        sent++;
+      end
+      if (loaded && a_queued - (sb.tenant_writes[0] - a_before) < 4 && master.aw_q.size() == 0)
+      begin
+        axi_burst a;
+        a = line_write(0, 300 + a_queued % 200, 0, int'(200 + a_queued % 4));
+        a.len = 3;
+        a.make_payload();
+        master.queue_write(a);
+        a_queued++;
+      end
+      @(posedge clk);
+      waited++;
+    end
+    if (waited == ISO_LIMIT) begin
+      $display("  %0d of %0d writes of tenant 3 answered in %0d cycles",
+               sb.tenant_writes[3] - b_before, WISO_WRITES, ISO_LIMIT);
+    end
+    foreach (writes[i]) begin
+      if (writes[i].done_cycle != 0) latency.push_back(writes[i].done_cycle - writes[i].ar_cycle);
+      else if (writes[i].ar_cycle != 0) latency.push_back(cycle - writes[i].ar_cycle);
+      else latency.push_back(64'(ISO_LIMIT));
+    end
+    latency.sort();
+    p99 = latency[(latency.size()*99+99)/100-1];
+    chan.throttle_period[0] = 0;
+    drain("write isolation");
+    bus.qos_cfg = STK_QOS_CFG_RESET;
+  endtask
+
+  task automatic phase_write_isolation();
+    longint unsigned idle_p99;
+    longint unsigned loaded_p99;
+    $display("port: single-line writes beside a throttled tenant's 4-line writes");
+    write_isolation_run(0, idle_p99);
+    write_isolation_run(1, loaded_p99);
+    $display(
+        "  tenant 3 write p99 %0d cycles alone, %0d beside tenant 0 at one line per %0d cycles",
+        idle_p99, loaded_p99, ISO_PERIOD);
+    check_known("write_isolation", real'(loaded_p99) <= 1.2 * real'(idle_p99), $sformatf(
+                "write p99 %0d beside the throttled tenant, above 1.2 x %0d", loaded_p99, idle_p99
+                ));
   endtask
 
   // ==========================================================================
@@ -1251,6 +1352,7 @@ module tb_port;
     phase_admit_shapes();
     phase_admit_backpressure();
     phase_isolation();
+    phase_write_isolation();
 
     $display("port: streaming");
     phase_stream(0, stream_rate);

@@ -12,6 +12,10 @@ PORT_SRCS  := rtl/common/stk_pkg.sv rtl/common/stk_fifo.sv rtl/common/stk_ram_1r
               dv/port/tb_port_if.sv dv/port/tb_port_pkg.sv dv/port/tb_port.sv
 PORT_BIN   := $(PORT_BUILD)/obj/Vtb_port
 
+# Checks that fail at this revision, each listed in doc/known_issues.rst. The
+# testbench reports them as XFAIL and fails if one of them passes.
+PORT_KNOWN_FAIL := write_isolation
+
 # UNOPTFLAT: the testbench grants from adm_valid through one array, which
 # Verilator reports as a loop although no element depends on itself.
 $(PORT_BIN): $(PORT_SRCS)
@@ -22,5 +26,6 @@ $(PORT_BIN): $(PORT_SRCS)
 
 .PHONY: test-port
 test-port: $(PORT_BIN)
-	@$(PORT_BIN) +verilator+seed+1 +verilator+rand+reset+2 | tee $(PORT_BUILD)/run.log
+	@$(PORT_BIN) +verilator+seed+1 +verilator+rand+reset+2 +known_fail=$(PORT_KNOWN_FAIL) \
+	  | tee $(PORT_BUILD)/run.log
 	@grep -q "^PASS: test-port" $(PORT_BUILD)/run.log || { echo "FAIL: test-port"; exit 1; }

@@ -37,9 +37,9 @@ module stk_port_admit #(
   // Events, registered
   // ==========================================================================
   // Grants arrive late from the admission arbiters, so each is registered
-  // before its owner is looked up. A slot keeps its owner for at least three
-  // cycles after its grant or refusal (the line must land, be sent and its
-  // slot split again), so the lookup one cycle later is safe.
+  // before its owner is looked up. A slot keeps its owner for at least two
+  // cycles after its grant or refusal, because its line must land, be sent
+  // and its slot be split again, so the lookup in the next cycle is safe.
 
   logic [EVENT_N-1:0] event_valid_q;
   logic [ SLOT_W-1:0] event_slot_q  [EVENT_N];
