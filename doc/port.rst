@@ -457,7 +457,10 @@ waits, whatever its tenant. A throttled tenant that offers writes faster than
 its tokens therefore sets the write rate of the port, and the others' writes
 see its token rate. This is the write counterpart of the read case of
 interface specification section 4.4, and it is left open. The
-``Write isolation`` phase of section 11 builds it: WRITE_ISO_DETAIL.
+``Write isolation`` phase of section 11 builds it. Tenant 0 keeps four
+4-line writes outstanding under a cap of 8 lines and is granted one line
+every 256 cycles, and tenant 3's single-line writes rise from a 99th
+percentile of 9 cycles, AW handshake to B handshake, to 2,044 cycles.
 
 Splitting a later write first would not help, because its W beats arrive
 only after those of the waiting write. Taking the throttled tenant's beats
@@ -647,16 +650,21 @@ The map testbench
 compares the map with a bit-level reference and checks that confined windows
 are one to one and that tenants allowed by the conflict rule do not share lines.
 
-The measured figures are listed below.
+The measured figures are listed below. The isolation figures are 99th
+percentiles of tenant 3's latency in the phases of the table above, alone and
+beside the throttled tenant 0. The write figure is a known failure.
 
-=========================================== ========== ======================
-Figure                                      Value      Make target
-=========================================== ========== ======================
-R beats per cycle, 4 KiB bursts             1.000      ``test-port``
-R beats per cycle, single lines of one ID   1.000      ``test-port``
-Idle read, AR handshake to ``adm_valid_o``  5 cycles   ``test-port``
-Lookups compared with the reference         83,320     ``test-amap``
-=========================================== ========== ======================
+=========================================== ================== ======================
+Figure                                      Value              Make target
+=========================================== ================== ======================
+R beats per cycle, 4 KiB bursts             1.000              ``test-port``
+R beats per cycle, single lines of one ID   1.000              ``test-port``
+Idle read, AR handshake to ``adm_valid_o``  5 cycles           ``test-port``
+Read isolation, alone and beside            289 and 280 cycles ``test-port``
+Write isolation, alone and beside           9 and 2,044 cycles ``test-port``
+Reads whose start rule was checked          8,998              ``test-port``
+Lookups compared with the reference         83,320             ``test-amap``
+=========================================== ================== ======================
 
 ``test-amap-rule-rows`` builds two tenants that section 3.4 allows, with
 channel selects above WIN_LOG2, and checks that they share no line.
