@@ -587,9 +587,34 @@ module stk_port_release #(
   a_alloc_clear :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    alloc_i |-> trk_pending[alloc_index_o] == '0);
-  for (genvar t = 0; t < TRK_N; t++) begin : g_pending_live
+
+  // ---- Lines split per tracker, for the count checks -------------------------
+
+  logic [BEATS_W-1:0] split_lines_q[TRK_N];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned t = 0; t < TRK_N; t++) begin
+        split_lines_q[t] <= '0;
+      end
+    end else begin
+      for (int unsigned t = 0; t < TRK_N; t++) begin
+        if (alloc_i && 32'(alloc_index_o) == t) begin
+          split_lines_q[t] <= '0;
+        end else if (link_i && 32'(link_tracker_i) == t) begin
+          split_lines_q[t] <= split_lines_q[t] + 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar t = 0; t < TRK_N; t++) begin : g_pending
     a_pending_live :
     assert property (@(posedge clk_i) disable iff (!rst_ni) trk_pending[t] != '0 |-> trk_valid[t]);
+    a_pending_lines :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     trk_valid[t] |-> 32'(trk_pending[t]) <= 32'(split_lines_q[t]) &&
+                     32'(split_lines_q[t]) <= 32'(trk_beats_q[t]));
   end
   a_partial_first :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
