@@ -403,8 +403,9 @@ The count is eight bits, since every line it counts holds its own slot.
 The assertions of the release engine check that a transaction is never picked
 or loaded to start with a count above zero, that a split transaction is
 picked before it is fully split only while it holds every slot, that a
-tracker is allocated only with a count of zero and that only trackers in use
-have counts. ``stk_port_admit`` checks that no count falls below zero and that
+tracker is allocated only with a count of zero, that only trackers in use
+have counts, and that a tracker's count never exceeds the lines it has split,
+which never exceed its beats. ``stk_port_admit`` checks that no count falls below zero and that
 the counts together never exceed the 128 slots.
 
 7.1 Latency samples
