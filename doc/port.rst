@@ -16,7 +16,7 @@ line requests, maps every line to a physical address, and holds the lines in one
 queue per channel and tenant until the channel's admission arbiter grants
 them. Returning lines land in a response buffer at the slot that the line took
 at split, and a release engine sends them on R in per-ID order, starting a
-transaction only once every one of its lines has been admitted. Write data is
+transaction only once all its lines have been admitted. Write data is
 merged into whole lines in a write buffer before the line is queued, and B is
 sent once every line of the burst has been admitted.
 
@@ -321,11 +321,11 @@ fully split or holds all 128 slots (section 7).
    entries, are admitted and land, so its count of lines not yet admitted
    reaches zero. The older transactions of its ID are fully split and finish
    first, by induction on ID order, so it becomes the head of its ID, is
-   picked, and while active waits only for its own admitted lines.
+   picked, and while active waits only for its admitted lines.
 2. A transaction that starts holding all 128 slots finishes. While it is
    active no other transaction holds or takes a slot. It frees one slot per
    line sent, except its last line split, whose slot waits for the next link,
-   and each freed slot goes to its own next line. Those lines pass admission
+   and each freed slot goes to its next line. Those lines pass admission
    and land, and a line that is not its last split always has its successor
    linked, so its slot can be freed.
 3. The burst in the splitter gets all its slots, or all 128 of them. Every
@@ -349,8 +349,8 @@ admitted. The ``Partial split`` phase of section 11 builds this case.
 7 Read release
 ==============
 
-A read transaction may start when it is fully split, every one of its lines
-has been admitted or refused, its first line has landed and no older
+A read transaction may start when it is fully split, all its lines have
+been admitted or refused, its first line has landed and no older
 transaction of its ID remains, other than the transaction that is active or
 queued to start next. The transactions that may start are taken round robin
 over the trackers, and the one taken is queued to start next. One transaction
@@ -358,14 +358,14 @@ is active at a time and sends one beat per cycle while its lines are in the
 response buffer. When the next line of the active transaction has not landed,
 R waits for it, because beats of one transaction are never interleaved with
 another's. That line is already in its channel queue, so R waits on the
-channel and never on the admission of any tenant. A slot is freed when the
+channel and not on the admission of any tenant. A slot is freed when the
 last beat of its line is issued and its successor in the transaction is
 known. A tracker is freed when its last beat enters the R output queue.
 
-A transaction of more line requests than response slots is never split
+A transaction of more line requests than response slots cannot be split
 whole. Only an INCR burst that crosses 4 KiB or a FIXED burst longer than 16
 beats can have more than 128, and AXI4 allows neither. Such a transaction may
-start once it holds all 128 slots and every one of those lines is admitted.
+start once it holds all 128 slots and all of those lines are admitted.
 Its later lines take the slots it frees and pass admission while it is
 active, so R of the port then waits on its tenant's admission.
 
@@ -376,7 +376,7 @@ is free.
 7.1 Admission counts
 --------------------
 
-``stk_port_admit`` keeps, for every read tracker, the count of its lines that
+``stk_port_admit`` keeps, for each read tracker, the count of its lines that
 have been split and not yet admitted or refused. Its state is listed below.
 
 ============================== ========== ==============================================
@@ -393,20 +393,20 @@ read head of each channel from the one-hot grant and ``adm_req_o``, and the
 grant and its slot are registered, because the grant comes late from the
 admission arbiter. A line found outside the window is registered from the map
 output in the same way. In the next cycle each event's tracker is read from
-the slot owner of the line lists, a 128-to-1 select, and every tracker
+the slot owner of the line lists, a 128-to-1 select, and each tracker
 subtracts the number of events that name it. A grant at the end of cycle N
 therefore lowers the count at the end of cycle N + 1, and the transaction can
 be picked in cycle N + 2. A slot keeps its owner for at least two cycles after
 its event, because its line must land, be sent and its slot be split again.
-The count is eight bits, since every line it counts holds its own slot.
+The count is eight bits, since each line it counts holds a slot.
 
-The assertions of the release engine check that a transaction is never picked
+The assertions of the release engine check that a transaction is not picked
 or loaded to start with a count above zero, that a split transaction is
 picked before it is fully split only while it holds every slot, that a
 tracker is allocated only with a count of zero, that only trackers in use
-have counts, and that a tracker's count never exceeds the lines it has split,
-which never exceed its beats. ``stk_port_admit`` checks that no count falls below zero and that
-the counts together never exceed the 128 slots.
+have counts, and that a tracker's count stays within the lines it has split
+and those within its beats. ``stk_port_admit`` checks that no count falls
+below zero and that the counts together stay within the 128 slots.
 
 7.1 Latency samples
 -------------------
@@ -443,7 +443,7 @@ B responses do not tie tenants together. A write's B waits only for the
 admission of its own lines and for the older writes of its ID, which carry
 the same tenant. Ready B responses are taken round robin over the trackers
 into a two-entry queue, so a B waits behind at most one B of every other
-ready tracker and never for another tenant's admission.
+ready tracker and not for another tenant's admission.
 
 The write buffer is shared. A line holds its buffer line from the split until
 it is admitted or refused. With PORT_CAP.WR_LINES at its reset value a tenant
@@ -600,10 +600,10 @@ Long latency                Single reads held on R for 20,000, 65,400, 70,000
                             and 140,000 cycles. The last two saturate.
 =========================== =====================================================
 
-The scoreboard attributes every read grant to a transaction. A tenant's reads
+The scoreboard attributes each read grant to a transaction. A tenant's reads
 are split in acceptance order and its lines to one channel keep their order,
 so a granted line belongs to the oldest read of that tenant still waiting for
-that line. At the first beat of every read the scoreboard checks that each of
+that line. At the first beat of each read the scoreboard checks that each of
 its line requests has been granted or lies outside the window. For a read of
 more than 128 line requests it checks those among its first 128. The phases
 for the read start rule are listed below.
