@@ -353,7 +353,8 @@ DECERR for a line outside the window.
 
 A read transaction starts on R only when every one of its line requests has
 been admitted into a channel queue or found outside the window, its first line
-has returned, and no older transaction of its ID is still to start. From then on
+has returned or lies outside the window, and no older transaction of its ID is
+still to start. From then on
 R waits only for the transaction's own lines, which are already held by their
 channels, so the wait is bounded by channel service (section 8.6) and not by
 the tokens, weights, entry caps or port caps of any tenant. Transactions that
