@@ -6,45 +6,39 @@
 # prove      Order, loss and duplication at four entries (stk_sched_fv).
 #            abc pdr, an unbounded proof.
 # cover      Reachability of the order cases, BMC to depth 16.
-# live       Bounded wait (stk_sched_live_fv) at two entries, one old-data
-#            slot and one response credit. Requests go to banks 0 and 1 of
-#            group 0, rows 0 and 1 and columns 0 and 1. Every command is
-#            always ready, the bank state follows the issued commands, there
-#            is no refresh, hold or power state, a credit returns in the
-#            cycle after its read, and an old line or a written write-buffer
-#            line comes back within 2 cycles of being owed. Caps 2, 4 and 6
-#            cycles, LC_WAIT 3, LC_PASS_MAX 1, WR_BATCH 3, 1, 2, T_FAW 8,
-#            rl_i 2, IDLE_CLOSE 0. The bound is
-#            C_max + 3 + Q * S = 6 + 3 + 2 * 12 = 33 cycles. abc pdr, an
-#            unbounded proof when it ends, with a 45-minute limit.
-# live_k     The live task by k-induction (smtbmc), k = 28, with the
-#            strengthening invariants of stk_sched_live_fv.
-# live_bmc   The live task as a bounded proof, BMC (abc bmc3) to depth 52.
-#            A clocked property is checked one step after the state it
-#            samples, so states 0 to 50 are checked. Reset is held in step 0,
-#            and an entry enqueued in step s has waited k cycles in state
-#            s + 1 + k. A wait past the bound is therefore found for every
-#            entry enqueued in cycles 1 to 15 after reset, and for a later
-#            entry only while its wait lies inside the depth. The invariants
-#            of stk_sched_live_fv are checked to the same depth.
-# live_cover Reachability inside the depth of live_bmc (stk_sched_live_cover,
-#            btormc): a wait of at least 20 cycles (W - 13), a reservation
-#            that blocks a younger entry, a reservation that ends with the
-#            final command of its entry, and a final command in state 50,
-#            the last one live_bmc checks. The search starts at step 25, three
-#            steps before the first 20-cycle wait is seen, because proving the
-#            earlier steps empty takes most of the run. An unreached cover
-#            fails the task. sby then lists every cover of the task as
-#            unreached, so take the missed one from the property numbers in
-#            the btormc log (0 c_last_cycle, 1 c_long_wait, 2 and 3 the
-#            reservation points).
+# live_k     Bounded wait (stk_sched_live_fv) at two entries, one old-data
+#            slot and one response credit, by k-induction (smtbmc yices),
+#            k = 22, an unbounded proof. track_i picks any one request at its
+#            enqueue, and its wait is asserted against the bound together with
+#            the strengthening invariants of the harness. Requests go to banks
+#            0 and 1 of group 0, rows 0 and 1 and columns 0 and 1. Every
+#            command is always ready, the bank state follows the issued
+#            commands, there is no refresh, hold or power state, a credit
+#            returns in the cycle after its read, and an old line or a written
+#            write-buffer line comes back within 2 cycles of being owed. Caps
+#            2, 4 and 6 cycles, LC_WAIT 3, LC_PASS_MAX 1, WR_BATCH 3, 1, 2,
+#            T_FAW 8, rl_i 2, IDLE_CLOSE 0. The bound is
+#            C_max + 3 + Q * S = 6 + 3 + 2 * 12 = 33 cycles. The limit of 20
+#            minutes is about five times the run time.
+# live       The live_k properties by abc pdr, a second engine, with a
+#            45-minute limit.
+# live_cover Reachability of the harness (stk_sched_live_cover, btormc) to
+#            depth 52: a tracked wait of at least 20 cycles (W - 13), a
+#            reservation that blocks a younger entry, a reservation that ends
+#            with the final command of its entry, and a final command in state
+#            50, which shows that the environment rules leave long runs open.
+#            The search starts at step 25, three steps before the first
+#            20-cycle wait is seen, because proving the earlier steps empty
+#            takes most of the run. An unreached cover fails the task. sby
+#            then lists every cover of the task as unreached, so take the
+#            missed one from the property numbers in the btormc log
+#            (0 c_last_cycle, 1 c_long_wait, 2 and 3 the reservation points).
 
 [tasks]
 prove
 cover
 live
 live_k
-live_bmc
 live_cover
 
 [options]
@@ -54,11 +48,8 @@ cover: depth 16
 live: mode prove
 live: timeout 2700
 live_k: mode prove
-live_k: depth 28
-live_k: timeout 1800
-live_bmc: mode bmc
-live_bmc: depth 52
-live_bmc: timeout 1800
+live_k: depth 22
+live_k: timeout 1200
 live_cover: mode cover
 live_cover: depth 52
 live_cover: skip 25
@@ -67,9 +58,8 @@ live_cover: timeout 1200
 [engines]
 prove: abc pdr
 cover: smtbmc yices
-live: abc pdr
+live: abc --keep-going pdr
 live_k: smtbmc yices
-live_bmc: abc bmc3
 live_cover: btor btormc
 
 [script]
@@ -77,13 +67,11 @@ prove: read_slang stk_pkg.sv stk_fifo.sv stk_sched_age.sv stk_sched_rdret.sv stk
 cover: read_slang stk_pkg.sv stk_fifo.sv stk_sched_age.sv stk_sched_rdret.sv stk_sched_row.sv stk_sched_policy.sv stk_sched_resv.sv stk_sched_cand.sv stk_sched_pick.sv stk_sched.sv stk_sched_fv.sv --top stk_sched_fv
 live: read_slang -D FORMAL stk_pkg.sv stk_fifo.sv stk_sched_age.sv stk_sched_rdret.sv stk_sched_row.sv stk_sched_policy.sv stk_sched_resv.sv stk_sched_cand.sv stk_sched_pick.sv stk_sched.sv stk_sched_live_fv.sv --top stk_sched_live_fv -G QUEUE_DEPTH=2 -G RMW_SLOTS=1 -G RSP_CREDITS=1
 live_k: read_slang -D FORMAL stk_pkg.sv stk_fifo.sv stk_sched_age.sv stk_sched_rdret.sv stk_sched_row.sv stk_sched_policy.sv stk_sched_resv.sv stk_sched_cand.sv stk_sched_pick.sv stk_sched.sv stk_sched_live_fv.sv --top stk_sched_live_fv -G QUEUE_DEPTH=2 -G RMW_SLOTS=1 -G RSP_CREDITS=1
-live_bmc: read_slang -D FORMAL stk_pkg.sv stk_fifo.sv stk_sched_age.sv stk_sched_rdret.sv stk_sched_row.sv stk_sched_policy.sv stk_sched_resv.sv stk_sched_cand.sv stk_sched_pick.sv stk_sched.sv stk_sched_live_fv.sv --top stk_sched_live_fv -G QUEUE_DEPTH=2 -G RMW_SLOTS=1 -G RSP_CREDITS=1
 live_cover: read_slang -D FORMAL stk_pkg.sv stk_fifo.sv stk_sched_age.sv stk_sched_rdret.sv stk_sched_row.sv stk_sched_policy.sv stk_sched_resv.sv stk_sched_cand.sv stk_sched_pick.sv stk_sched.sv stk_sched_live_fv.sv stk_sched_live_cover.sv --top stk_sched_live_cover -G QUEUE_DEPTH=2 -G RMW_SLOTS=1 -G RSP_CREDITS=1 -G COVER_WAIT=20 -G COVER_CYCLE=49
 prove: prep -top stk_sched_fv
 cover: prep -top stk_sched_fv
 live: prep -top stk_sched_live_fv
 live_k: prep -top stk_sched_live_fv
-live_bmc: prep -top stk_sched_live_fv
 live_cover: prep -top stk_sched_live_cover
 
 [files]

@@ -29,13 +29,12 @@ test-sched: $(SCHED_BUILD)/Vtb_sched
 
 # ---- Formal ------------------------------------------------------------------
 
-# The bounded wait runs in make formal as a bounded proof (live_bmc) with
-# its reachability check (live_cover). The unbounded tasks (live, live_k)
-# have not been decided within make formal's time, so they run only by
-# their own target and are a known issue. The same properties run in
-# simulation by test-sched-live.
-SCHED_FORMAL_TASKS ?= prove cover live_bmc live_cover
-SCHED_LIVE_TASKS   ?= live live_k
+# The bounded wait is proved without a depth bound by k-induction (live_k),
+# with its reachability check (live_cover). The same properties by abc pdr
+# (live) take longer than make formal allows, so they run only by their own
+# target. The properties also run in simulation by test-sched-live.
+SCHED_FORMAL_TASKS ?= prove cover live_k live_cover
+SCHED_LIVE_TASKS   ?= live
 
 formal-sched-live:
 	@$(MAKE) --no-print-directory formal-sched SCHED_FORMAL_TASKS="$(SCHED_LIVE_TASKS)"

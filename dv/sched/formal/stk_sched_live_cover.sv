@@ -24,7 +24,8 @@ module stk_sched_live_cover #(
     input logic [stk_pkg::stk_clog2(QUEUE_DEPTH)-1:0] rmw_done_entry_i,
     input logic                                       rmw_done_skip_i,
     input logic                                       wbuf_free_valid_i,
-    input logic [stk_pkg::stk_clog2(QUEUE_DEPTH)-1:0] wbuf_free_entry_i
+    input logic [stk_pkg::stk_clog2(QUEUE_DEPTH)-1:0] wbuf_free_entry_i,
+    input logic                                       track_i
 );
 
   localparam int unsigned CYCLE_W = 8;
@@ -48,21 +49,9 @@ module stk_sched_live_cover #(
       .rmw_done_entry_i (rmw_done_entry_i),
       .rmw_done_skip_i  (rmw_done_skip_i),
       .wbuf_free_valid_i(wbuf_free_valid_i),
-      .wbuf_free_entry_i(wbuf_free_entry_i)
+      .wbuf_free_entry_i(wbuf_free_entry_i),
+      .track_i          (track_i)
   );
-
-  // ---- Longest wait -------------------------------------------------------------
-
-  logic [CYCLE_W-1:0] longest_wait;
-
-  always_comb begin
-    longest_wait = '0;
-    for (int unsigned e = 0; e < QUEUE_DEPTH; e++) begin
-      if (CYCLE_W'(u_harness.wait_q[e]) > longest_wait) begin
-        longest_wait = CYCLE_W'(u_harness.wait_q[e]);
-      end
-    end
-  end
 
   // ---- Cycles since reset ---------------------------------------------------------
 
@@ -91,7 +80,7 @@ module stk_sched_live_cover #(
   // ==========================================================================
 
   c_long_wait :
-  cover property (@(posedge clk_i) rst_ni && (32'(longest_wait) >= COVER_WAIT));
+  cover property (@(posedge clk_i) rst_ni && (32'(u_harness.track_wait_q) >= COVER_WAIT));
   c_resv_blocks :
   cover property (@(posedge clk_i) rst_ni && resv_blocks);
   c_resv_served :

@@ -24,7 +24,8 @@ module stk_sched_live_fv
     input logic [stk_clog2(QUEUE_DEPTH)-1:0] rmw_done_entry_i,
     input logic rmw_done_skip_i,
     input logic wbuf_free_valid_i,
-    input logic [stk_clog2(QUEUE_DEPTH)-1:0] wbuf_free_entry_i
+    input logic [stk_clog2(QUEUE_DEPTH)-1:0] wbuf_free_entry_i,
+    input logic track_i
 );
 
   localparam stk_cfg_t CFG = '{
@@ -80,6 +81,18 @@ module stk_sched_live_fv
   localparam int unsigned SERVICE = (PASS_MAX + 1) + TERM_F + TERM_M + 3;
   localparam int unsigned WAIT_BOUND = CAP_MAX + 3 + DEPTH * SERVICE;
   localparam int unsigned WAIT_W = $clog2(WAIT_BOUND + 2);
+  localparam logic [AGE_CAP_W-1:0] WAIT_MAX = '1;
+
+  // ---- Reservation limits at two entries -----------------------------------------
+  // A reservation lasts at most RESV_LIMIT cycles, and at most RESV_LATE when
+  // its entry was held back by the reservation before it. After RESV_FRESH
+  // cycles every other pending entry is newer than the reservation. The
+  // reserved entry has waited at most RESV_LOAD cycles when it starts.
+
+  localparam int unsigned RESV_LIMIT = 20;
+  localparam int unsigned RESV_LATE = SERVICE + 1;
+  localparam int unsigned RESV_FRESH = SERVICE;
+  localparam int unsigned RESV_LOAD = CAP_MAX + 2 + SERVICE;
 
   typedef enum logic [1:0] {
     SH_READ  = 2'd0,
@@ -402,19 +415,44 @@ module stk_sched_live_fv
   // ==========================================================================
   // Bounded wait
   // ==========================================================================
+  // track_i chooses any one request at its enqueue, and its own counter runs
+  // while it is pending, including the cycle of its final command or skip.
+  // The counter is as wide as the scheduler's age counter and saturates at
+  // the same value, so the two can be compared by an invariant.
 
-  logic [WAIT_W-1:0] wait_q[DEPTH];
+  logic                 track_start;
+  logic                 track_end;
+  logic                 track_pend_q;
+  logic [    IDX_W-1:0] track_index_q;
+  logic [AGE_CAP_W-1:0] track_wait_q;
+
+  assign track_start = enq_fire && track_i && !track_pend_q;
+  assign track_end = track_pend_q && ((col_final && (col_index == track_index_q)) ||
+      (skip && (rmw_done_entry_i == track_index_q)));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int unsigned e = 0; e < DEPTH; e++) begin
-        wait_q[e] <= '0;
+      track_pend_q  <= 1'b0;
+      track_index_q <= '0;
+      track_wait_q  <= '0;
+    end else if (track_start) begin
+      track_pend_q  <= 1'b1;
+      track_index_q <= enq_index;
+      track_wait_q  <= '0;
+    end else if (track_pend_q) begin
+      track_pend_q <= !track_end;
+      if (track_wait_q != WAIT_MAX) begin
+        track_wait_q <= track_wait_q + 1'b1;
       end
-    end else begin
-      for (int unsigned e = 0; e < DEPTH; e++) begin
-        wait_q[e] <= (enq_fire && (32'(enq_index) == e)) ? '0 :
-            (sh_pend_q[e] && (wait_q[e] != '1)) ? wait_q[e] + 1'b1 : wait_q[e];
-      end
+    end
+  end
+
+  // The invariants take the wait of every entry from its age counter
+  logic [AGE_CAP_W-1:0] entry_wait[DEPTH];
+
+  always_comb begin
+    for (int unsigned e = 0; e < DEPTH; e++) begin
+      entry_wait[e] = dut.u_policy.age_q[e];
     end
   end
 
@@ -479,7 +517,7 @@ module stk_sched_live_fv
       cap = dut.lc_q[e] ? POLICY.age_cap_lc :
           ((sh_kind_q[e] == SH_READ) ? POLICY.age_cap_rd : POLICY.age_cap_wr);
       entry_cap[e] = cap;
-      aged_expect[e] = (32'(wait_q[e]) > 32'(cap));
+      aged_expect[e] = (32'(entry_wait[e]) > 32'(cap));
       slot_holder[e] = sh_held_q[e] && (sh_kind_q[e] == SH_RMW) && sh_rmw_read_q[e];
     end
     for (int unsigned s = 0; s < RMW_SLOTS; s++) begin
@@ -518,7 +556,7 @@ module stk_sched_live_fv
   // Cycles since the reservation in force was loaded, 0 in its first cycle
 
   logic [   WAIT_W-1:0] resv_time_q;
-  logic [   WAIT_W-1:0] resv_wait;
+  logic [AGE_CAP_W-1:0] resv_wait;
   logic [AGE_CAP_W-1:0] resv_cap;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -531,7 +569,7 @@ module stk_sched_live_fv
     end
   end
 
-  assign resv_wait = wait_q[resv_index];
+  assign resv_wait = entry_wait[resv_index];
   assign resv_cap  = entry_cap[resv_index];
 
   // ---- Queue-wide state -------------------------------------------------------
@@ -578,7 +616,7 @@ module stk_sched_live_fv
       (dut.u_resv.bank_q == entry_bank[resv_index]));
   h_stage :
   assert property (@(posedge clk_i) !rst_ni || !dut.stage_valid_q ||
-      (sh_pend_q[dut.stage_index_q] && (wait_q[dut.stage_index_q] == '0) &&
+      (sh_pend_q[dut.stage_index_q] && (entry_wait[dut.stage_index_q] == '0) &&
        (dut.stage_q.bank == stage_bank) && (dut.stage_q.row == stage_row) &&
        (dut.stage_q.column == stage_column) &&
        (32'(dut.stage_q.kind) == 32'(sh_kind_q[dut.stage_index_q]))));
@@ -621,9 +659,6 @@ module stk_sched_live_fv
     h_slot_range :
     assert property (@(posedge clk_i) !rst_ni || !slot_holder[e] ||
         (32'(entry_slot[e]) < RMW_SLOTS));
-    h_age :
-    assert property (@(posedge clk_i) !rst_ni || !sh_pend_q[e] ||
-        (32'(dut.u_policy.age_q[e]) == 32'(wait_q[e])));
     h_aged :
     assert property (@(posedge clk_i) !rst_ni || !sh_pend_q[e] ||
         (dut.u_policy.aged_q[e] == aged_expect[e]));
@@ -631,11 +666,11 @@ module stk_sched_live_fv
     assert property (@(posedge clk_i) !rst_ni || !sh_pend_q[e] ||
         (dut.settled_q[e] == !(dut.stage_valid_q && (32'(dut.stage_index_q) == e))));
     h_new_staged :
-    assert property (@(posedge clk_i) !rst_ni || !sh_pend_q[e] || (wait_q[e] != '0) ||
+    assert property (@(posedge clk_i) !rst_ni || !sh_pend_q[e] || (entry_wait[e] != '0) ||
         (dut.stage_valid_q && (32'(dut.stage_index_q) == e)));
     h_read_wait :
     assert property (@(posedge clk_i) !rst_ni || !sh_pend_q[e] ||
-        ((!sh_rmw_read_q[e] || (wait_q[e] >= 2)) && (!sh_merged_q[e] || (wait_q[e] >= 3))));
+        ((!sh_rmw_read_q[e] || (entry_wait[e] >= 2)) && (!sh_merged_q[e] || (entry_wait[e] >= 3))));
     h_dep_issued :
     assert property (@(posedge clk_i) !rst_ni || !sh_rmw_read_q[e] || !sh_pend_q[e] ||
         (dut.dep_q[e] == '0));
@@ -658,7 +693,7 @@ module stk_sched_live_fv
     h_other_older :
     assert property (@(posedge clk_i) !rst_ni || !resv_active || !sh_pend_q[e] ||
         (32'(resv_index) == e) || dut.u_resv.younger_q[e] ||
-        (32'(wait_q[e]) <= 32'(entry_cap[e]) + 1 + 32'(resv_time_q)));
+        (32'(entry_wait[e]) <= 32'(entry_cap[e]) + 1 + 32'(resv_time_q)));
     // With two entries a younger entry either came after the reserved entry
     // reached its cap, or it took the place of the entry whose reservation
     // held the reserved entry back and is newer than the reservation.
@@ -666,12 +701,17 @@ module stk_sched_live_fv
       h_other_younger :
       assert property (@(posedge clk_i) !rst_ni || !resv_active || !sh_pend_q[e] ||
           (32'(resv_index) == e) || !dut.u_resv.younger_q[e] ||
-          (32'(wait_q[e]) <= 32'(resv_cap) + 1 + 32'(resv_time_q)));
+          (32'(entry_wait[e]) <= 32'(resv_cap) + 1 + 32'(resv_time_q)));
+      // A younger entry that was past its own cap before the load would
+      // have been reserved first.
+      h_other_aged :
+      assert property (@(posedge clk_i) !rst_ni || !resv_active || !sh_pend_q[e] ||
+          (32'(resv_index) == e) || (32'(entry_wait[e]) <= 32'(entry_cap[e]) + 2 + 32'(resv_time_q)));
       h_other_fresh :
       assert property (@(posedge clk_i) !rst_ni || !resv_active || !sh_pend_q[e] ||
           (32'(resv_index) == e) || !dut.u_resv.younger_q[e] ||
           (32'(resv_wait) == 32'(resv_cap) + 2 + 32'(resv_time_q)) ||
-          (32'(wait_q[e]) < 32'(resv_time_q)));
+          (32'(entry_wait[e]) < 32'(resv_time_q)));
     end
   end
 
@@ -683,14 +723,41 @@ module stk_sched_live_fv
       if (i != j) begin : g_other
         h_age_order :
         assert property (@(posedge clk_i) !rst_ni || !sh_pend_q[i] || !sh_pend_q[j] ||
-            (older[i][j] == (wait_q[i] > wait_q[j])));
+            (older[i][j] == (entry_wait[i] > entry_wait[j])));
       end
     end
   end
 
-  for (genvar e = 0; e < DEPTH; e++) begin : g_wait
-    a_bounded_wait :
-    assert property (@(posedge clk_i) !rst_ni || (32'(wait_q[e]) <= WAIT_BOUND));
+  // ---- Reservation length, at two entries ---------------------------------------
+  if (DEPTH == 2) begin : g_two_resv
+    h_resv_time :
+    assert property (@(posedge clk_i) !rst_ni || !resv_active || (32'(resv_time_q) < RESV_LIMIT));
+    h_resv_late :
+    assert property (@(posedge clk_i) !rst_ni || !resv_active ||
+        (32'(resv_wait) == 32'(resv_cap) + 2 + 32'(resv_time_q)) ||
+        (32'(resv_time_q) < RESV_LATE));
+    h_resv_load :
+    assert property (@(posedge clk_i) !rst_ni || !resv_active ||
+        (32'(resv_wait) <= RESV_LOAD + 32'(resv_time_q)));
+    for (genvar e = 0; e < DEPTH; e++) begin : g_entry
+      h_resv_fresh :
+      assert property (@(posedge clk_i) !rst_ni || !resv_active || !sh_pend_q[e] ||
+          (32'(resv_index) == e) || (32'(resv_time_q) < RESV_FRESH) ||
+          (32'(entry_wait[e]) < 32'(resv_time_q)));
+    end
   end
+
+  // ---- Wait ----------------------------------------------------------------------
+  for (genvar e = 0; e < DEPTH; e++) begin : g_wait
+    h_wait :
+    assert property (@(posedge clk_i) !rst_ni || !sh_pend_q[e] || (32'(entry_wait[e]) < WAIT_BOUND));
+  end
+
+  h_track :
+  assert property (@(posedge clk_i) !rst_ni || !track_pend_q ||
+      (sh_pend_q[track_index_q] && (track_wait_q == entry_wait[track_index_q])));
+
+  a_bounded_wait :
+  assert property (@(posedge clk_i) !rst_ni || (32'(track_wait_q) <= WAIT_BOUND));
 
 endmodule

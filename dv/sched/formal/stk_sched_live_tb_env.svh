@@ -24,6 +24,7 @@ logic [IDX_W-1:0] rmw_done_entry;
 logic             rmw_done_skip;
 logic             wbuf_free_valid;
 logic [IDX_W-1:0] wbuf_free_entry;
+logic             track;
 
 stk_sched_live_fv #(
     .QUEUE_DEPTH(QUEUE_DEPTH),
@@ -44,7 +45,8 @@ stk_sched_live_fv #(
     .rmw_done_entry_i (rmw_done_entry),
     .rmw_done_skip_i  (rmw_done_skip),
     .wbuf_free_valid_i(wbuf_free_valid),
-    .wbuf_free_entry_i(wbuf_free_entry)
+    .wbuf_free_entry_i(wbuf_free_entry),
+    .track_i          (track)
 );
 
 // ---- Clock -------------------------------------------------------------------
@@ -70,6 +72,7 @@ task automatic clear_inputs();
   rmw_done_skip   = 1'b0;
   wbuf_free_valid = 1'b0;
   wbuf_free_entry = '0;
+  track           = 1'b1;
 endtask
 
 // ---- Environment rules -----------------------------------------------------------

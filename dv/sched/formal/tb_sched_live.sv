@@ -47,6 +47,7 @@ module tb_sched_live #(
     enq_bank       = 1'($urandom);
     enq_row        = 1'($urandom);
     enq_column     = ($urandom % 4) == 0;
+    track          = ($urandom % 4) == 0;
 
     rmw_done_valid = 1'b0;
     rmw_done_entry = '0;
@@ -108,8 +109,8 @@ module tb_sched_live #(
       @(posedge clk);
       #1;
       for (int unsigned e = 0; e < QUEUE_DEPTH; e++) begin
-        if (32'(fv.wait_q[e]) > max_wait) begin
-          max_wait = 32'(fv.wait_q[e]);
+        if (32'(fv.entry_wait[e]) > max_wait) begin
+          max_wait = 32'(fv.entry_wait[e]);
         end
       end
       @(negedge clk);

@@ -110,8 +110,8 @@ module tb_sched_resv_service;
         longest_resv = 32'(fv.resv_time_q);
       end
       for (int unsigned e = 0; e < QUEUE_DEPTH; e++) begin
-        if (32'(fv.wait_q[e]) > longest_wait) begin
-          longest_wait = 32'(fv.wait_q[e]);
+        if (32'(fv.entry_wait[e]) > longest_wait) begin
+          longest_wait = 32'(fv.entry_wait[e]);
         end
       end
       if (verbose) begin
@@ -119,7 +119,7 @@ module tb_sched_resv_service;
             "cycle %0d: row %s bank %0d, col %s bank %0d, reservation %b time %0d, waits %0d %0d",
             c, fv.row_cmd.valid ? fv.row_cmd.op.name() : "-", fv.row_bank,
             fv.col_cmd.valid ? fv.col_cmd.op.name() : "-", fv.col_bank, fv.resv_active,
-            fv.resv_time_q, fv.wait_q[0], fv.wait_q[1]);
+            fv.resv_time_q, fv.entry_wait[0], fv.entry_wait[1]);
       end
       @(negedge clk);
     end
