@@ -19,7 +19,7 @@
 #            2, 4 and 6 cycles, LC_WAIT 3, LC_PASS_MAX 1, WR_BATCH 3, 1, 2,
 #            T_FAW 8, rl_i 2, IDLE_CLOSE 0. The bound is
 #            C_max + 3 + Q * S = 6 + 3 + 2 * 12 = 33 cycles. The limit of 20
-#            minutes is about five times the run time.
+#            minutes is about four times the run time.
 # live       The live_k properties by abc pdr, a second engine, with a
 #            45-minute limit.
 # live_cover Reachability of the harness (stk_sched_live_cover, btormc) to

@@ -84,13 +84,13 @@ module stk_sched_live_fv
   localparam logic [AGE_CAP_W-1:0] WAIT_MAX = '1;
 
   // ---- Reservation limits at two entries -----------------------------------------
-  // A reservation lasts at most RESV_LIMIT cycles, and at most RESV_LATE when
-  // its entry was held back by the reservation before it. After RESV_FRESH
-  // cycles every other pending entry is newer than the reservation. The
-  // reserved entry has waited at most RESV_LOAD cycles when it starts.
+  // A reservation lasts at most RESV_LIMIT cycles, one more than S, because a
+  // reserved RMW read can wait for the old-data slot of the other entry.
+  // After RESV_FRESH cycles every other pending entry is newer than the
+  // reservation. The reserved entry has waited at most RESV_LOAD cycles when
+  // the reservation starts.
 
-  localparam int unsigned RESV_LIMIT = 20;
-  localparam int unsigned RESV_LATE = SERVICE + 1;
+  localparam int unsigned RESV_LIMIT = SERVICE + 1;
   localparam int unsigned RESV_FRESH = SERVICE;
   localparam int unsigned RESV_LOAD = CAP_MAX + 2 + SERVICE;
 
@@ -732,10 +732,6 @@ module stk_sched_live_fv
   if (DEPTH == 2) begin : g_two_resv
     h_resv_time :
     assert property (@(posedge clk_i) !rst_ni || !resv_active || (32'(resv_time_q) < RESV_LIMIT));
-    h_resv_late :
-    assert property (@(posedge clk_i) !rst_ni || !resv_active ||
-        (32'(resv_wait) == 32'(resv_cap) + 2 + 32'(resv_time_q)) ||
-        (32'(resv_time_q) < RESV_LATE));
     h_resv_load :
     assert property (@(posedge clk_i) !rst_ni || !resv_active ||
         (32'(resv_wait) <= RESV_LOAD + 32'(resv_time_q)));
