@@ -175,8 +175,8 @@ the architecture as first written.
      - deadlock
      - The oldest age-capped entry reserves its bank, and at most
        LC_PASS_MAX latency-class accesses pass it.
-     - ``test-sched`` bounded-wait phases, ``lc_row_bound``. The proof is
-       undecided (known issues).
+     - ``test-sched`` bounded-wait phases, ``lc_row_bound``, and the
+       unbounded proof at two entries in ``make formal`` (known issues).
    * - S6
      - Tenants that share a port share its per-channel queue, so a tenant
        without tokens blocks a latency-critical tenant behind it.

@@ -53,28 +53,23 @@ targets, so they run and report without failing CI.
        ``make test-top-nat-long`` 40.03 / 29.85 / 19.97 / 10.15 % with half the
        requests full writes. No top-level test has a single port per tenant
        over several channels.
-   * - Bounded-wait proof only to a bounded depth
+   * - Bounded-wait proof only at two entries
      - The bound of 33 cycles at two entries and one old-data slot is
-       proved by ``live_bmc`` of dv/sched/stk_sched.sby in ``make formal``,
-       a BMC to depth 52, which checks the whole wait of every entry
-       enqueued in the first 15 cycles after reset. ``live_cover`` shows that
-       a 20-cycle wait and the reservation are reached within that depth.
-       The unbounded tasks ``live`` (abc pdr) and ``live_k`` (k-induction,
-       k = 28) have not ended with a proof (verification plan, section 9.3).
-       abc pdr proved every strengthening invariant but one in 25 minutes
-       and left the bound open, and the induction step failed at k = 22 and
-       k = 28 from start states that the invariants do not exclude. They run
-       only by ``make formal-sched-live``. No formal task runs at three or
-       more entries, because BMC at three entries had not passed step 50 of
-       the 59 or more that a useful depth needs. The bound is checked in
-       simulation by ``test-sched-live`` at two and three entries and, in its
-       oldest-entry form, by ``test-sched``. The service time S of a
-       reservation does not count a reserved RMW read that waits for an
-       old-data slot held by an older RMW or by one that read before the
-       reservation (channel scheduler datasheet, section 8.4), so the bound
-       W is not derived for that case. A latency-class pass that took the
-       slot made a reservation last 14 cycles against S = 12, and such a pass
-       is now blocked (``tb_sched_resv_service``).
+       proved without a depth bound by ``live_k`` of dv/sched/stk_sched.sby
+       (k-induction, k = 22) in ``make formal``, for every request. No formal
+       task runs at three or more entries, and the reservation limits that
+       make the proof inductive are stated for two entries only
+       (verification plan, section 9.3). The bound is checked at three
+       entries in simulation by ``test-sched-live`` and, in its oldest-entry
+       form, by ``test-sched``. The service time S of a reservation does not
+       count a reserved RMW read that waits for an old-data slot held by an
+       older RMW or by one that read before the reservation (channel
+       scheduler datasheet, section 8.4), so the derivation of W does not
+       cover that case. At two entries such a reservation lasts 13
+       cycles from reset against S = 12, and the proof shows that none lasts
+       longer. The
+       same properties by abc pdr (``live``, ``make formal-sched-live``)
+       timed out after 45 minutes with the bound open, so that target fails.
    * - Mutants proved equivalent, and m11 caught only inside the buffer
      - No mutant survives unexplained. m03, m37 and m44 survive their tests
        and ``make mutants-equiv`` proves each equivalent to the original

@@ -503,14 +503,18 @@ plain access.
 
 S does not count the wait of an RMW or scrub r for an old-data slot that is
 held when the reservation starts, by an older RMW or by one whose read issued
-before the reservation. No bound of that wait is derived here.
+before the reservation. No bound of that wait is derived here. At two entries
+and one old-data slot such a reservation lasts 13 cycles in a run from reset,
+against S = 12, and the proof of section 13 shows that no reservation of that
+size lasts longer.
 
 The bound is derived from the rules of this section. The form C + 3 + S is
 checked by the ``bounded`` phase of ``test-sched``. W is checked in simulation
-at two and three entries by ``test-sched-live``. At two entries it is proved
-by BMC to depth 52 in ``make formal`` (task ``live_bmc``), which covers the
-whole wait of every entry enqueued in the first 15 cycles after reset. The
-unbounded tasks ``live`` and ``live_k`` have not decided (section 13).
+at two and three entries by ``test-sched-live``. At two entries and one
+old-data slot it is proved without a depth bound, for every request, by
+k-induction in ``make formal`` (task ``live_k``, section 13). That proof
+bounds a reservation by its own limits and not by S. No proof covers three or
+more entries.
 
 9 Writes and read-modify-write
 ==============================
@@ -690,9 +694,9 @@ in the cycle, which is covered by the scheduler's own idle flag.
 
 The checks are listed below. ``make test-sched`` runs ``test-sched-live`` and
 then the testbench on seed 1 (``SCHED_SEED`` selects another). ``make
-formal-sched`` runs the SymbiYosys tasks ``prove``, ``cover``, ``live_bmc``
+formal-sched`` runs the SymbiYosys tasks ``prove``, ``cover``, ``live_k``
 and ``live_cover`` of dv/sched/stk_sched.sby, and ``make formal-sched-live``
-runs ``live`` and ``live_k``, which are not part of ``make formal``.
+runs ``live``, which is not part of ``make formal``.
 
 ================= ===========================================================================
 Target            What it checks
@@ -731,16 +735,17 @@ formal-sched-live Bounded wait on the harness dv/sched/formal/stk_sched_live_fv.
                   refresh, hold or power state, a credit returns in the cycle after its
                   read, and old lines and write-buffer frees come back within 2 cycles.
                   Caps of 2, 4 and 6 cycles, LC_WAIT 3, LC_PASS_MAX 1, WR_BATCH 3, 1, 2,
-                  T_FAW 8, ``rl_i`` 2 and IDLE_CLOSE 0. Both tasks ask for a proof that
-                  every entry issues its final command, or is skipped, within the bound W
-                  of section 8.4 (33 cycles here), together with the harness's
-                  strengthening invariants. Task ``live`` uses abc pdr with a 45-minute
-                  limit, and task ``live_k`` k-induction (smtbmc) at k = 28 with a
-                  30-minute limit. Neither has decided (Stikine-HBMC Top-Level
-                  Verification, section 9.3), so the target fails. In ``make formal``
-                  task ``live_bmc`` proves the same properties by BMC (abc bmc3) to
-                  depth 52, and ``live_cover`` shows a 20-cycle wait and the
-                  reservation reached within that depth.
+                  T_FAW 8, ``rl_i`` 2 and IDLE_CLOSE 0. A free input chooses any request
+                  at its enqueue, and the tasks prove that it issues its final command,
+                  or is skipped, within the bound W of section 8.4 (33 cycles here),
+                  together with the harness's strengthening invariants. Task ``live_k``,
+                  k-induction (smtbmc) at k = 22 with a 20-minute limit, proves it
+                  without a depth bound and runs in ``make formal-sched``, with
+                  ``live_cover``, which shows a 20-cycle wait and the reservation
+                  reached. ``make formal-sched-live`` runs task ``live``, the same
+                  properties by abc pdr with a 45-minute limit. It has timed out with the
+                  bound open, so that target fails (Stikine-HBMC Top-Level Verification,
+                  section 9.3).
 test-sched-live   The properties of the bounded-wait harness as concurrent assertions in
                   Verilator. dv/sched/formal/tb_sched_slot_livelock.sv runs the old-data
                   slot livelock of section 7.3 at 3 entries and 1 old-data slot, and every

@@ -929,49 +929,51 @@ lost insert), and ``c_record_scrub_insert`` only by ``poison_record_scrub``
 ===============
 
 ``make formal`` runs ``formal-sched``, which runs the tasks ``prove``,
-``cover``, ``live_bmc`` and ``live_cover`` of dv/sched/stk_sched.sby one
-after the other and fails on any result other than a pass. The bounded wait
-is proved there to a bounded depth (section 9.3). The unbounded bounded-wait
-tasks ``live`` and ``live_k`` run only by ``make formal-sched-live``, because
-neither has ended with a proof within the time of ``make formal``. Every
-property of the bounded-wait harness is also a concurrent assertion that
-Verilator checks in ``make test-sched`` (section 9.5).
+``cover``, ``live_k`` and ``live_cover`` of dv/sched/stk_sched.sby one after
+the other and fails on any result other than a pass. The bounded wait is
+proved there without a depth bound, by k-induction (section 9.3). The task
+``live`` runs the same properties by abc pdr as a second engine. It runs only
+by ``make formal-sched-live``, because it has not ended within 45 minutes. Every property of the bounded-wait harness is also a concurrent
+assertion that Verilator checks in ``make test-sched`` (section 9.5).
 
-The tasks are listed below. The times are from one run of ``make formal``, as
-processor time with the elapsed time in parentheses. Other jobs held the
-machine at a load average of 20 to 30 during the run, and its memory was full
-while ``prove`` ran, which stretched the elapsed time of that task. The whole
-run took 34.2 minutes elapsed and 9.2 minutes of processor time.
+The tasks are listed below. The times are from one run of ``make formal``,
+as processor time with the elapsed time in parentheses. Other jobs held the
+machine at a load average of 29 to 45 during the run, and its memory was full
+while ``live_cover`` ran, which stretched the elapsed time of that task. The
+whole run took 21.4 minutes elapsed and 9.1 minutes of processor time. An
+earlier run at a load average of 26 to 28, with RESV_LIMIT 20 (section 9.3),
+took 8.0 minutes elapsed and 6.8 minutes of processor time.
 
 ============== ==================== =================== ============ ============== ============================ =============== ==========================
 Task           Harness              Size                Engine       Depth          Result at this revision      Time            Target
 ============== ==================== =================== ============ ============== ============================ =============== ==========================
-``prove``      stk_sched_fv         4 entries, 2        abc pdr      Unbounded      Proved                       1.6 min         ``make formal``
-                                    old-data slots,                                                              (15.7 min)
+``prove``      stk_sched_fv         4 entries, 2        abc pdr      Unbounded      Proved                       26 s (34 s)     ``make formal``
+                                    old-data slots,
                                     2 response credits
-``cover``      stk_sched_fv         as ``prove``        smtbmc       16             Every cover point reached    10 s (17 s)     ``make formal``
+``cover``      stk_sched_fv         as ``prove``        smtbmc       16             Every cover point reached    14 s (17 s)     ``make formal``
                                                         yices
-``live_bmc``   stk_sched_live_fv    2 entries, 1        abc bmc3     52             No failure, a bounded proof  4.7 min         ``make formal``
-                                    old-data slot,                                  (section 9.3)                (7.4 min)
+``live_k``     stk_sched_live_fv    2 entries, 1        smtbmc       k = 22,        Proved (section 9.3)         4.2 min         ``make formal``
+                                    old-data slot,      yices        unbounded                                   (4.8 min)
                                     1 response credit
-``live_cover`` stk_sched_live_cover as ``live_bmc``     btormc       52, searched   Every cover point reached    About 4 min     ``make formal``
-                                                                     from step 25   (section 9.3)
-``live``       stk_sched_live_fv    as ``live_bmc``     abc pdr      Unbounded      Not decided (section 9.3)    45-minute limit ``make formal-sched-live``
-``live_k``     stk_sched_live_fv    as ``live_bmc``     smtbmc       k = 28         Not decided (section 9.3)    30-minute limit ``make formal-sched-live``
-                                                        yices
+``live_cover`` stk_sched_live_cover as ``live_k``       btormc       52, searched   Every cover point reached    3.6 min         ``make formal``
+                                                                     from step 25   (section 9.3)                (15.6 min)
+``live``       stk_sched_live_fv    as ``live_k``       abc pdr      Unbounded      Not decided (section 9.3)    45-minute limit ``make formal-sched-live``
 ============== ==================== =================== ============ ============== ============================ =============== ==========================
 
 9.1 Bounded-wait harness
 ------------------------
 
 dv/sched/formal/stk_sched_live_fv.sv drives the scheduler with free requests
-and checks that every entry issues its final command, or is skipped, within
+and checks that a request issues its final command, or is skipped, within
 the bound W of the channel scheduler datasheet (section 8.4) after its
-enqueue. A counter per entry starts at the enqueue and counts every cycle in
-which the entry is pending, and ``a_bounded_wait`` asserts that it never
-exceeds W. The problem is reduced to the smallest configuration in which
-requests still collide, and the environment meets the conditions of the
-bound. The choices are listed below.
+enqueue. The free input ``track_i`` chooses the request at its enqueue, in any
+cycle in which no chosen request is pending. The harness's own counter starts
+at that enqueue and counts every cycle in which the request is pending,
+including the cycle of its final command, and ``a_bounded_wait`` asserts that
+it never exceeds W. Because ``track_i`` is free, the proof covers every
+request of every run. The problem is reduced to the smallest configuration
+in which requests still collide, and the environment meets the conditions of
+the bound. The choices are listed below.
 
 ========================== ==================================================================
 Item                       Setting
@@ -1004,8 +1006,11 @@ scheduler's own state.
 
 The harness proves, together with the bounded wait, the invariants below.
 They tie the scheduler's state to the harness's own record of each entry and
-to the wait counters, so that an induction step cannot start from a state
-that no run reaches. None of them is assumed.
+to the waits, so that an induction step cannot start from a state that no run
+reaches. None of them is assumed. The invariants take the wait of every
+entry from the scheduler's age counter, which ``h_track`` ties to the
+counter of the chosen request. The constants of the reservation limits are
+listed after the table.
 
 ================================= ===========================================================
 Invariants                        Statement
@@ -1016,10 +1021,12 @@ Invariants                        Statement
 ``h_written``
 ``h_fields``, ``h_stage``         Entry and staged fields lie in the modelled banks, rows and
                                   columns and match the entry
-``h_age``, ``h_aged``             The age counter of a pending entry equals its wait counter,
-                                  and the age-capped bit is set exactly past the cap
-``h_age_order``, ``h_age_upper``  The age matrix orders pending entries as their wait counters
-                                  do, and holds zero at and below its diagonal
+``h_track``                       The chosen request is pending while its counter runs, and
+                                  the counter equals the age counter of its entry
+``h_aged``                        The age-capped bit of a pending entry is set exactly past
+                                  its cap
+``h_age_order``, ``h_age_upper``  The age matrix orders pending entries as their waits do,
+                                  and holds zero at and below its diagonal
 ``h_settled``, ``h_dep_exact``,   An entry is settled except in its staging cycle, its
 ``h_dep_unsettled``,              dependency vector is exactly the older pending entries of its
 ``h_dep_issued``                  line, and an RMW that has read has no dependency
@@ -1048,110 +1055,160 @@ Invariants                        Statement
 ``h_other_younger``,              since the reservation started, a younger one at most the
 ``h_other_fresh``,                reserved entry's cap + 1 + those cycles, and the reserved
 ``h_resv_wait_low``               entry at least its cap + 2 + those cycles
+``h_other_aged``                  Any other pending entry has waited at most its own cap + 2 +
+                                  the cycles since the reservation started, because a younger
+                                  entry past its cap before the load would have been reserved
+                                  first
+``h_resv_time``                   A reservation lasts at most RESV_LIMIT cycles
+``h_resv_fresh``                  After RESV_FRESH cycles of a reservation, every other
+                                  pending entry has waited fewer cycles than the reservation
+``h_resv_load``                   The reserved entry had waited at most RESV_LOAD cycles when
+                                  the reservation started
+``h_wait``                        A pending entry has waited fewer than W cycles
 ================================= ===========================================================
+
+The reservation limits are stated for two entries, the only size proved.
+Their values are listed below. In the cycle of its final command, an entry
+reserved at the earliest load has waited at most C_max + 2 + RESV_LIMIT - 1 =
+20 cycles, and one reserved later at most RESV_LOAD + RESV_LIMIT - 1 = 32.
+Counting that cycle gives at most W = 33.
+
+============== ============================ ======
+Constant       Formula                      Value
+============== ============================ ======
+``RESV_LIMIT`` S + 1                        13
+``RESV_FRESH`` S                            12
+``RESV_LOAD``  C_max + 2 + S                20
+============== ============================ ======
 
 9.3 Bounded-wait results
 ------------------------
 
-The bounded wait is proved at two entries to a bounded depth, and it is not
-proved unboundedly at any queue depth.
+The bounded wait is proved at two entries without a depth bound. It is not
+proved at any other queue depth.
 
-``live_bmc`` is a BMC of the harness of section 9.1 by abc bmc3 to depth 52,
-with every assertion of sections 9.1 and 9.2. Reset is held in step 0. A
-clocked property is checked one step after the state that it samples, so
-states 0 to 50 are checked, and an entry enqueued in step s has waited k
-cycles in state s + 1 + k. A wait of W + 1 = 34 cycles is therefore found
-for every entry enqueued in cycles 1 to 15 after reset. A later entry is
-checked only for the part of its wait that lies inside the depth. The
-harness assumes only the environment rules, so the run covers every request
-sequence and every event timing that they allow in those 52 steps. No
-assertion fails.
+``live_k`` is a k-induction of the harness of section 9.1 by smtbmc with
+yices at k = 22, with every assertion of sections 9.1 and 9.2. The base case
+is a BMC from reset to depth 22, and the induction step shows that 22
+consecutive states that satisfy every assertion are followed by one that
+does too. Both pass, so no reachable state violates an assertion, and the
+chosen request, which can be any request of any run, issues its final command
+or is skipped within W = 33 cycles of its enqueue. The harness assumes only
+the environment rules. The run times are given in the table of section 9.
 
-``live_cover`` shows that the depth is not empty. It runs
+``live_cover`` shows that the harness reaches long waits and that the
+environment rules leave long runs open. It runs
 dv/sched/formal/stk_sched_live_cover.sv, which places the harness under the
 cover points below, and it fails if one of them is not reached within 52
 steps. The search starts at step 25, three steps before the first 20-cycle
-wait that a BMC of the harness sees, because proving the earlier steps empty is
-most of the cost of the run.
+wait that a BMC of the harness sees, because proving the earlier steps empty
+is most of the cost of the run.
 
 ==================== ================================================================
 Cover point          Shows
 ==================== ================================================================
-``c_long_wait``      A wait of at least 20 cycles (W - 13)
+``c_long_wait``      A wait of the chosen request of at least 20 cycles (W - 13)
 ``c_resv_blocks``    A reservation in force with a younger pending entry
 ``c_resv_served``    A reservation that ends with the final command of its entry
-``c_last_cycle``     A final command in state 50, the last state that ``live_bmc``
-                     checks
+``c_last_cycle``     A final command in state 50
 ==================== ================================================================
 
 At this revision ``c_resv_blocks`` and ``c_resv_served`` are reached in step
-25, ``c_long_wait`` in step 28 and ``c_last_cycle`` in step 51, in about four
-minutes. Before the change of section 9.6 the cover point asked for a
-25-cycle wait, which was reached in step 35. After the change no 25-cycle
-wait was reached up to step 36, so the point was lowered to 20 cycles.
+25, ``c_long_wait`` in step 28 and ``c_last_cycle`` in step 51. Before the
+change of section 9.6 the cover point asked for a 25-cycle wait, which was
+reached in step 35. After the change no 25-cycle wait was reached up to step
+36, so the point was lowered to 20 cycles.
 
-Before the change of section 9.6, the longest waits were found by BMC (abc
-bmc3) of copies of the harness in which ``a_bounded_wait`` has a lower bound. A wait of 20 cycles is first
-reported in step 28, 24 cycles in step 34 and 25 cycles in step 35, and no
-wait of 29 cycles or more occurs within 56 steps. Random simulation at the
-same size never showed a wait above 16 cycles (section 9.5).
+The runs that led to the proof are listed below, in order. Each k-induction
+ran with yices unless stated, and every abc pdr run used ``--keep-going``, so that each
+assertion is reported on its own. Other jobs raised the load average of the
+machine from 4 to 28 over these runs, so the times are rough.
 
-The engines were compared on this harness while the machine ran other jobs
-at a load average of 10 to 29, so the times are rough. To depth 30, smtbmc
-used 138 s of processor time with yices and 122 s with bitwuzla. boolector
-had reached only step 12 after 33 s, where the others needed about 4 s, and
-was stopped there. Run side by side, abc bmc3 reached step 42 in 34 s of
-elapsed time, bitwuzla step 38 in 153 s and yices step 32 in 146 s. The step
-time is small and grows slowly up to about step 40. It then rises steeply,
-as states in which an entry may have waited past the bound come within the
-depth, peaks at steps 49 to 52 and falls again. In a deeper run abc bmc3
-passed step 52 after about 4 minutes of processor time, step 54 after 5.0
-and step 55 after 5.3, with no failure. At three entries (W = 45) it used 3.0 minutes to step 49
-and had not ended step 50 after 3.5 minutes. A useful three-entry depth lies
-well past step 49, in the steeply rising range, so no three-entry task is
-part of ``make formal``.
+============================================== ===========================================
+Run                                            Result
+============================================== ===========================================
+abc pdr, chosen request and waits from the age 59 of 73 proved after 6 minutes (107 s
+counters, with ``h_wait`` and ``h_resv_time``  of processor time). The bound, ``h_wait``,
+(RESV_LIMIT 16)                                ``h_resv_time`` and the invariants that
+                                               compare waits were open. Stopped.
+k-induction, k = 20, same assertions           Base case passed. The induction step failed
+                                               on ``h_wait`` after 1.6 minutes (below).
+k-induction, k = 20, with ``h_resv_fresh``,    Base case passed. The induction step failed
+``h_resv_load`` and ``h_resv_late``, which     on ``h_resv_time`` after 2.0 minutes
+limited a reservation loaded behind another to (below).
+S + 1 cycles
+k-induction, k = 22, with ``h_other_aged`` and Proved, in 3.7 minutes elapsed
+RESV_LIMIT 20
+The same with bitwuzla                         Proved, in 2.2 minutes elapsed
+abc pdr, the assertions of the k = 22 run      60 of 79 proved after 17 minutes (573 s of
+                                               processor time), the bound and the waits
+                                               open. Stopped to free the machine.
+k-induction, k = 22, bitwuzla, RESV_LIMIT 14   Proved, in 2.1 minutes elapsed
+k-induction, k = 22, bitwuzla, RESV_LIMIT 13   Proved, in 2.5 minutes elapsed
+k-induction, k = 22, RESV_LIMIT 13 without     Proved, in 4.8 minutes elapsed
+``h_resv_late``, which it implies: ``live_k``
+The same with bitwuzla                         Proved, in 1.9 minutes elapsed
+abc pdr, ``live`` with the assertions of the   Timed out after 45 minutes (30.5 minutes of
+RESV_LIMIT 20 run                              processor time) with 60 of 79 proved. The
+                                               bound, ``h_wait``, the reservation limits
+                                               and the invariants that compare waits were
+                                               open, so ``make formal-sched-live`` failed.
+============================================== ===========================================
 
-The unbounded runs below used the committed scheduler with the change of
-section 9.4.
+The first induction step started seven cycles into a reservation of a
+write-capped RMW (cap 6) that had waited 15 cycles. The other entry, a
+younger latency-class RMW (cap 2), had waited 14 cycles, so it had passed its
+own cap before the reserved entry reached its cap and would have been
+reserved first. ``h_other_aged`` excludes that state. The second step started
+with no reservation in force. An RMW that had waited 4 cycles had read, held
+the only old-data slot and no longer had its row open, and a new
+latency-class RMW went to the other bank. The reservation of the new entry
+waited for the slot while the first entry reopened its row, wrote and freed
+the slot, and lasted 17 cycles. The row of an RMW that has read is closed
+only under a reservation of an older entry of its bank (channel scheduler
+datasheet, sections 7.3 and 8.4), and such a reservation cannot have started and ended
+in the few cycles since the read, so the start state is taken to be
+unreachable. RESV_LIMIT was raised to 20, and with ``h_other_aged`` and
+k = 22 the proof passed. Lowering RESV_LIMIT again then showed that the limit
+holds at S + 1 = 13 cycles, the length reached from reset below, so the
+longest reservation at two entries is exactly 13 cycles.
 
-=========================================== =====================================================
-Run                                         Result
-=========================================== =====================================================
-``live``, abc pdr, 2 entries                After 25 minutes every invariant of section 9.2
-                                            except ``h_age`` was proved. ``h_age`` and
-                                            ``a_bounded_wait`` were still open, with no
-                                            counterexample.
-``live_k``, k-induction, 2 entries, k = 22  Base case passed to depth 22. The induction step
-                                            failed after 4.5 minutes.
-``live_k``, k-induction, 2 entries, k = 28  Base case passed to depth 28. The induction step
-                                            failed after 9.3 minutes.
-``live``, abc pdr, 2 entries, with the      Stopped after 33 minutes with 64 of 72 assertions
-invariants added last in section 9.2        proved. ``a_bounded_wait``, ``h_age``, one
-                                            ``h_age_order``, ``h_other_fresh`` and
-                                            ``h_resv_wait_low`` were still open, with no
-                                            counterexample.
-``live_k``, k-induction, 2 entries, k = 18, Base case passed to depth 18. The induction step
-with the same invariants                    failed after 2.4 minutes, from a reservation
-                                            already 15 cycles old.
-=========================================== =====================================================
+The reservation limits were checked against runs from reset before they were
+used. A BMC of a copy of the harness that asserts a reservation of at most
+S = 12 cycles failed in step 20: a latency-class RMW reserved while the
+other entry held the old-data slot lasted 13 cycles. No reservation of 15
+cycles or more was found up to step 32 and none of 17 or more up to step 41.
+The harness with RESV_LIMIT 16 and the other reservation limits, before
+``h_other_aged`` was added, had no failure up to step 44 (abc bmc3, 8
+minutes). Random runs of a copy of
+``tb_sched_live`` with 7 of 8 requests writes and 7 of 8 writes partial, 22
+million cycles on 14 seeds, showed reservations of at most 13 cycles and
+waits of at most 20.
 
-Both induction failures start from a state in which one of the two entries
-has already waited more than 20 cycles (24 and 21 cycles). That entry is
-served and enqueued again, once or twice, before the other entry issues its
-final command, and the other entry's wait passes 33 cycles. Random
-simulation at two entries (section 9.5, and 1.6 million cycles on 16 seeds)
-never showed a wait above 18 cycles, but the BMC runs above reach waits of 24
-and 25 cycles from reset. Whether the start states themselves are reachable
-is open, and the invariants of section 9.2 do not exclude them. ``live_bmc``
-finds no run from reset that passes the bound within its depth. The
-induction needs a depth above the longest remaining service time from any
-state that satisfies the invariants, and each step takes longer with the
-depth. The harness counts the cycles since the reservation started
-(``resv_time_q``) and ties the waits to it (section 9.2), but a proof within
-the time of ``make formal`` also needs a true bound on the length of one
-reservation, and S is not one (section 9.6).
-The bound is checked in simulation by ``test-sched-live`` (section 9.5) and,
-in its oldest-entry form, by the ``bounded`` phase of ``test-sched``.
+Two copies show that the proof can fail. With the reservation's column and
+row blocks tied off in a copy of stk_sched_resv, the base case passes to
+depth 22 and the induction step fails on ``h_resv_time``, so the task ends
+undecided (bitwuzla, with the committed harness). With ``a_bounded_wait``
+lowered to 19 cycles, below the 20-cycle wait that ``live_cover`` reaches,
+the base case passes and the induction step fails on ``a_bounded_wait``
+after 1.9 minutes. With RESV_LIMIT 20 and yices, both copies were also left
+undecided.
+
+Before this revision the harness kept its own wait counter per entry, which
+stopped at 63, while the scheduler's age counter counts to 4,095. The
+invariant that tied the two (``h_age``) could then only be proved with a
+bound on the wait, and abc pdr left it open after 33 minutes, with the bound.
+k-induction failed at k = 18, 22 and 28 from start states that the
+invariants of that revision did not exclude. The bound was proved by BMC to
+depth 52 (``live_bmc``), which checked the whole wait only of entries enqueued
+in the first 15 cycles after reset. That task is no longer run, because the
+k-induction covers every depth.
+
+No task runs at three or more entries. A BMC at three entries (W = 45) had
+not ended step 50 after 3.5 minutes, and the reservation limits and
+``h_other_aged`` are stated for two entries only. The bound is checked at
+three entries in simulation by ``test-sched-live`` (section 9.5) and, in its
+oldest-entry form, by the ``bounded`` phase of ``test-sched``.
 
 9.4 Old-data slot livelock
 --------------------------
@@ -1199,16 +1256,19 @@ slot case of section 9.4 and dv/sched/formal/tb_sched_live.sv, which drives
 stk_sched_live_fv with random requests that follow the environment rules, in
 alternating 2,000-cycle periods of 95 % and 40 % request rate. It runs at two
 entries (the size of the proof) and at three, each with one old-data slot and
-one credit, for 50,000 cycles on seeds 1, 2 and 3. Every property of sections
-9.1 and 9.2 is a concurrent assertion checked in every cycle, and a run fails
-with fewer than 1,000 final commands. The results at this revision are listed
-below.
+one credit, for 50,000 cycles on seeds 1, 2 and 3. ``track_i`` is high for
+one enqueue in four, so the chosen request changes through the run, and it is
+held high in the directed cases. Every property of sections 9.1 and 9.2 is a
+concurrent assertion checked in every cycle, the properties stated for two
+entries only at that size, and a run fails with fewer than 1,000 final
+commands. The results at this revision are listed below. The longest wait is
+taken from the age counters of all entries.
 
 ======= ============================= ============== =====
 Entries Final commands per run        Longest wait   W
 ======= ============================= ============== =====
-2       About 10,900                  16 cycles      33
-3       About 14,800 to 15,000        22 to 24       45
+2       About 11,000                  17 to 18       33
+3       About 14,900 to 15,000        22 to 24       45
 ======= ============================= ============== =====
 
 Before the change of section 9.4, every seed at three entries failed
@@ -1248,4 +1308,5 @@ older RMW or by one whose read issued before the reservation (channel
 scheduler datasheet, section 8.4). Random runs of a copy of
 ``tb_sched_live`` with request mixes weighted to RMWs, about 50 million cycles
 in all, showed reservations of up to 15 cycles and waits of up to 22 of the
-33 cycles of W, before the change.
+33 cycles of W, before the change. After it, 22 million cycles of such runs
+showed reservations of up to 13 cycles (section 9.3).

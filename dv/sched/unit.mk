@@ -31,8 +31,8 @@ test-sched: $(SCHED_BUILD)/Vtb_sched
 
 # The bounded wait is proved without a depth bound by k-induction (live_k),
 # with its reachability check (live_cover). The same properties by abc pdr
-# (live) take longer than make formal allows, so they run only by their own
-# target. The properties also run in simulation by test-sched-live.
+# (live) have not been decided within 45 minutes, so they run only by their
+# own target. The properties also run in simulation by test-sched-live.
 SCHED_FORMAL_TASKS ?= prove cover live_k live_cover
 SCHED_LIVE_TASKS   ?= live
 
