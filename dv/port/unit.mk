@@ -29,3 +29,56 @@ test-port: $(PORT_BIN)
 	@$(PORT_BIN) +verilator+seed+1 +verilator+rand+reset+2 +known_fail=$(PORT_KNOWN_FAIL) \
 	  | tee $(PORT_BUILD)/run.log
 	@grep -q "^PASS: test-port" $(PORT_BUILD)/run.log || { echo "FAIL: test-port"; exit 1; }
+
+# ---- Read release harness in simulation -----------------------------------------
+# The assertions of stk_port_release_fv under random legal stimulus, the size
+# of the proof, on fixed seeds. Each run ends with a drain that must leave the
+# port idle.
+
+PORT_FV_BUILD := $(PORT_BUILD)/fv
+PORT_FV_RTL   := rtl/common/stk_pkg.sv rtl/common/stk_find_first.sv rtl/common/stk_rr_arb.sv \
+                 rtl/common/stk_fifo.sv rtl/common/stk_ram_1r1w.sv rtl/port/stk_port_pkg.sv \
+                 rtl/port/stk_port_alloc.sv rtl/port/stk_port_split.sv \
+                 rtl/port/stk_port_id_order.sv rtl/port/stk_port_tracker.sv \
+                 rtl/port/stk_port_stamp.sv rtl/port/stk_port_rbuf.sv rtl/port/stk_port_release.sv
+PORT_FV_TB    := dv/port/formal/stk_port_release_fv.sv dv/port/formal/tb_port_release_fv.sv
+PORT_FV_BIN   := $(PORT_FV_BUILD)/Vtb_port_release_fv
+PORT_FV_SEEDS := 1 2 3
+
+$(PORT_FV_BIN): $(PORT_FV_RTL) $(PORT_FV_TB) dv/port/unit.mk
+	@mkdir -p $(PORT_FV_BUILD)
+	@$(VERILATOR) --binary --timing --assert -O2 --x-assign unique --x-initial unique \
+	  --build-jobs 2 $(LINT_WAIVERS) --top-module tb_port_release_fv \
+	  -Mdir $(PORT_FV_BUILD)/obj -o ../Vtb_port_release_fv $(PORT_FV_RTL) $(PORT_FV_TB) \
+	  > $(PORT_FV_BUILD)/build.log 2>&1 \
+	  || { tail -40 $(PORT_FV_BUILD)/build.log; echo "FAIL: test-port-fv (build)"; exit 1; }
+
+.PHONY: test-port-fv formal-port
+test-port-fv: $(PORT_FV_BIN)
+	@for seed in $(PORT_FV_SEEDS); do \
+	  log=$(PORT_FV_BUILD)/test.$$seed.log; \
+	  $(PORT_FV_BIN) +seed=$$seed +cycles=20000 > $$log 2>&1 || true; \
+	  grep '^tb_port_release_fv\|^FAIL\|Error' $$log | head -3; \
+	  grep -q '^PASS: tb_port_release_fv' $$log || { echo "FAIL: test-port-fv (seed $$seed)"; exit 1; }; \
+	done
+	@echo "PASS: test-port-fv"
+
+test-port: test-port-fv
+
+# ---- Formal: read release ---------------------------------------------------------
+# An undecided proof, a time-out or an unreached cover point fails the target.
+
+FORMAL_TARGETS    += formal-port
+PORT_FORMAL_TASKS ?= prove cover
+
+formal-port: test-port-fv
+	@mkdir -p $(PORT_BUILD)/formal
+	@for task in $(PORT_FORMAL_TASKS); do \
+	  status=0; \
+	  sby -f -d $(PORT_BUILD)/formal/$$task dv/port/formal/stk_port_release.sby $$task \
+	    > $(PORT_BUILD)/formal/$$task.log 2>&1 || status=$$?; \
+	  tail -3 $(PORT_BUILD)/formal/$$task.log; \
+	  grep -q 'DONE (PASS' $(PORT_BUILD)/formal/$$task.log && [ $$status -eq 0 ] \
+	    || { echo "FAIL: formal-port $$task"; exit 1; }; \
+	done
+	@echo "PASS: formal-port"
