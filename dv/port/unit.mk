@@ -40,7 +40,8 @@ PORT_FV_RTL   := rtl/common/stk_pkg.sv rtl/common/stk_find_first.sv rtl/common/s
                  rtl/common/stk_fifo.sv rtl/common/stk_ram_1r1w.sv rtl/port/stk_port_pkg.sv \
                  rtl/port/stk_port_alloc.sv rtl/port/stk_port_split.sv \
                  rtl/port/stk_port_id_order.sv rtl/port/stk_port_tracker.sv \
-                 rtl/port/stk_port_stamp.sv rtl/port/stk_port_rbuf.sv rtl/port/stk_port_release.sv
+                 rtl/port/stk_port_stamp.sv rtl/port/stk_port_rbuf.sv rtl/port/stk_port_admit.sv \
+                 rtl/port/stk_port_release.sv
 PORT_FV_TB    := dv/port/formal/stk_port_release_fv.sv dv/port/formal/tb_port_release_fv.sv
 PORT_FV_BIN   := $(PORT_FV_BUILD)/Vtb_port_release_fv
 PORT_FV_SEEDS := 1 2 3

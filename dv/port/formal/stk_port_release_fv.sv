@@ -9,29 +9,31 @@ module stk_port_release_fv
 #(
     parameter int unsigned SLOTS = 4
 ) (
-    input logic                               clk_i,
-    input logic                               rst_ni,
-    input logic                               ar_valid_i,
-    input logic                               ar_id_i,
-    input logic        [                 2:0] ar_len_i,
-    input stk_tenant_t                        ar_tenant_i,
-    input logic                               split_valid_i,
-    input logic        [stk_clog2(SLOTS)-1:0] split_tracker_i,
-    input logic        [                 7:0] split_addr_i,
-    input logic        [                 2:0] split_size_i,
-    input logic        [                 1:0] split_burst_i,
-    input logic                               map_busy_i,
-    input logic                               rsp_valid_i,
-    input logic        [stk_clog2(SLOTS)-1:0] rsp_slot_i,
-    input stk_resp_e                          rsp_resp_i,
-    input logic                               decerr_valid_i,
-    input logic        [stk_clog2(SLOTS)-1:0] decerr_slot_i,
-    input logic                               r_ready_i
+    input logic                                                     clk_i,
+    input logic                                                     rst_ni,
+    input logic                                                     ar_valid_i,
+    input logic                                                     ar_id_i,
+    input logic        [                 2:0]                       ar_len_i,
+    input stk_tenant_t                                              ar_tenant_i,
+    input logic                                                     split_valid_i,
+    input logic        [stk_clog2(SLOTS)-1:0]                       split_tracker_i,
+    input logic        [                 7:0]                       split_addr_i,
+    input logic        [                 2:0]                       split_size_i,
+    input logic        [                 1:0]                       split_burst_i,
+    input logic                                                     map_busy_i,
+    input logic        [                 1:0]                       admit_valid_i,
+    input logic        [                 1:0][stk_clog2(SLOTS)-1:0] admit_slot_i,
+    input logic                                                     rsp_valid_i,
+    input logic        [stk_clog2(SLOTS)-1:0]                       rsp_slot_i,
+    input stk_resp_e                                                rsp_resp_i,
+    input logic                                                     decerr_valid_i,
+    input logic        [stk_clog2(SLOTS)-1:0]                       decerr_slot_i,
+    input logic                                                     r_ready_i
 );
 
   localparam stk_cfg_t CFG = '{
       num_ports        : 1,
-      num_channels     : 1,
+      num_channels     : 2,
       num_bank_groups  : 4,
       banks_per_group  : 4,
       row_bits         : 15,
@@ -55,7 +57,8 @@ module stk_port_release_fv
   localparam int unsigned TRK_IW = stk_clog2(TRK_N);
   localparam int unsigned SLOT_IW = stk_clog2(SLOTS);
   localparam int unsigned IDS = 2;
-  localparam int unsigned MAX_LINES = 4;
+  localparam int unsigned CH_N = CFG.num_channels;
+  localparam int unsigned MAX_LINES = 8;
   localparam int unsigned MAX_BEATS = 8;
   localparam int unsigned COUNT_W = 4;
   localparam int unsigned LINES_W = 4;
@@ -88,6 +91,7 @@ module stk_port_release_fv
 
   logic      [   SLOTS-1:0] held_q;
   logic      [   SLOTS-1:0] landed_q;
+  logic      [   SLOTS-1:0] admitted_q;
   logic      [   SLOTS-1:0] outside_q;
   stk_resp_e                resp_q       [SLOTS];
   logic      [  TRK_IW-1:0] owner_q      [SLOTS];
@@ -154,6 +158,11 @@ module stk_port_release_fv
   stk_lat_sample_t                 unused_lat_sample;
   logic                            idle;
   logic            [    TAG_W-1:0] rsp_tag;
+  logic            [  SLOT_IW-1:0] admit_slot        [    CH_N];
+
+  for (genvar c = 0; c < CH_N; c++) begin : g_admit
+    assign admit_slot[c] = admit_slot_i[c];
+  end
 
   assign ar_fire = ar_valid_i && alloc_avail && !alloc_conflict;
 
@@ -233,6 +242,8 @@ module stk_port_release_fv
       .link_first_i    (line.first),
       .link_last_i     (line.last),
       .link_beats_i    (LINE_BEATS_W'(line.beats)),
+      .admit_i         (admit_valid_i),
+      .admit_slot_i    (admit_slot),
       .arrive_a_i      (rsp_valid_i),
       .arrive_a_slot_i (rsp_slot_i),
       .arrive_b_i      (decerr_valid_i),
@@ -265,6 +276,7 @@ module stk_port_release_fv
   beat_t               issue_beat;
   beat_t               r_expect;
   logic  [COUNT_W-1:0] left_after  [SLOTS];
+  logic  [  SLOTS-1:0] owner_mask  [TRK_N];
 
   assign issue              = rd_en;
   assign issue_slot         = rd_slot;
@@ -287,6 +299,11 @@ module stk_port_release_fv
     for (int unsigned s = 0; s < SLOTS; s++) begin
       left_after[s] = left_q[s] - COUNT_W'(issue && (32'(issue_slot) == s));
     end
+    for (int unsigned t = 0; t < TRK_N; t++) begin
+      for (int unsigned s = 0; s < SLOTS; s++) begin
+        owner_mask[t][s] = (32'(owner_q[s]) == t);
+      end
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -297,6 +314,7 @@ module stk_port_release_fv
       split_done_q   <= '0;
       held_q         <= '0;
       landed_q       <= '0;
+      admitted_q     <= '0;
       outside_q      <= '0;
       last_line_q    <= '0;
       tag_count_q    <= '0;
@@ -369,9 +387,15 @@ module stk_port_release_fv
         landed_q[rsp_slot_i] <= 1'b1;
         resp_q[rsp_slot_i]   <= rsp_resp_i;
       end
+      for (int unsigned c = 0; c < CH_N; c++) begin
+        if (admit_valid_i[c]) begin
+          admitted_q[admit_slot_i[c]] <= 1'b1;
+        end
+      end
       if (decerr_valid_i) begin
-        landed_q[decerr_slot_i]  <= 1'b1;
-        outside_q[decerr_slot_i] <= 1'b1;
+        landed_q[decerr_slot_i]   <= 1'b1;
+        outside_q[decerr_slot_i]  <= 1'b1;
+        admitted_q[decerr_slot_i] <= 1'b1;
       end
       if (slot_free) begin
         held_q[slot_free_index] <= 1'b0;
@@ -379,6 +403,7 @@ module stk_port_release_fv
       if (link) begin
         held_q[slot_index]      <= 1'b1;
         landed_q[slot_index]    <= 1'b0;
+        admitted_q[slot_index]  <= 1'b0;
         outside_q[slot_index]   <= 1'b0;
         resp_q[slot_index]      <= RESP_OKAY;
         owner_q[slot_index]     <= link_trk;
@@ -416,11 +441,12 @@ module stk_port_release_fv
   // Environment
   // ==========================================================================
   // A burst enters the splitter once, as the oldest waiting burst of its ID,
-  // with a legal shape of one to four lines and at most eight beats. A line
-  // comes back once, in any order and after any delay, from the channel with
-  // OKAY or SLVERR or from the map as DECERR, never both in one cycle.
+  // with a legal shape of one to eight lines and at most eight beats. Each
+  // line is either granted once by one of two channels or found outside the
+  // window by the map (DECERR). A granted line comes back once from its
+  // channel, with OKAY or SLVERR, in any order and after any delay.
 
-  logic [        6:0] env_legal;
+  logic [        8:0] env_legal;
   logic [BEATS_W-1:0] split_lines;
   logic               split_shape_ok;
   logic [        5:0] size_mask;
@@ -441,11 +467,20 @@ module stk_port_release_fv
     env_legal[0] = !split_valid_i || (live_q[split_tracker_i] && !started_q[split_tracker_i] &&
         (serial_q[split_tracker_i] == split_count_q[id_q[split_tracker_i]]));
     env_legal[1] = !split_valid_i || split_shape_ok;
-    env_legal[2] = !rsp_valid_i || (held_q[rsp_slot_i] && !landed_q[rsp_slot_i]);
+    env_legal[2] = !rsp_valid_i ||
+        (held_q[rsp_slot_i] && admitted_q[rsp_slot_i] && !landed_q[rsp_slot_i]);
     env_legal[3] = !rsp_valid_i || (rsp_resp_i == RESP_OKAY) || (rsp_resp_i == RESP_SLVERR);
-    env_legal[4] = !decerr_valid_i || (held_q[decerr_slot_i] && !landed_q[decerr_slot_i]);
+    env_legal[4] = !decerr_valid_i || (held_q[decerr_slot_i] && !admitted_q[decerr_slot_i]);
     env_legal[5] = !(rsp_valid_i && decerr_valid_i && (rsp_slot_i == decerr_slot_i));
     env_legal[6] = (32'(SLOTS) == (1 << SLOT_IW));
+    env_legal[7] = !(admit_valid_i[0] && admit_valid_i[1] && (admit_slot_i[0] == admit_slot_i[1]));
+    env_legal[8] = 1'b1;
+    for (int unsigned c = 0; c < CH_N; c++) begin
+      if (admit_valid_i[c] && (!held_q[admit_slot_i[c]] || admitted_q[admit_slot_i[c]] ||
+                               (decerr_valid_i && (decerr_slot_i == admit_slot_i[c])))) begin
+        env_legal[8] = 1'b0;
+      end
+    end
   end
 
   // The proof assumes the environment, and simulation checks the testbench
@@ -497,6 +532,10 @@ module stk_port_release_fv
   a_id_order :
   assert property (@(posedge clk_i) !rst_ni || !issue || open_q ||
       (live_q[issue_trk] && (serial_q[issue_trk] == r_count_q[id_q[issue_trk]])));
+  a_start_admitted :
+  assert property (@(posedge clk_i) !rst_ni || !issue || open_q ||
+      (((held_q & ~admitted_q & owner_mask[issue_trk]) == '0) &&
+       (split_done_q[issue_trk] || ((held_q == '1) && (owner_mask[issue_trk] == '1)))));
   a_txn_beats :
   assert property (@(posedge clk_i) !rst_ni || !issue ||
       ((32'(issue_count) <= 32'(len_q[issue_trk]) + 1) &&
@@ -565,20 +604,21 @@ module stk_port_release_fv
   // starts only from states that a run can reach. None of them is assumed.
 
   localparam int unsigned R_PTR_W = 2;
+  localparam int unsigned HELD_BEATS_W = $clog2((SLOTS + 1) * MAX_BEATS + 1);
 
-  logic [ SERIAL_W-1:0] pos           [TRK_N];
-  logic [ SERIAL_W-1:0] waiting       [  IDS];
-  logic [ SERIAL_W-1:0] split_ahead   [  IDS];
-  logic [ SERIAL_W-1:0] live_count    [  IDS];
-  logic [    TRK_N-1:0] splitting;
-  logic [   TRK_IW-1:0] split_trk;
-  logic [  LINES_W-1:0] held_lines    [TRK_N];
-  logic [          5:0] held_beats    [TRK_N];
-  logic [    SLOT_IW:0] held_count;
-  logic [    SEQ_W-1:0] act_seq;
-  logic [SHADOW_IW-1:0] shadow_newest;
-  logic [  SHADOW_IW:0] shadow_lasts;
-  logic                 ram_word_ok   [SLOTS];
+  logic [    SERIAL_W-1:0] pos           [TRK_N];
+  logic [    SERIAL_W-1:0] waiting       [  IDS];
+  logic [    SERIAL_W-1:0] split_ahead   [  IDS];
+  logic [    SERIAL_W-1:0] live_count    [  IDS];
+  logic [       TRK_N-1:0] splitting;
+  logic [      TRK_IW-1:0] split_trk;
+  logic [     LINES_W-1:0] held_lines    [TRK_N];
+  logic [HELD_BEATS_W-1:0] held_beats    [TRK_N];
+  logic [       SLOT_IW:0] held_count;
+  logic [       SEQ_W-1:0] act_seq;
+  logic [   SHADOW_IW-1:0] shadow_newest;
+  logic [     SHADOW_IW:0] shadow_lasts;
+  logic                    ram_word_ok   [SLOTS];
 
   assign split_trk     = u_split.tracker_q[TRK_IW-1:0];
   assign splitting     = live_q & started_q & ~split_done_q;
@@ -597,11 +637,11 @@ module stk_port_release_fv
     for (int unsigned t = 0; t < TRK_N; t++) begin
       pos[t]        = serial_q[t] - r_count_q[id_q[t]];
       held_lines[t] = '0;
-      held_beats[t] = (open_q && (32'(open_trk_q) == t)) ? 6'(open_count_q) : '0;
+      held_beats[t] = (open_q && (32'(open_trk_q) == t)) ? HELD_BEATS_W'(open_count_q) : '0;
       for (int unsigned s = 0; s < SLOTS; s++) begin
         held_lines[t] = held_lines[t] + LINES_W'(held_q[s] && (32'(owner_q[s]) == t));
         if (held_q[s] && (32'(owner_q[s]) == t)) begin
-          held_beats[t] = held_beats[t] + 6'(left_q[s]);
+          held_beats[t] = held_beats[t] + HELD_BEATS_W'(left_q[s]);
         end
       end
     end
@@ -620,6 +660,38 @@ module stk_port_release_fv
       ram_word_ok[s] = (u_rbuf.u_ram.g_flop.mem[s][TAG_W-1:0] == tag_q[s]) &&
           (u_rbuf.u_ram.g_flop.mem[s][DATA_W+1:DATA_W] == resp_q[s]);
     end
+  end
+
+  // ---- Lines not yet admitted --------------------------------------------------
+  // Grants and refusals reach the count one cycle late, through a register.
+
+  localparam int unsigned EVENT_N = CH_N + 1;
+
+  logic [3:0] admit_pending[TRK_N];
+
+  always_comb begin
+    for (int unsigned t = 0; t < TRK_N; t++) begin
+      admit_pending[t] = '0;
+      for (int unsigned s = 0; s < SLOTS; s++) begin
+        admit_pending[t] = admit_pending[t] + 4'(held_q[s] && !admitted_q[s] && owner_mask[t][s]);
+      end
+      for (int unsigned e = 0; e < EVENT_N; e++) begin
+        admit_pending[t] = admit_pending[t] +
+            4'(dut.u_admit.event_valid_q[e] && owner_mask[t][dut.u_admit.event_slot_q[e]]);
+      end
+    end
+  end
+
+  for (genvar e = 0; e < EVENT_N; e++) begin : g_inv_event
+    h_admit_event :
+    assert property (@(posedge clk_i) !rst_ni || !dut.u_admit.event_valid_q[e] ||
+        (held_q[dut.u_admit.event_slot_q[e]] && admitted_q[dut.u_admit.event_slot_q[e]]));
+  end
+
+  for (genvar t = 0; t < TRK_N; t++) begin : g_inv_admit
+    h_admit_pending :
+    assert property (@(posedge clk_i) !rst_ni ||
+        (32'(dut.u_admit.pending_q[t]) == 32'(admit_pending[t])));
   end
 
   // ---- Per ID -------------------------------------------------------------------
@@ -727,7 +799,7 @@ module stk_port_release_fv
          (32'(seq_q[s]) < 32'(lines_q[owner_q[s]])) && (dut.slot_owner_q[s] == owner_q[s]) &&
          (dut.slot_first_q[s] == (seq_q[s] == '0)) && (beats_q[s] != '0) &&
          (left_q[s] <= beats_q[s]) && (landed_q[s] || (left_q[s] == beats_q[s])) &&
-         (!outside_q[s] || landed_q[s]) &&
+         (!outside_q[s] || landed_q[s]) && (!landed_q[s] || admitted_q[s]) &&
          (last_line_q[s] == (split_done_q[owner_q[s]] &&
                              (32'(seq_q[s]) + 1 == 32'(lines_q[owner_q[s]]))))));
     h_slot_next :
@@ -791,6 +863,17 @@ module stk_port_release_fv
        ((pos[dut.nxt_trk_q] == '0) ||
         (dut.act_valid_q && (id_q[dut.act_trk_q] == id_q[dut.nxt_trk_q]) &&
          (pos[dut.nxt_trk_q] == SERIAL_W'(1))))));
+
+  // A transaction picked or loaded has every line admitted and is fully
+  // split or holds every slot
+  h_nxt_admitted :
+  assert property (@(posedge clk_i) !rst_ni || !dut.nxt_valid_q ||
+      (((held_q & ~admitted_q & owner_mask[dut.nxt_trk_q]) == '0) &&
+       (split_done_q[dut.nxt_trk_q] || ((held_q == '1) && (owner_mask[dut.nxt_trk_q] == '1)))));
+  h_act_admitted :
+  assert property (@(posedge clk_i) !rst_ni || !dut.act_valid_q || open_q ||
+      (((held_q & ~admitted_q & owner_mask[dut.act_trk_q]) == '0) &&
+       (split_done_q[dut.act_trk_q] || ((held_q == '1) && (owner_mask[dut.act_trk_q] == '1)))));
 
   // ---- R path ---------------------------------------------------------------------
 

@@ -12,24 +12,26 @@ module tb_port_release_fv;
   localparam int unsigned MIN_TXNS = 1000;
   localparam int unsigned DRAIN_CYCLES = 2000;
 
-  logic                    clk;
-  logic                    rst_n;
-  logic                    ar_valid;
-  logic                    ar_id;
-  logic        [      2:0] ar_len;
-  stk_tenant_t             ar_tenant;
-  logic                    split_valid;
-  logic        [IDX_W-1:0] split_tracker;
-  logic        [      7:0] split_addr;
-  logic        [      2:0] split_size;
-  logic        [      1:0] split_burst;
-  logic                    map_busy;
-  logic                    rsp_valid;
-  logic        [IDX_W-1:0] rsp_slot;
-  stk_resp_e               rsp_resp;
-  logic                    decerr_valid;
-  logic        [IDX_W-1:0] decerr_slot;
-  logic                    r_ready;
+  logic                               clk;
+  logic                               rst_n;
+  logic                               ar_valid;
+  logic                               ar_id;
+  logic        [      2:0]            ar_len;
+  stk_tenant_t                        ar_tenant;
+  logic                               split_valid;
+  logic        [IDX_W-1:0]            split_tracker;
+  logic        [      7:0]            split_addr;
+  logic        [      2:0]            split_size;
+  logic        [      1:0]            split_burst;
+  logic                               map_busy;
+  logic        [      1:0]            admit_valid;
+  logic        [      1:0][IDX_W-1:0] admit_slot;
+  logic                               rsp_valid;
+  logic        [IDX_W-1:0]            rsp_slot;
+  stk_resp_e                          rsp_resp;
+  logic                               decerr_valid;
+  logic        [IDX_W-1:0]            decerr_slot;
+  logic                               r_ready;
 
   stk_port_release_fv #(
       .SLOTS(SLOTS)
@@ -46,6 +48,8 @@ module tb_port_release_fv;
       .split_size_i   (split_size),
       .split_burst_i  (split_burst),
       .map_busy_i     (map_busy),
+      .admit_valid_i  (admit_valid),
+      .admit_slot_i   (admit_slot),
       .rsp_valid_i    (rsp_valid),
       .rsp_slot_i     (rsp_slot),
       .rsp_resp_i     (rsp_resp),
@@ -60,14 +64,14 @@ module tb_port_release_fv;
   end
 
   // ---- Burst shapes ----------------------------------------------------------------
-  // The same rule as the harness environment: a legal shape of one to four
+  // The same rule as the harness environment: a legal shape of one to eight
   // lines. A shape that breaks it fails a_env_legal.
 
   function automatic logic shape_ok(input logic [2:0] len, input logic [7:0] addr,
                                     input logic [2:0] size, input logic [1:0] burst);
     logic [stk_port_pkg::BEATS_W-1:0] lines;
     lines = stk_port_pkg::burst_lines(addr[5:0], 8'(len), size, burst, 1'b0);
-    if ((size > 3'd6) || (burst == 2'b11) || (lines == '0) || (lines > 4)) begin
+    if ((size > 3'd6) || (burst == 2'b11) || (lines == '0) || (lines > 8)) begin
       return 1'b0;
     end
     if (burst == AXI_BURST_WRAP) begin
@@ -83,6 +87,7 @@ module tb_port_release_fv;
   int unsigned cycles;
   int unsigned ar_rate;
   int unsigned return_rate;
+  int unsigned admit_rate;
   int unsigned ready_rate;
   logic        draining;
 
@@ -134,15 +139,49 @@ module tb_port_release_fv;
       end
     end
 
-    // Lines come back in random order
-    rsp_valid    = 1'b0;
-    rsp_slot     = '0;
-    rsp_resp     = (($urandom % 8) == 0) ? RESP_SLVERR : RESP_OKAY;
+    // Lines are refused by the map, granted by one of two channels, and come
+    // back from their channel in random order
     decerr_valid = 1'b0;
     decerr_slot  = '0;
     count        = 0;
     for (int s = 0; s < int'(SLOTS); s++) begin
-      if (fv.held_q[s] && !fv.landed_q[s]) begin
+      if (fv.held_q[s] && !fv.admitted_q[s]) begin
+        count++;
+        if (($urandom % count) == 0) begin
+          pick = s;
+        end
+      end
+    end
+    if ((count != 0) && (($urandom % 100) < return_rate) && (($urandom % 10) == 0)) begin
+      decerr_valid = 1'b1;
+      decerr_slot  = IDX_W'(pick);
+    end
+
+    admit_valid = '0;
+    admit_slot  = '0;
+    for (int c = 0; c < 2; c++) begin
+      count = 0;
+      for (int s = 0; s < int'(SLOTS); s++) begin
+        if (fv.held_q[s] && !fv.admitted_q[s] && !(decerr_valid && (32'(decerr_slot) == s)) &&
+            !((c == 1) && admit_valid[0] && (32'(admit_slot[0]) == s))) begin
+          count++;
+          if (($urandom % count) == 0) begin
+            pick = s;
+          end
+        end
+      end
+      if ((count != 0) && (($urandom % 100) < admit_rate)) begin
+        admit_valid[c] = 1'b1;
+        admit_slot[c]  = IDX_W'(pick);
+      end
+    end
+
+    rsp_valid = 1'b0;
+    rsp_slot  = '0;
+    rsp_resp  = (($urandom % 8) == 0) ? RESP_SLVERR : RESP_OKAY;
+    count     = 0;
+    for (int s = 0; s < int'(SLOTS); s++) begin
+      if (fv.held_q[s] && fv.admitted_q[s] && !fv.landed_q[s]) begin
         count++;
         if (($urandom % count) == 0) begin
           pick = s;
@@ -150,13 +189,8 @@ module tb_port_release_fv;
       end
     end
     if ((count != 0) && (($urandom % 100) < return_rate)) begin
-      if (($urandom % 10) == 0) begin
-        decerr_valid = 1'b1;
-        decerr_slot  = IDX_W'(pick);
-      end else begin
-        rsp_valid = 1'b1;
-        rsp_slot  = IDX_W'(pick);
-      end
+      rsp_valid = 1'b1;
+      rsp_slot  = IDX_W'(pick);
     end
   endtask
 
@@ -205,6 +239,7 @@ module tb_port_release_fv;
     draining    = 1'b0;
     ar_rate     = 50;
     return_rate = 40;
+    admit_rate  = 50;
     ready_rate  = 70;
     rst_n       = 1'b0;
     drive();
@@ -216,6 +251,7 @@ module tb_port_release_fv;
       if ((c % 1000) == 0) begin
         ar_rate     = 20 + ($urandom % 80);
         return_rate = 10 + ($urandom % 90);
+        admit_rate  = 5 + ($urandom % 96);
         ready_rate  = 10 + ($urandom % 91);
       end
       drive();
@@ -225,6 +261,7 @@ module tb_port_release_fv;
     // Every split line must reach R once the environment returns them all
     draining    = 1'b1;
     return_rate = 100;
+    admit_rate = 100;
     ready_rate  = 100;
     for (int unsigned c = 0; c < DRAIN_CYCLES && !fv.idle; c++) begin
       drive();
