@@ -928,13 +928,16 @@ lost insert), and ``c_record_scrub_insert`` only by ``poison_record_scrub``
 9 Formal proofs
 ===============
 
-``make formal`` runs ``formal-sched``, which runs the tasks ``prove``,
-``cover``, ``live_k`` and ``live_cover`` of dv/sched/stk_sched.sby one after
-the other and fails on any result other than a pass. The bounded wait is
-proved there without a depth bound, by k-induction (section 9.3). The task
-``live`` runs the same properties by abc pdr as a second engine. It runs only
-by ``make formal-sched-live``, because it has not ended within 45 minutes. Every property of the bounded-wait harness is also a concurrent
-assertion that Verilator checks in ``make test-sched`` (section 9.5).
+``make formal`` runs ``formal-sched`` and ``formal-port``. ``formal-sched``
+runs the tasks ``prove``, ``cover``, ``live_k`` and ``live_cover`` of
+dv/sched/stk_sched.sby one after the other and fails on any result other than
+a pass. The bounded wait is proved there without a depth bound, by
+k-induction (section 9.3). The task ``live`` runs the same properties by abc
+pdr as a second engine. It runs only by ``make formal-sched-live``, because it
+has not ended within 45 minutes. Every property of the bounded-wait harness is
+also a concurrent assertion that Verilator checks in ``make test-sched``
+(section 9.5). ``formal-port`` proves the read release of the AXI port
+(section 9.7).
 
 The tasks are listed below. The times are from one run of ``make formal``,
 as processor time with the elapsed time in parentheses. Other jobs held the
@@ -1310,3 +1313,148 @@ scheduler datasheet, section 8.4). Random runs of a copy of
 in all, showed reservations of up to 15 cycles and waits of up to 22 of the
 33 cycles of W, before the change. After it, 22 million cycles of such runs
 showed reservations of up to 13 cycles (section 9.3).
+
+9.7 Read release of the AXI port
+--------------------------------
+
+dv/port/formal/stk_port_release_fv.sv places ``stk_port_split``,
+``stk_port_rbuf`` and ``stk_port_release`` (with its ``stk_port_tracker``,
+``stk_port_id_order`` and ``stk_port_admit``) under a harness at a small
+``stk_cfg_t``. They are connected as in ``stk_port_axi``: a line takes its
+slot at split, and the map stage can be taken by a write line in any cycle.
+The AR queue, the address map, the tenant queues, admission and the channels
+are replaced by free inputs under the environment rules below, so the proof
+holds for any order and delay of grants and returns that the rules allow.
+The glue of ``stk_port_axi`` itself is not part of the proof.
+
+The harness keeps its own record of every transaction, line and issued beat.
+Each ID numbers its transactions at AR. Each line records its transaction, its
+place in the burst, its beats, and a 4-bit tag that the channel returns as the
+low bits of the line data. Each beat taken from the response buffer is queued
+in the harness until its R handshake. The configuration and environment are
+listed below.
+
+========================== ==================================================================
+Item                       Setting
+========================== ==================================================================
+Sizes                      4 response slots and 4 read trackers (``rd_outstanding`` 4),
+                           2 channels, IDs 0 and 1, R output queue of 4
+Bursts                     Any tenant, ARLEN 0 to 7. A burst enters the splitter as the
+                           oldest waiting burst of its ID, in any order between IDs, with
+                           INCR, WRAP or FIXED, AxSIZE 0 to 6, start offsets below 256 and
+                           1 to 8 line requests, so a burst can have more lines than slots
+Grants and refusals        Every held line is granted once by one of the two channels (two
+                           grants per cycle at most, to different lines) or found outside
+                           the window once, in any cycle after its split
+Returns                    A granted line comes back once from its channel, OKAY or SLVERR,
+                           in any later cycle and in any order
+R                          RREADY free in every cycle
+Reset                      Held in the first cycle, free afterwards
+========================== ==================================================================
+
+The environment rules are assumptions in the proof and an assertion
+(``a_env_legal``) in simulation. The properties are listed below.
+
+========================== ==================================================================
+Property                   Statement
+========================== ==================================================================
+``a_id_order``             The first beat of a transaction belongs to the oldest transaction
+                           of its ID that has not started
+``a_contiguous``           Once a transaction has started, every beat belongs to it until its
+                           last beat
+``a_first_line``,          Lines are sent in split order, each line whole, starting with the
+``a_line_whole``,          first
+``a_line_next``
+``a_start_admitted``       A transaction starts only when every line it holds is granted or
+                           refused, and it is fully split or holds every slot
+``a_issue_landed``         A beat is read only from a slot whose line has landed
+``a_txn_beats``            A transaction sends exactly ARLEN + 1 beats, and the last ends
+                           its last line
+``a_r_id``,                Every R beat matches the oldest beat issued and not yet taken:
+``a_r_last``,              ID, RLAST, RRESP (DECERR for a refused line) and the line tag
+``a_r_resp``,              (zero for a refused line)
+``a_r_data``
+``a_link_free``            A line takes a slot that no other line holds
+``a_free_sent``            A slot is freed only after every beat of its line is read
+``a_slot_used``,           The response buffer's used, arrived and DECERR bits equal the
+``a_slot_landed``          harness's record of held lines
+``a_ar_free``,             A tracker is reused only after its transaction ended, lines belong
+``a_link_owner``,          to a transaction being split, and the beats split add up to
+``a_link_beats``           ARLEN + 1
+``a_idle``                 ``idle_o`` is high only with no transaction, line or beat left
+========================== ==================================================================
+
+Together these show that every line split is sent on R exactly once, in its
+place, before its slot is reused. The harness also states 38 named strengthening
+invariants (``h_*``), which tie the trackers, ID lists, split state, line
+lists, slot owners, admission counts, active and next transaction and the R
+queue to the harness's record. None of them is assumed.
+
+The ``prove`` task of dv/port/formal/stk_port_release.sby is a k-induction by
+smtbmc with bitwuzla at k = 3, which gives an unbounded proof. ``cover`` runs smtbmc with
+yices to depth 16 and fails on an unreached point. The results are listed
+below. The elapsed times are from ``make formal-port`` on this revision. With
+a load average of about 40 from other jobs, ``prove`` took 6.2 minutes
+elapsed and the whole target 14.4 minutes elapsed and 2.4 minutes of
+processor time. A separate run of ``prove`` on the same revision took 72 s
+elapsed.
+
+==================== =============== ===================================== ============
+Task                 Engine          Result                                Time
+==================== =============== ===================================== ============
+``prove``            smtbmc          Proved, k = 3, unbounded              72 s to
+                     bitwuzla                                              6.2 min
+``cover``            smtbmc yices    Every cover point reached, depth 16   11 to 32 s
+==================== =============== ===================================== ============
+
+The cover points are listed below with the step in which ``cover`` reaches
+them.
+
+==================== ================================================================ =====
+Cover point          Shows                                                            Step
+==================== ================================================================ =====
+``c_two_ids``        Transactions of both IDs outstanding and split                   5
+``c_out_of_order``   A line lands while an earlier line of its transaction has not    7
+``c_slots_full``     Every slot held                                                  8
+``c_partial_start``  A transaction starts part way through its split, holding every   10
+                     slot
+``c_id_pass``        A transaction ends while a transaction of the other ID accepted  10
+                     before it is outstanding
+``c_r_full``         The R output queue full with RREADY low                          14
+==================== ================================================================ =====
+
+The proof does not show that every line is eventually sent, because it
+checks safety only. ``test-port-fv`` drains the port at the end of each run
+and fails unless it is idle. The RTL's own concurrent assertions in the
+``|->`` form are not read by the Yosys front end, so they are checked only in
+simulation. The data check covers the 4 tag bits of each line, and the
+rest of the word is checked by ``test-port``. At 8 slots and trackers the
+induction step had not ended after 25 minutes, so no 8-slot task is part of
+``make formal``. An earlier run of abc pdr on the harness without the
+invariants had not ended after 8 minutes.
+
+``test-port-fv`` runs every property and invariant of the harness as a
+concurrent assertion in Verilator. dv/port/formal/tb_port_release_fv.sv drives
+the harness with random stimulus that follows the environment rules, with the
+AR, grant, return and RREADY rates changed every 1,000 cycles, for 20,000
+cycles on seeds 1, 2 and 3, and then grants and returns every line. A run
+fails on any assertion, if the port is not idle after the drain, with fewer
+than 1,000 transactions, or if a line landing ahead of an earlier line, a full
+slot set, a start part way through a split or one ID passing the other does
+not occur. It is a prerequisite of ``test-port`` and ``formal-port``. The counts
+at this revision are listed below.
+
+==== ============ ======= ============== ================= =========== =========
+Seed Transactions R beats Early landings Cycles slots full Part starts ID passes
+==== ============ ======= ============== ================= =========== =========
+1    1,623        7,257   715            12,541            467         1,389
+2    1,402        6,238   493            13,951            371         1,218
+3    1,559        7,038   601            12,865            442         1,325
+==== ============ ======= ============== ================= =========== =========
+
+Two faults were planted in copies of ``stk_port_release``, never in the
+design. With the ID order dropped from the pick, the simulation failed on
+seed 1 at about cycle 100 and the induction failed, both at ``h_nxt``. With the admission condition dropped from the pick, the
+simulation failed at about cycle 17 on the RTL's ``a_pick_admitted``, and with that
+assertion also removed, on ``h_nxt_admitted``. The induction failed at
+``h_nxt_admitted``.

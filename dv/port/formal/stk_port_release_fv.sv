@@ -864,8 +864,7 @@ module stk_port_release_fv
         (dut.act_valid_q && (id_q[dut.act_trk_q] == id_q[dut.nxt_trk_q]) &&
          (pos[dut.nxt_trk_q] == SERIAL_W'(1))))));
 
-  // A transaction picked or loaded has every line admitted and is fully
-  // split or holds every slot
+  // Picked and loaded transactions admitted
   h_nxt_admitted :
   assert property (@(posedge clk_i) !rst_ni || !dut.nxt_valid_q ||
       (((held_q & ~admitted_q & owner_mask[dut.nxt_trk_q]) == '0) &&
