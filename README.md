@@ -80,7 +80,7 @@ Icarus Verilog.
 | `make test` | Every unit test and the top-level tests on fixed seeds |
 | `make test-long` | More seeds and the 200,000-cycle share runs |
 | `make test-top-pending` | Top-level runs that wait on a listed issue, with the tenant counter check |
-| `make formal` | SymbiYosys proofs: scheduler order and the scheduler's bounded wait at two entries, both without a depth bound (the same bounded wait by abc pdr runs alone by `make formal-sched-live`) |
+| `make formal` | SymbiYosys proofs without a depth bound: scheduler order, the scheduler's bounded wait at two entries, the AXI port's read release (per-ID order, one line per slot, start rule), the channel response buffer and crossbar, and stk_rmw's old-data slots and poison (the bounded wait by abc pdr runs alone by `make formal-sched-live`) |
 | `make mutants` | The deliberate one-line faults of dv/mutants/mutants.tsv, each against its test, and the equivalence proofs of `make mutants-equiv` |
 | `make coverage` | Line, branch and cover-point coverage of both top-level testbenches |
 | `make model` | Murphi models of the ordering protocol, outside CI |
