@@ -1391,20 +1391,20 @@ lists, slot owners, admission counts, active and next transaction and the R
 queue to the harness's record. None of them is assumed.
 
 The ``prove`` task of dv/port/formal/stk_port_release.sby is a k-induction by
-smtbmc with bitwuzla at k = 3, which gives an unbounded proof. ``cover`` runs smtbmc with
-yices to depth 16 and fails on an unreached point. The results are listed
-below. The elapsed times are from ``make formal-port`` on this revision. With
-a load average of about 40 from other jobs, ``prove`` took 6.2 minutes
-elapsed and the whole target 14.4 minutes elapsed and 2.4 minutes of
-processor time. A separate run of ``prove`` on the same revision took 72 s
-elapsed.
+smtbmc with bitwuzla at k = 3, which gives an unbounded proof. ``cover`` runs
+smtbmc with yices to depth 16 and fails on an unreached point. The results are listed
+below, from two runs of ``make formal-port`` while other jobs held the machine
+at a load average of 30 to 45. In the last run ``prove`` took 69 s and
+``cover`` 13 s elapsed. The whole target took 14.5 minutes elapsed, 12 of
+them in the Verilator build of ``test-port-fv``, and 4.2 minutes of processor
+time. In the earlier run ``prove`` took 6.2 minutes elapsed.
 
 ==================== =============== ===================================== ============
 Task                 Engine          Result                                Time
 ==================== =============== ===================================== ============
-``prove``            smtbmc          Proved, k = 3, unbounded              72 s to
+``prove``            smtbmc          Proved, k = 3, unbounded              69 s to
                      bitwuzla                                              6.2 min
-``cover``            smtbmc yices    Every cover point reached, depth 16   11 to 32 s
+``cover``            smtbmc yices    Every cover point reached, depth 16   13 to 32 s
 ==================== =============== ===================================== ============
 
 The cover points are listed below with the step in which ``cover`` reaches
