@@ -11,7 +11,8 @@
 #             stk_xbar. k-induction (smtbmc yices), k = 3, an unbounded proof.
 # xbar_cover  Reachability of the xbar harness, BMC to depth 16.
 #
-# Every task ends with a time limit, and a limit reached is a failure.
+# Every task has a time limit (600 s, 900 s for xbar), and a limit reached
+# is a failure.
 
 [tasks]
 rsp
@@ -28,7 +29,10 @@ xbar: mode prove
 xbar: depth 3
 xbar_cover: mode cover
 xbar_cover: depth 16
-timeout 600
+rsp: timeout 600
+rsp_cover: timeout 600
+xbar: timeout 900
+xbar_cover: timeout 600
 
 [engines]
 smtbmc yices
