@@ -53,6 +53,15 @@ targets, so they run and report without failing CI.
        ``make test-top-nat-long`` 40.03 / 29.85 / 19.97 / 10.15 % with half the
        requests full writes. No top-level test has a single port per tenant
        over several channels.
+   * - RMW proof only for WL 4 to 7 and at the encoder input
+     - ``formal-rmw`` proves the old-data slot and poison properties of
+       ``stk_rmw`` unboundedly for every static WL from 4 to 7. With WL up to
+       31 the induction step did not end within the task's 600-second limit,
+       so WL 8 to 31 is checked only in simulation (``tb_rmw_fv`` at WL 31
+       and a random WL). The proof checks the poison flag at the encoder
+       input. That the codeword then carries the poison pattern is checked
+       only in the same simulation, because a free 512-bit line made each
+       solver step take minutes (verification plan, section 9.9).
    * - Bounded-wait proof only at two entries
      - The bound of 33 cycles at two entries and one old-data slot is
        proved without a depth bound by ``live_k`` of dv/sched/stk_sched.sby

@@ -928,7 +928,8 @@ lost insert), and ``c_record_scrub_insert`` only by ``poison_record_scrub``
 9 Formal proofs
 ===============
 
-``make formal`` runs ``formal-sched`` and ``formal-port``. ``formal-sched``
+``make formal`` runs ``formal-sched``, ``formal-port``, ``formal-chan-rsp`` and
+``formal-rmw``. ``formal-sched``
 runs the tasks ``prove``, ``cover``, ``live_k`` and ``live_cover`` of
 dv/sched/stk_sched.sby one after the other and fails on any result other than
 a pass. The bounded wait is proved there without a depth bound, by
@@ -937,7 +938,9 @@ pdr as a second engine. It runs only by ``make formal-sched-live``, because it
 has not ended within 45 minutes. Every property of the bounded-wait harness is
 also a concurrent assertion that Verilator checks in ``make test-sched``
 (section 9.5). ``formal-port`` proves the read release of the AXI port
-(section 9.7).
+(section 9.7), ``formal-chan-rsp`` the channel response buffer and the
+response crossbar (section 9.8), and ``formal-rmw`` the old-data slots and
+poison of ``stk_rmw`` (section 9.9).
 
 The tasks are listed below. The times are from one run of ``make formal``,
 as processor time with the elapsed time in parentheses. Other jobs held the
@@ -1458,3 +1461,191 @@ seed 1 at about cycle 100 and the induction failed, both at ``h_nxt``. With the 
 simulation failed at about cycle 17 on the RTL's ``a_pick_admitted``, and with that
 assertion also removed, on ``h_nxt_admitted``. The induction failed at
 ``h_nxt_admitted``.
+
+9.8 Response buffer and crossbar
+--------------------------------
+
+``make formal-chan-rsp`` proves the channel response buffer alone and behind
+the response crossbar. dv/chan/formal/stk_chan_rsp_fv.sv drives one
+``stk_chan_rsp`` and keeps the scheduler's credit count, the lines issued and
+not yet pushed, and a push and a delivery sequence number for every port.
+The line type parameter is a small struct of channel, port and sequence
+number in place of slot, RESP and data, which the buffer stores without
+looking at. dv/chan/formal/stk_xbar_fv.sv places two such harnesses behind
+one ``stk_xbar``, whose takes then replace the free takes. The sizes and the
+environment are listed below.
+
+========================== ==================================================================
+Item                       Setting
+========================== ==================================================================
+Buffer (``rsp`` task)      4 lines, 4 ports, takes free in every cycle for any port that
+                           shows a line, so every back-pressure pattern is included
+Crossbar (``xbar`` task)   2 channels of 4 lines each, 4 ports. 4 lines keep up a take per
+                           cycle, because a credit comes back 4 cycles after its read.
+Reads                      Issued only against a credit. The scheduler starts with one
+                           credit per line.
+Pushes                     Once per issued read, to any port, after any delay of one cycle
+                           or more
+Reset                      Held in the first cycle, free afterwards
+========================== ==================================================================
+
+The environment rules are assumptions in the proof and assertions
+(``a_env_legal``, ``a_env_take``) in simulation. The properties are listed
+below. Every one is proved unboundedly.
+
+==================================== ================================================================
+Property                             Statement
+==================================== ================================================================
+``a_credit_range``,                  Credits never exceed the buffer size. Credits, lines owed, lines
+``a_credit_conserved``,              held and lines in the output register add up to the buffer size,
+``a_push_has_line``,                 every push finds a free line, and a credit returns exactly one
+``a_credit_per_line``                cycle after each take.
+``a_line_follows_take``,             A line leaves exactly one cycle after its take, belongs to the
+``a_own_port``, ``a_push_order``     port taken and to this channel, and carries the next sequence
+                                     number of that port, so no line is lost, repeated or misrouted
+                                     and every port keeps push order.
+``a_avail``, ``a_empty``             A port shows a line exactly while one is held for it, and
+                                     ``empty_o`` is set exactly when none is held.
+``a_take_legal``                     With the crossbar, every take names a port with a line.
+``a_port_valid``, ``a_one_source``,  With the crossbar, every taken line reaches its port alone in
+``a_routed_line``, ``a_own_port``,   the next cycle, unchanged, and each port receives the lines of
+``a_port_order``                     each channel in push order.
+``a_bounded_wait``                   With the crossbar, a port with a line at a channel goes at most
+                                     ``num_channels`` times ``num_ports`` cycles (8) without a take.
+==================================== ================================================================
+
+The strengthening invariants walk every port's list from its head: the
+k-th line is in use, holds the port's next sequence number plus k and lies
+in no other list, the tail is the last line, and the counts match
+(``h_line``, ``h_tail``, ``h_distinct``, ``h_used``, ``h_free_count``,
+``h_held_sum``, ``a_port_count``, ``a_port_seq``). For the crossbar they tie
+the route registers to the takes, and bound a waiting line's count plus the
+turns until its channel is first plus ``num_channels`` for every port ahead
+of it in the channel's pointer order by 7 (``h_wait``). None of them is
+assumed.
+
+The results of one run of ``make formal-chan-rsp`` are listed below, as
+elapsed time with processor time in parentheses. The machine ran at a load
+average of about 30 during the run.
+
+============== ================= ============ ============================================ ===============
+Task           Harness           Engine       Result                                       Time
+============== ================= ============ ============================================ ===============
+``rsp``        stk_chan_rsp_fv   smtbmc       Proved, k-induction with k = 3               73 s (25 s)
+                                 yices
+``rsp_cover``  stk_chan_rsp_fv   smtbmc       All five cover points reached, a full        16 s (8 s)
+                                 yices        buffer and one port holding every line in
+                                              step 7, a sequence number wrap in step 12
+``xbar``       stk_xbar_fv       smtbmc       Proved, k-induction with k = 3               6.6 min (2.2 min)
+                                 yices
+``xbar_cover`` stk_xbar_fv       smtbmc       All four cover points reached, a wait of 7   7 s (3 s)
+                                 yices        cycles without a take in step 12
+============== ================= ============ ============================================ ===============
+
+Before the proofs, the target runs dv/chan/formal/tb_chan_rsp_fv.sv, which
+drives both harnesses at the proof sizes with random traffic in phases of
+full and light load, slow takes and one busy port, and a reset under traffic,
+for 40,000 cycles on seeds 1, 2 and 3. Every property is a concurrent
+assertion there, together with the assertions of the two modules. Each run
+delivers about 25,000 lines from the buffer and about 52,000 through the
+crossbar, and a run with fewer than 2,000 fails.
+
+Two planted faults were run on copies of the RTL, outside the target. With
+the head of a queue no longer taken from the push when a take empties the
+queue, BMC fails ``h_line`` and ``h_tail`` in step 5. With the crossbar
+pointer moved on every take instead of only when first, BMC (abc bmc3) of the
+crossbar harness fails ``h_wait`` in step 9. The run stops at the first
+failure, so it does not show whether ``a_bounded_wait`` itself fails at this
+size. At 3 lines per channel the same fault gave no failure within 30 steps,
+because a channel then cannot take a line in every cycle.
+
+9.9 RMW old-data slots and poison
+---------------------------------
+
+``make formal-rmw`` proves ``stk_rmw`` against a harness
+(dv/chan/formal/stk_rmw_fv.sv) that plays the scheduler and the read path.
+It keeps the state of every entry (free, plain write, RMW waiting for its
+read, read, filled, merged, written) and of every old-data slot (free,
+owned by one entry, released by a skipped scrub). The sizes and the
+environment are listed below.
+
+========================== ==================================================================
+Item                       Setting
+========================== ==================================================================
+Size                       4 entries, 2 old-data slots
+WL                         Any static value from 4 to 7, chosen by the proof
+Enqueue                    Any free entry, as a plain write, a partial write or a scrub.
+                           The line follows one cycle later, with every strobe set for a
+                           plain write and free strobes otherwise.
+RMW read                   Once per partial write or scrub, into any free slot
+Old line                   Once per read, after any delay of one cycle or more, with any
+                           decoder class, ``outside`` and missing bit, and free data
+WR                         A plain write from the cycle after its enqueue, an RMW from the
+                           cycle after its ``rmw_done``
+Release                    The harness frees an entry at ``wbuf_free``, a skipped scrub at
+                           its ``rmw_done``, and a slot at ``rmw_free``
+========================== ==================================================================
+
+The environment rules are assumptions in the proof and assertions
+(``a_env_legal``) in simulation. The properties are listed below.
+
+==================================== ================================================================
+Property                             Statement
+==================================== ================================================================
+``a_release_range``,                 A slot is released only while its owner's write is due to
+``a_release_owned``                  release it or its scrub was skipped, so it is never released
+                                     before the owner's old line has been read and never twice.
+``a_release_at_write``,              The slot and the line of a written RMW are released in cycle
+``a_line_release``                   W + WL - 2, and a line only then.
+``a_skip_release``                   The slot of a skipped scrub goes at most 2 cycles without its
+                                     release after its ``rmw_done`` (``h_skip_wait`` shows 1).
+``a_done``, ``a_done_entry``         ``rmw_done`` follows every old line by one cycle, with its
+                                     entry and with ``skip`` exactly for a scrub whose line is not
+                                     ECC_CORRECTED with ``outside`` set, or is bad.
+``a_wr_poison``                      ``wr_poison_o`` is set exactly at the WR of an RMW whose old
+                                     line was uncorrectable, poison or missing.
+``a_merge_due``, ``a_merge_poison``  The merged line reaches the encoder in cycle W + WL - 1, with
+                                     its poison flag set exactly for such an RMW.
+``a_word_due``                       The codeword is driven in cycle W + WL and in no other cycle.
+``a_word_poison``                    The codeword's check bytes differ from those of its data by
+                                     the poison pattern exactly for such an RMW, and are those of
+                                     its data otherwise (simulation only).
+==================================== ================================================================
+
+The proof checks the poison flag at the encoder input and not in the
+codeword, because the check bytes of a free 512-bit line made each step of
+the solver take minutes. ``a_word_poison`` is compiled out of the proof
+(WORD_CHECK 0) and runs in the simulation below. The strengthening
+invariants tie the old-data poison flags and the poison bit of the
+old-data buffer to the owner's old line, the skip mask to the released
+slots, every stage of the issue delay line and the buffer read register to
+the written entry of the right age, and the entry and slot records to each
+other. None of them is assumed.
+
+The results of one run of ``make formal-rmw`` are listed below, as elapsed
+time with processor time in parentheses, at a load average of about 30.
+With WL from 4 to 31 the induction step had not ended when the 600-second
+limit stopped it, so the proof is limited to WL 4 to 7 and WL 8 to 31 is
+checked only in simulation (known issues).
+
+============== ================= ============ ============================================ ===============
+Task           Harness           Engine       Result                                       Time
+============== ================= ============ ============================================ ===============
+``prove``      stk_rmw_fv        smtbmc       Proved for WL 4 to 7, k-induction with       1.9 min (1.2 min)
+                                 yices        k = 4
+``cover``      stk_rmw_fv        smtbmc       All six cover points reached, both slots     10 s (7 s)
+                                 yices        held at a WR in step 5, a skipped slot
+                                              waiting in step 9, a poisoned codeword in
+                                              step 10
+============== ================= ============ ============================================ ===============
+
+Before the proofs, the target runs dv/chan/formal/tb_rmw_fv.sv with the
+codeword check for 40,000 cycles at WL 4 (seed 1), WL 31 (seed 2) and a
+random WL (seed 3, WL 5). The runs write about 14,400, 3,500 and 12,100
+codewords, of which about a quarter are poisoned, and skip 700 to 3,100
+scrubs. A run fails without a poisoned codeword, without a skip or with
+fewer than 1,000 codewords.
+
+The merged data itself is not checked by these harnesses. It is checked
+against the old line and the strobes by the write path test of
+``make test-chan`` (section 8 of the data path datasheet).
