@@ -797,16 +797,40 @@ idle, up to REF_PULLIN_MAX refreshes ahead. At the postponement limit refresh is
 urgent. New activates to the affected banks are blocked from the cycle the
 request turns urgent and new column commands from the cycle after, open rows are
 closed and the refresh issues. The number of owed refreshes
-(T_REFI periods elapsed since init completed, minus refreshes issued) then
-stays at or below REF_POSTPONE_MAX + 1, provided T_REFI (T_REFI / 16 in
-per-bank mode) is longer than the time from urgent to the refresh issued,
-which is at most T_WR2PRE + T_RP + T_RFC_AB (T_RFC_PB per bank) plus the exit
-time of a power state. The reference set meets this by a wide margin. A
-shorter T_REFI is legal but lets the count pass the bound. The channel then
-raises REFRESH_OVERRUN (IRQ bit 7) once and keeps issuing refresh as fast as
-the timing allows. Refresh then stays urgent, so requests to the banks it
-blocks can wait without bound, and a reset with a longer T_REFI is the
-recovery.
+(T_REFI periods elapsed since init completed, minus refreshes issued) stays at
+or below REF_POSTPONE_MAX + 1 while every urgent refresh issues within one
+interval.
+
+One interval must therefore hold the refresh and every wait it can meet. A row
+opened just before the request turned urgent is closed within the close time
+C = T_RAS + T_RD2PRE + T_WR2PRE + T_RP, and the command pipeline from the
+urgent request to the PHY takes up to 16 DRAM clocks per refresh. The timing
+set must meet the refresh rule below in the programmed REFRESH.MODE, in DRAM
+clocks.
+
+================ ===================================================
+Mode             Refresh rule
+================ ===================================================
+All-bank (0)     T_REFI >= C + T_RFC_AB + 16
+Per-bank (1)     T_REFI >= 16 x (C + T_RREFD + 16) + T_RFC_PB
+================ ===================================================
+
+In per-bank mode one interval holds 16 REFPBs. Each can wait for its bank to
+close and for T_RREFD after the REFPB before it, and the first REFPB of a round
+can go to the bank refreshed last in the previous one, which waits T_RFC_PB.
+The reference set needs 623 DRAM clocks in all-bank and 2,326 in per-bank
+mode, against its T_REFI of 5,616. A COMMIT.TIMING whose shadow set breaks the
+rule in the current mode, and a REFRESH write whose MODE the committed set does
+not meet, are refused with PSLVERR and change nothing (section 12.1).
+
+Under the rule an urgent refresh issues faster than credit is earned, so the
+owed count falls back below REF_POSTPONE_MAX and the blocked banks are
+released. REFRESH_OVERRUN (IRQ bit 7) stays as a backstop. It is raised once
+when the owed count passes REF_POSTPONE_MAX + 1, which a set that meets the
+rule can still reach through a one-off wait that the rule does not cover. Such
+waits are the restart after a timing commit (section 8.4), in which no command
+issues for up to the largest of T_RFC_AB, T_XS and T_XP, and the exit from
+power-down. The count then falls back as above.
 
 In per-bank mode a round refreshes each of the 16 banks exactly once with REFPB,
 and the next round starts after the sixteenth. Owed, the postponement limit and
@@ -1036,23 +1060,39 @@ queue can be taken in the cycle it arrives.
 
 At most one event enters the log per cycle, taken from the head of a queue.
 When a queue of the first group holds an event, a first-group head is taken,
-otherwise a second-group head. Within each group the channels take turns,
-starting after the channel last taken from that group. A head taken while the
-log holds 32 entries is dropped, even in the cycle of an ELOG_POP. So every
-logged event is stored in the log or dropped, and up to five events (one
-arrival on each channel and the head taken) are dropped in one cycle. An event
+otherwise a second-group head, with one exception. A correction cap C (8)
+limits how long the second group can be passed over. Each first-group head
+taken while a second-group head is offered counts one pass, and every
+second-group take clears the count. When the count has reached C and a
+second-group head is offered, that head is taken instead of the first group.
+Within each group the channels take turns, starting after the channel last
+taken from that group. A head taken while the log holds 32 entries is dropped,
+even in the cycle of an ELOG_POP. So every logged event is stored in the log or
+dropped, and up to five events (one arrival on each channel and the head taken)
+are dropped in one cycle. An event
 refused by its queue is dropped in the cycle it arrives, and a head refused by
 the log in the cycle it is taken. Each dropped event adds one to ELOG_DROPS,
 which saturates at 2^32 - 1, and a cycle with any drop sets
 IRQ_STATUS.LOG_OVERFLOW. A write to ELOG_DROPS clears it, and the events
 dropped in the cycle of the write are counted after the clear.
 
-The wait in the queues is bounded by the queue depth D (4) and the number of
-channels N (4). An event of the first group is taken at most D x N + 1 cycles
-after its decoder result, and unless it is dropped it is visible in ELOG_STATUS
-at most D x N + 3 cycles after it, which is 19 cycles. An event of the second
-group has the same bound plus one cycle for every first-group event taken while
-it waits, so a steady stream of first-group events delays it without limit.
+The wait in the queues is bounded by the queue depth D (4), the number of
+channels N (4) and the correction cap C (8). An event that is not dropped is
+visible in ELOG_STATUS two cycles after it is taken. The bounds of each group,
+in cycles after the decoder result, are listed below.
+
+======= ==================================== ======= ======================
+Group   Taken at most                        Cycles  In ELOG_STATUS at most
+======= ==================================== ======= ======================
+First   D x N + D x N / C + 1                19      21
+Second  D x N x (C + 1) + 1                  145     147
+======= ==================================== ======= ======================
+
+A first-group event waits for at most D x N + 1 first-group takes, counted
+from the cycle it arrives, and at most one second-group take is placed among
+every C of them. A second-group event waits for at most D x N + 1
+second-group takes, and at most C first-group takes are placed ahead of each.
+D x N / C is rounded up when it is not a whole number.
 
 The log is a FIFO read from its head. ELOG_ADDR and ELOG_INFO describe the
 oldest entry while ELOG_STATUS.HEAD_VALID is set, and a write of 1 to ELOG_POP
@@ -1145,6 +1185,8 @@ Training failure or time-out               STATUS.INIT_FAIL, interrupt, ports st
 AXI exclusive access                       Normal access answered OKAY
 Unmapped APB address                       PSLVERR, read data 0
 Illegal register value                     PSLVERR, register unchanged
+T_REFI short of the refresh rule (8.3)     PSLVERR on the COMMIT or REFRESH write,
+                                           active set and mode unchanged
 Static register written at the wrong time  PSLVERR, register unchanged
 ========================================== =================================================
 
@@ -1191,10 +1233,14 @@ Reserved bits read 0 and writes to them are ignored. Legality is judged on the
 field value alone, so a value whose field bits are all zero is a write of zero.
 A COMMIT write is refused whole when any channel it names has a mask of more
 than 8 lanes, when any channel it names has a mask of exactly 8 lanes while
-that channel's POISON_STATUS.RECORD_COMPLETE is clear, or when it sets TIMING
-while STATUS.INIT_BUSY is set. A write to CTRL.INIT_START while INIT_BUSY or
-INIT_DONE is set is accepted and does nothing. A counter written in the cycle
-of an event is cleared and then counts the event.
+that channel's POISON_STATUS.RECORD_COMPLETE is clear, when it sets TIMING
+while STATUS.INIT_BUSY is set, or when it sets TIMING and the shadow timing set
+breaks the refresh rule of section 8.3 in the mode held in REFRESH.MODE. A
+write of REFRESH is illegal when the committed timing set breaks the refresh
+rule in the written MODE. Both are refused like a write of zero to a timing
+register, with PSLVERR and nothing changed. A write to CTRL.INIT_START while
+INIT_BUSY or INIT_DONE is set is accepted and does nothing. A counter written in
+the cycle of an event is cleared and then counts the event.
 
 Legality rules that involve two fields of one register (WR_BATCH,
 SCRUB_RANGE) are checked on the written value alone. A write that breaks a
@@ -1239,7 +1285,7 @@ Bit   Name              Set by
 5     INIT_FAIL         Rising edge of STATUS.INIT_FAIL
 6     ERASURE_FULL      Rising edge of any channel's STATUS.ERASURE_FULL
 7     REFRESH_OVERRUN   Rising edge of a channel's owed-refresh count passing
-                        REF_POSTPONE_MAX + 1 (only with a short T_REFI, 8.3)
+                        REF_POSTPONE_MAX + 1 (backstop, section 8.3)
 8     SCRUB_PASS        A channel finished a scrub pass (SCRUB_PASSES counts it)
 ===== ================= ==========================================================
 
@@ -1271,7 +1317,8 @@ Offset  Name         Bits  Reference Spacing
 0x13C   T_RREFD      8     12        REFPB to REFPB or ACT, different bank
 0x140   T_RFC_AB     12    504       REFAB to any command except a refresh-exempt NOP
 0x144   T_RFC_PB     12    230       REFPB to ACT or REFPB, same bank
-0x148   T_REFI       16    5616      Average refresh interval (all-bank)
+0x148   T_REFI       16    5616      Average refresh interval (all-bank), at least the
+                                     refresh rule of section 8.3
 0x14C   T_XP         8     11        PDX to any command
 0x150   T_CKE        8     8         PDE to PDX, SRE to SRX minimum
 0x154   T_XS         12    519       SRX to any command
@@ -1298,8 +1345,10 @@ The channel control registers apply to every channel.
 Offset  Name         Access Reset     Fields
 ======= ============ ====== ========= ==========================================================
 0x180   LATENCY      STATIC 0x0608    [4:0] RL (2 to 31), [12:8] WL (4 to 31), controller cycles
-0x184   REFRESH      STATIC 0x00880   [0] MODE (0 all-bank, 1 per-bank), [7:4] POSTPONE_MAX
-                                      (1 to 8), [11:8] PULLIN_MAX (0 to 8)
+0x184   REFRESH      STATIC 0x00880   [0] MODE (0 all-bank, 1 per-bank, the committed
+                                      timing set must meet its refresh rule, 8.3),
+                                      [7:4] POSTPONE_MAX (1 to 8), [11:8] PULLIN_MAX
+                                      (0 to 8)
 0x188   IDLE_CLOSE   RW     16        [7:0] cycles before an idle open row is closed, 0 never
 ======= ============ ====== ========= ==========================================================
 

@@ -126,16 +126,6 @@ targets, so they run and report without failing CI.
        single-line reads of the other tenant in 200,000 cycles. The phase now
        sets a cap of 64 slots, and the read isolation of section 4.4 of the
        interface specification holds only with such a cap.
-   * - Error-log corrections wait behind uncorrectable events
-     - Each channel queues four events of each group ahead of the error log,
-       which takes one per cycle (interface specification, section 9.2). A
-       correction is taken only in a cycle with no uncorrectable, poison or
-       missing-read-valid event queued, so a steady stream of those on any
-       channel delays corrections without limit, and further corrections are
-       dropped at their full queues and counted in ELOG_DROPS. In
-       ``make test-scrub`` (``elog``, seeds 1 and 2) a correction waited up to
-       5,400 cycles under random traffic, against at most 17 cycles for the
-       first group.
    * - Poison record capacity
      - Each channel records 16 poisoned lines. An overflow clears
        RECORD_COMPLETE until reset, so an eight-lane erasure commit is then
@@ -163,14 +153,16 @@ targets, so they run and report without failing CI.
        credits are limited by the smallest room among all eight tenants, so
        one tightly capped tenant throttles the port. A lowered cap applies to
        credits granted after COMMIT.QOS.
-   * - A short T_REFI is accepted and starves the banks it blocks
-     - Only a timing value of zero is refused (interface specification,
-       section 12.1), so T_REFI may be programmed below the refresh cycle
-       time. The owed count then passes POSTPONE_MAX + 1, REFRESH_OVERRUN is
-       raised, and refresh stays urgent, so requests to the banks it blocks
-       wait until a reset (section 8.3). ``refresh_overrun`` (T_REFI 256,
-       all-bank, POSTPONE_MAX 1) checks the interrupt and the recovery by
-       reset. The register rules do not refuse such a value.
+   * - REFRESH_OVERRUN after a timing commit
+     - A timing set must meet the refresh rule (interface specification,
+       section 8.3), which leaves room in one interval for an urgent refresh
+       and its waits. The restart after a commit is not in the rule. It holds
+       every command for up to the largest of T_RFC_AB, T_XS and T_XP, so a
+       commit made while the owed count is at POSTPONE_MAX, of a set with a
+       T_REFI near the rule and a long T_XS, can pass POSTPONE_MAX + 1 once
+       and raise REFRESH_OVERRUN. This follows from the specification and was
+       not run. The count then falls back, because the rule lets refresh
+       issue faster than credit is earned.
    * - Scrub pass without a result
      - The scrub walker waits for every result of a pass before counting it
        and has no time-out. A missing read-valid still returns a result, so
