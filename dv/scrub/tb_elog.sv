@@ -11,7 +11,10 @@ module tb_elog;
   localparam int unsigned CHANNELS = CFG.num_channels;
   localparam int unsigned LOG_DEPTH = 32;
   localparam int unsigned QUEUE_DEPTH = 4;
-  localparam int unsigned WAIT_BOUND = QUEUE_DEPTH * CHANNELS + 1;
+  localparam int unsigned CORRECTION_CAP = 8;
+  localparam int unsigned QUEUED = QUEUE_DEPTH * CHANNELS;
+  localparam int unsigned FIRST_BOUND = QUEUED + (QUEUED + CORRECTION_CAP - 1) / CORRECTION_CAP + 1;
+  localparam int unsigned SECOND_BOUND = QUEUED * (CORRECTION_CAP + 1) + 1;
   localparam int unsigned CYCLES = 40000;
 
   localparam int FIRST = 0;
@@ -72,13 +75,13 @@ module tb_elog;
   // Written from the error-log rule of the interface specification. Every
   // logged event joins the queue of its channel and group, a full queue whose
   // head does not leave in that cycle refuses it, and one queue head per cycle
-  // is taken, first group ahead of second, round robin within each group. A
-  // taken event enters the log unless the log holds 32 entries.
+  // is taken, first group ahead of second unless the second group has been
+  // passed over CORRECTION_CAP times, round robin within each group. A taken
+  // event enters the log unless the log holds 32 entries.
 
   typedef struct {
     stk_elog_entry_t entry;
     longint unsigned staged_at;
-    longint unsigned first_before;
   } item_t;
 
   class elog_model;
@@ -90,7 +93,7 @@ module tb_elog;
     longint unsigned drops;
     logic            overflow;
     longint unsigned calls;
-    longint unsigned first_takes;
+    int unsigned     passed;
     int unsigned     errors;
 
     // Stimulus measures
@@ -101,6 +104,7 @@ module tb_elog;
     int unsigned     four_way;
     int unsigned     first_over_second;
     int unsigned     full_queue_take;
+    int unsigned     cap_takes;
     longint unsigned wait_max          [2];
 
     function new();
@@ -112,6 +116,7 @@ module tb_elog;
       four_way = 0;
       first_over_second = 0;
       full_queue_take = 0;
+      cap_takes = 0;
       wait_max = '{0, 0};
       clear();
     endfunction
@@ -128,7 +133,7 @@ module tb_elog;
       drops = 0;
       overflow = 1'b0;
       calls = 0;
-      first_takes = 0;
+      passed = 0;
     endfunction
 
     function void error(string what);
@@ -188,6 +193,12 @@ module tb_elog;
       // Take one head
       group = -1;
       for (int g = 1; g >= 0; g--) if (pick(g) >= 0) group = g;
+      if (group == FIRST && pick(SECOND) >= 0 && passed >= CORRECTION_CAP) begin
+        group = SECOND;
+        cap_takes++;
+      end
+      if (group == SECOND) passed = 0;
+      else if (group == FIRST && pick(SECOND) >= 0) passed++;
       if (group >= 0) begin
         item_t           item;
         longint unsigned waited;
@@ -204,21 +215,17 @@ module tb_elog;
           staged_valid[group][winner] = 1'b0;
         end
 
-        // Waiting bound of the specification, in cycles after staging
+        // Waiting bounds of the specification, in cycles after the result
         waited = calls - item.staged_at;
         if (waited > wait_max[group]) wait_max[group] = waited;
-        if (group == FIRST && waited > WAIT_BOUND) begin
+        if (waited > ((group == FIRST) ? FIRST_BOUND : SECOND_BOUND)) begin
           error($sformatf(
-                "first-group event of channel %0d taken %0d cycles after its result", winner, waited
+                "%s-group event of channel %0d taken %0d cycles after its result",
+                (group == FIRST) ? "first" : "second",
+                winner,
+                waited
                 ));
         end
-        if (group == SECOND && waited > WAIT_BOUND + (first_takes - item.first_before)) begin
-          error(
-              $sformatf(
-              "second-group event of channel %0d taken %0d cycles after its result", winner, waited
-              ));
-        end
-        if (group == FIRST) first_takes++;
 
         if (count_before < LOG_DEPTH) begin
           log.push_back(item.entry);
@@ -258,7 +265,6 @@ module tb_elog;
         if (g >= 0) begin
           staged[g][c].entry = entry_of(events[c], c);
           staged[g][c].staged_at = calls;
-          staged[g][c].first_before = first_takes;
           staged_valid[g][c] = 1'b1;
         end
       end
@@ -373,7 +379,7 @@ module tb_elog;
   // Waits for the queues to empty, then pops the whole log and returns it
   task automatic drain(output stk_elog_entry_t seen[$]);
     seen.delete();
-    idle(2 * WAIT_BOUND + CHANNELS + 2, 1'b0);
+    idle(2 * QUEUED + CHANNELS + 8, 1'b0);
     if (model.queued() != 0) model.error("queues not empty before the drain");
     while (elog_count != 0 && seen.size() <= LOG_DEPTH) begin
       seen.push_back(elog_head);
@@ -470,6 +476,41 @@ module tb_elog;
     expect_drops("full queue", 2);
   endtask
 
+  // A correction on channel 0 under a first-group event on channel 1 in every
+  // cycle. Eight first-group takes pass it over, so it is the ninth entry,
+  // taken nine cycles after its result, and the first-group events follow.
+  task automatic correction_cap();
+    stk_ecc_evt_t    events  [CHANNELS];
+    stk_ecc_evt_t    none    [CHANNELS];
+    stk_elog_entry_t seen    [       $];
+    stk_elog_entry_t expected[       $];
+    stk_elog_entry_t held;
+    apply_reset();
+    model.wait_max = '{0, 0};
+    foreach (none[c]) none[c] = '0;
+    for (int k = 0; k < 12; k++) begin
+      events = none;
+      events[1] = tagged_event(FIRST, 700 + k);
+      if (k == 0) begin
+        events[0] = tagged_event(SECOND, 600);
+        held = elog_model::entry_of(events[0], 0);
+      end
+      cycle_with(events, 1'b0, 1'b0);
+      if (k == CORRECTION_CAP) expected.push_back(held);
+      expected.push_back(elog_model::entry_of(events[1], 1));
+    end
+    drain(seen);
+    expect_log("correction cap", seen, expected);
+    expect_drops("correction cap", 0);
+    if (model.wait_max[SECOND] != CORRECTION_CAP + 1) begin
+      model.error($sformatf(
+                  "correction cap: correction taken %0d cycles after its result, expected %0d",
+                  model.wait_max[SECOND],
+                  CORRECTION_CAP + 1
+                  ));
+    end
+  endtask
+
   // A full log: a take is dropped, also in the cycle of a pop, and one cycle
   // can drop an event of every channel plus the head taken.
   task automatic full_log();
@@ -558,7 +599,9 @@ module tb_elog;
 
     both_groups();
     full_queue();
+    correction_cap();
     full_log();
+    model.wait_max = '{0, 0};
 
     apply_reset();
     for (int phase = 0; phase < 8; phase++) begin
@@ -578,7 +621,7 @@ module tb_elog;
     // Saturation of the drop counter is not reached in simulation time
     if (model.four_way == 0 || model.queue_drops == 0 || model.log_drops == 0
         || model.first_over_second == 0 || model.full_queue_take == 0
-        || model.cycle_drops_max < CHANNELS + 1) begin
+        || model.cap_takes == 0 || model.cycle_drops_max < CHANNELS + 1) begin
       model.error($sformatf(
                   "weak stimulus: %0d four-event cycles, %0d queue drops, %0d log drops",
                   model.four_way,
@@ -591,13 +634,15 @@ module tb_elog;
                   model.full_queue_take,
                   model.cycle_drops_max
                   ));
+      model.error($sformatf("weak stimulus: %0d takes by the correction cap", model.cap_takes));
     end
     $display("tb_elog: seed %0d, %0d logged, %0d queue drops, %0d log drops, %0d four-event cycles",
              seed, model.logged, model.queue_drops, model.log_drops, model.four_way);
-    $display("tb_elog: longest wait %0d cycles (first group, bound %0d), %0d (second group)",
-             model.wait_max[FIRST], WAIT_BOUND, model.wait_max[SECOND]);
-    $display("tb_elog: %0d first-group takes over a waiting second group, %0d errors",
-             model.first_over_second, model.errors);
+    $display("tb_elog: longest wait %0d cycles (first group, bound %0d), %0d (second, bound %0d)",
+             model.wait_max[FIRST], FIRST_BOUND, model.wait_max[SECOND], SECOND_BOUND);
+    $display(
+        "tb_elog: %0d first-group takes over a waiting second group, %0d by the cap, %0d errors",
+        model.first_over_second, model.cap_takes, model.errors);
     if (model.errors != 0) begin
       $display("FAIL tb_elog");
       $fatal(1);

@@ -19,6 +19,8 @@ module stk_elog_arb #(
   import stk_pkg::*;
 
   localparam int unsigned IDX_W = stk_clog2(NUM_CHANNELS);
+  localparam int unsigned CORRECTION_CAP = 8;
+  localparam int unsigned PASS_W = $clog2(CORRECTION_CAP + 1);
 
   typedef logic [NUM_CHANNELS-1:0] chan_vec_t;
 
@@ -103,15 +105,19 @@ module stk_elog_arb #(
   end
 
   // ---- Choice ----------------------------------------------------------------
-  // The first group goes ahead of the second. Each group has its own round
-  // robin, which moves only when that group is served.
+  // The first group goes ahead of the second, except that the second group is
+  // served once it has been passed over CORRECTION_CAP times. Each group has
+  // its own round robin, which moves only when that group is served.
 
-  chan_vec_t             first_grant;
-  chan_vec_t             second_grant;
-  logic      [IDX_W-1:0] first_index;
-  logic      [IDX_W-1:0] second_index;
-  logic                  first_any;
-  logic                  second_any;
+  chan_vec_t              first_grant;
+  chan_vec_t              second_grant;
+  logic      [ IDX_W-1:0] first_index;
+  logic      [ IDX_W-1:0] second_index;
+  logic                   first_any;
+  logic                   second_any;
+  logic      [PASS_W-1:0] passed_q;
+  logic                   second_due;
+  logic                   first_served;
 
   stk_rr_arb #(
       .N(NUM_CHANNELS)
@@ -119,7 +125,7 @@ module stk_elog_arb #(
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .req_i        (first_valid),
-      .advance_i    (1'b1),
+      .advance_i    (first_served),
       .grant_o      (first_grant),
       .grant_idx_o  (first_index),
       .grant_valid_o(first_any)
@@ -131,17 +137,35 @@ module stk_elog_arb #(
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .req_i        (second_valid),
-      .advance_i    (!first_any),
+      .advance_i    (!first_served),
       .grant_o      (second_grant),
       .grant_idx_o  (second_index),
       .grant_valid_o(second_any)
   );
 
-  assign first_take = first_grant;
-  assign second_take = first_any ? '0 : second_grant;
+  assign second_due = second_any && (32'(passed_q) >= CORRECTION_CAP);
+  assign first_served = first_any && !second_due;
+
+  assign first_take = first_served ? first_grant : '0;
+  assign second_take = first_served ? '0 : second_grant;
 
   assign push_o = first_any || second_any;
-  assign entry_o = first_any ? first_entry[first_index] : second_entry[second_index];
+  assign entry_o = first_served ? first_entry[first_index] : second_entry[second_index];
+
+  // ---- Correction cap --------------------------------------------------------
+  // Counts first-group takes that passed over an offered second-group head.
+  // The second group empties only by its own takes, which clear the count, so
+  // the count is zero whenever no second-group head is offered.
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      passed_q <= '0;
+    end else if (second_take != '0) begin
+      passed_q <= '0;
+    end else if (first_served && second_any) begin
+      passed_q <= passed_q + 1'b1;
+    end
+  end
 
   // ---- Events resolved -------------------------------------------------------
   // The entry offered to the log and every arrival that found its queue full
@@ -161,7 +185,21 @@ module stk_elog_arb #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0({first_take, second_take}));
   a_take_first_group :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   first_any |-> ((first_take != '0) && (second_take == '0)));
+                   (first_any && !second_due) |-> ((first_take != '0) && (second_take == '0)));
+  a_take_second_when_due :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   second_due |-> ((second_take != '0) && (first_take == '0)));
+  a_passed_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(passed_q) <= CORRECTION_CAP);
+  a_passed_only_while_offered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (passed_q != '0) |-> second_any);
+  a_passed_cleared :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (second_take != '0) |=> (passed_q == '0));
+  a_passed_counts :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (first_served && second_any) |=> (passed_q == $past(
+      passed_q
+  ) + 1'b1));
   a_push_when_offered :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    push_o == ((first_valid | second_valid) != '0));
