@@ -87,6 +87,33 @@ package tb_regs_pkg;
       idle_bus();
     endtask
 
+    // Two writes with no idle cycle between them
+    task automatic write_pair(input addr_t first_addr, input data_t first_data,
+                              input addr_t second_addr, input data_t second_data,
+                              output bit first_err, output bit second_err);
+      @(posedge vif.clk_i);
+      vif.apb_req.psel    <= 1'b1;
+      vif.apb_req.penable <= 1'b0;
+      vif.apb_req.pwrite  <= 1'b1;
+      vif.apb_req.paddr   <= first_addr;
+      vif.apb_req.pwdata  <= first_data;
+      vif.apb_req.pstrb   <= 4'hF;
+      @(posedge vif.clk_i);
+      vif.apb_req.penable <= 1'b1;
+      @(negedge vif.clk_i);
+      first_err = vif.apb_rsp.pslverr || !vif.apb_rsp.pready;
+      @(posedge vif.clk_i);
+      vif.apb_req.penable <= 1'b0;
+      vif.apb_req.paddr   <= second_addr;
+      vif.apb_req.pwdata  <= second_data;
+      @(posedge vif.clk_i);
+      vif.apb_req.penable <= 1'b1;
+      @(negedge vif.clk_i);
+      second_err = vif.apb_rsp.pslverr || !vif.apb_rsp.pready;
+      @(posedge vif.clk_i);
+      idle_bus();
+    endtask
+
     task automatic write(input addr_t addr, input data_t wdata, output bit err);
       data_t rdata;
       bit    ready;
@@ -824,6 +851,232 @@ package tb_regs_pkg;
       check(vif.timing_shadow == stk_pkg::STK_TIMING_REF, "timing output after restore");
     endtask
 
+    // ---- Refresh rule ---------------------------------------------------------
+    // The rule of the interface specification, section 8.3, in DRAM clocks
+
+    localparam addr_t T_RP = 16'h108;
+    localparam addr_t T_RAS = 16'h10C;
+    localparam addr_t T_RD2PRE = 16'h134;
+    localparam addr_t T_WR2PRE = 16'h138;
+    localparam addr_t T_RREFD = 16'h13C;
+    localparam addr_t T_RFC_AB = 16'h140;
+    localparam addr_t T_RFC_PB = 16'h144;
+    localparam addr_t T_REFI = 16'h148;
+    localparam addr_t REFRESH = 16'h184;
+    localparam data_t REFRESH_RESET = 32'h880;
+
+    static function int unsigned refresh_need(stk_timing_t timing, bit per_bank);
+      int unsigned close;
+      close = int'(timing.t_ras) + int'(timing.t_rd2pre) + int'(timing.t_wr2pre) + int'(timing.t_rp);
+      if (per_bank) return 16 * (close + int'(timing.t_rrefd) + 16) + int'(timing.t_rfc_pb);
+      return close + int'(timing.t_rfc_ab) + 16;
+    endfunction
+
+    stk_timing_t rule_active;
+    stk_timing_t rule_shadow;
+    bit          rule_per_bank;
+    int unsigned rule_accepted      [2];
+    int unsigned rule_refused       [2];
+    int unsigned rule_edges         [2];
+    int unsigned rule_mode_switches;
+    int unsigned rule_mode_refusals;
+
+    // Writes the terms of the rule into the shadow, T_REFI last
+    task automatic rule_write_set(stk_timing_t timing);
+      write_ok(T_RP, data_t'(timing.t_rp));
+      write_ok(T_RAS, data_t'(timing.t_ras));
+      write_ok(T_RD2PRE, data_t'(timing.t_rd2pre));
+      write_ok(T_WR2PRE, data_t'(timing.t_wr2pre));
+      write_ok(T_RREFD, data_t'(timing.t_rrefd));
+      write_ok(T_RFC_AB, data_t'(timing.t_rfc_ab));
+      write_ok(T_RFC_PB, data_t'(timing.t_rfc_pb));
+      write_ok(T_REFI, data_t'(timing.t_refi));
+      rule_shadow = timing;
+    endtask
+
+    // COMMIT.TIMING of the shadow, accepted exactly when the rule holds. A
+    // refused commit leaves the active set and the QoS set unchanged.
+    task automatic rule_commit(string what, bit back_to_back = 0, bit with_qos = 0);
+      bit          err;
+      bit          refi_err;
+      bit          accept;
+      int unsigned need;
+      need   = refresh_need(rule_shadow, rule_per_bank);
+      accept = int'(rule_shadow.t_refi) >= need;
+      if (back_to_back) begin
+        apb.write_pair(T_REFI, data_t'(rule_shadow.t_refi), COMMIT, with_qos ? 32'h3 : 32'h1,
+                       refi_err, err);
+        check(!refi_err, $sformatf("%s: T_REFI write refused", what));
+      end else begin
+        apb.write(COMMIT, with_qos ? 32'h3 : 32'h1, err);
+      end
+      check(err == !accept, $sformatf(
+            "%s: %s-bank commit of T_REFI %0d against %0d %s",
+            what,
+            rule_per_bank ? "per" : "all",
+            rule_shadow.t_refi,
+            need,
+            err ? "refused" : "accepted"
+            ));
+      if (int'(rule_shadow.t_refi) == need || int'(rule_shadow.t_refi) + 1 == need) begin
+        rule_edges[rule_per_bank]++;
+      end
+      if (accept) begin
+        rule_accepted[rule_per_bank]++;
+        rule_active = rule_shadow;
+      end else begin
+        rule_refused[rule_per_bank]++;
+      end
+      cycles(2);
+      check(vif.timing_shadow == rule_active, $sformatf("%s: active timing set", what));
+    endtask
+
+    // A REFRESH.MODE write, judged against the active set
+    task automatic rule_mode(bit per_bank, string what);
+      bit          err;
+      bit          accept;
+      int unsigned need;
+      need   = refresh_need(rule_active, per_bank);
+      accept = int'(rule_active.t_refi) >= need;
+      apb.write(REFRESH, REFRESH_RESET | data_t'(per_bank), err);
+      check(err == !accept, $sformatf(
+            "%s: REFRESH.MODE %0d with active T_REFI %0d against %0d %s",
+            what,
+            per_bank,
+            rule_active.t_refi,
+            need,
+            err ? "refused" : "accepted"
+            ));
+      if (accept) rule_per_bank = per_bank;
+      read_expect(REFRESH, REFRESH_RESET | data_t'(rule_per_bank), {what, ", REFRESH"});
+      check(vif.chan_ctrl.ref_mode == stk_ref_mode_e'(rule_per_bank), {what, ", mode output"});
+    endtask
+
+    task automatic test_refresh_rule();
+      stk_timing_t timing;
+      data_t       starve;
+      rule_active   = stk_pkg::STK_TIMING_REF;
+      rule_shadow   = rule_active;
+      rule_per_bank = 0;
+      rule_accepted = '{0, 0};
+      rule_refused  = '{0, 0};
+      rule_edges    = '{0, 0};
+      rule_mode_switches = 0;
+      rule_mode_refusals = 0;
+      check(refresh_need(rule_active, 0) == 623 && refresh_need(rule_active, 1) == 2326,
+            "needs of the reference set differ from the figures of the specification");
+
+      // All-bank edge, with the pair of writes back to back
+      timing = rule_active;
+      timing.t_refi = 16'd623;
+      rule_write_set(timing);
+      rule_commit("all-bank at the rule", 1);
+      rule_shadow.t_refi = 16'd622;
+      rule_commit("all-bank one below the rule", 1);
+      timing = rule_active;
+      timing.t_rfc_ab = 12'd505;
+      rule_write_set(timing);
+      rule_commit("all-bank, T_RFC_AB one above the rule");
+
+      // A mode write is judged on the active set, not the shadow
+      rule_shadow.t_refi = 16'd5616;
+      write_ok(T_REFI, 32'd5616);
+      rule_mode(1, "per-bank mode over an active T_REFI of 623");
+      rule_shadow.t_refi = 16'd2327;
+      rule_commit("all-bank commit of the per-bank edge", 1);
+      rule_mode(1, "per-bank mode over an active T_REFI of 2327");
+
+      // Per-bank edge
+      rule_shadow.t_refi = 16'd2326;
+      rule_commit("per-bank at the rule", 1);
+      rule_shadow.t_refi = 16'd2325;
+      rule_commit("per-bank one below the rule", 1);
+      timing = rule_active;
+      timing.t_rrefd = 8'd13;
+      rule_write_set(timing);
+      rule_commit("per-bank, T_RREFD one above the rule");
+      rule_shadow.t_refi = 16'd2342;
+      rule_commit("per-bank at the rule with T_RREFD 13", 1);
+
+      // A refused commit that also names QOS leaves the QoS set unchanged
+      rule_shadow.t_refi = 16'd2341;
+      write_ok(T_REFI, 32'd2341);
+      starve = data_t'(vif.qos_cfg.starve_cap);
+      write_ok(16'h780, starve + 32'd1);
+      rule_commit("per-bank commit with QOS below the rule", 0, 1);
+      check(data_t'(vif.qos_cfg.starve_cap) == starve, "QoS set changed by a refused commit");
+      write_ok(COMMIT, 32'h2);
+      cycles(1);
+      check(data_t'(vif.qos_cfg.starve_cap) == starve + 1, "QoS commit after a refused one");
+      write_ok(16'h780, starve);
+      write_ok(COMMIT, 32'h2);
+
+      // A shadow that breaks the rule does not block a mode write
+      rule_mode(0, "all-bank mode with a shadow below the rule");
+      rule_mode(1, "per-bank mode with a shadow below the rule");
+
+      // Random sets near the rule in each mode, and mode writes between them
+      for (int mode = 0; mode < 2; mode++) begin
+        timing = rule_active;
+        timing.t_refi = 16'hFFFF;
+        rule_write_set(timing);
+        rule_commit($sformatf("longest T_REFI before mode %0d", mode));
+        rule_mode(mode, $sformatf("mode %0d for the random sets", mode));
+        for (int n = 0; n < 150; n++) begin
+          int need;
+          int refi;
+          timing          = rule_active;
+          timing.t_rp     = 8'($urandom_range(255, 1));
+          timing.t_ras    = 8'($urandom_range(255, 1));
+          timing.t_rd2pre = 8'($urandom_range(255, 1));
+          timing.t_wr2pre = 8'($urandom_range(255, 1));
+          timing.t_rrefd  = 8'($urandom_range(255, 1));
+          timing.t_rfc_ab = 12'($urandom_range(4095, 1));
+          timing.t_rfc_pb = 12'($urandom_range(4095, 1));
+          need            = int'(refresh_need(timing, rule_per_bank));
+          case ($urandom_range(
+              3, 0
+          ))
+            0: refi = need - 1;
+            1: refi = need;
+            2: refi = need + 1;
+            default: refi = $urandom_range(need + need / 2, need / 2);
+          endcase
+          timing.t_refi = 16'(refi);
+          rule_write_set(timing);
+          rule_commit($sformatf("random set %0d in mode %0d", n, mode), $urandom_range(1, 0));
+
+          // A switch to the other mode, judged on the set just made active,
+          // and back again, which the active set meets
+          if ($urandom_range(3, 0) == 0) begin
+            rule_mode(!mode, $sformatf("random mode write %0d", n));
+            if (rule_per_bank != mode) begin
+              rule_mode_switches++;
+              rule_mode(mode, $sformatf("mode write %0d back", n));
+            end else begin
+              rule_mode_refusals++;
+            end
+          end
+        end
+      end
+      $display(
+          "test-regs: refresh rule, all-bank %0d accepted and %0d refused, per-bank %0d and %0d",
+          rule_accepted[0], rule_refused[0], rule_accepted[1], rule_refused[1]);
+      for (int mode = 0; mode < 2; mode++) begin
+        check(rule_accepted[mode] > 10 && rule_refused[mode] > 10 && rule_edges[mode] > 10,
+              $sformatf("refresh rule, mode %0d: too few commits at the edge", mode));
+      end
+      $display("test-regs: refresh rule, %0d mode writes accepted and %0d refused at random",
+               rule_mode_switches, rule_mode_refusals);
+      check(rule_mode_switches > 5 && rule_mode_refusals > 5, "refresh rule: too few mode writes");
+
+      // Back to the reference set and all-bank mode
+      rule_write_set(stk_pkg::STK_TIMING_REF);
+      rule_commit("reference set");
+      rule_mode(0, "all-bank mode at the end");
+      check(vif.timing_shadow == stk_pkg::STK_TIMING_REF, "reference set after the rule test");
+    endtask
+
     // ---- QoS commit ---------------------------------------------------------
 
     task automatic test_qos_commit();
@@ -1140,7 +1393,8 @@ package tb_regs_pkg;
       vif.record_complete <= 4'b0000;
       read_expect(16'h960, 32'h0000_0020, "RECORD_OVERFLOW sticky");
       write_ok(16'h964, 32'h0000_0003);
-      read_expect(16'h964, 32'h0000_0001, "POISON_CTRL keeps no CLEAN bit of an overflowed channel");
+      read_expect(16'h964, 32'h0000_0001,
+                  "POISON_CTRL keeps no CLEAN bit of an overflowed channel");
       read_expect(16'h960, 32'h0000_0021, "POISON_STATUS with CLEAN and an overflow");
       write_ok(16'h964, 32'h0000_0000);
       vif.record_overflow <= 4'b1000;
@@ -2041,6 +2295,7 @@ package tb_regs_pkg;
       test_window_alignment();
       test_outputs();
       test_timing_commit();
+      test_refresh_rule();
       test_qos_commit();
       test_qos_full();
       test_erasure();

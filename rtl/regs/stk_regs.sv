@@ -141,6 +141,7 @@ module stk_regs #(
   logic              map_reg;
   logic              value_ok;
   logic              timing_value_ok;
+  logic              timing_commit_ok;
   logic              map_value_ok;
   logic              qos_value_ok;
   logic              power_value_ok;
@@ -182,7 +183,7 @@ module stk_regs #(
     // the mode-register sequence.
     if (sel_global && (word == WORD_COMMIT)) begin
       value_ok = ((wdata[COMMIT_ERASURE+:NUM_CH] & erasure_refused) == '0) &&
-          !(wdata[COMMIT_TIMING] && init_busy_i);
+          !(wdata[COMMIT_TIMING] && (init_busy_i || !timing_commit_ok));
     end
   end
 
@@ -233,6 +234,7 @@ module stk_regs #(
       .wdata_i       (wdata),
       .commit_i      (commit_write && wdata[COMMIT_TIMING]),
       .value_ok_o    (timing_value_ok),
+      .commit_ok_o   (timing_commit_ok),
       .rdata_o       (timing_rdata),
       .timing_o      (timing_shadow_o),
       .chan_ctrl_o   (chan_ctrl_o)

@@ -151,6 +151,32 @@ package stk_regs_pkg;
   localparam int unsigned POSTPONE_MAX = 8;
   localparam int unsigned PULLIN_MAX = 8;
 
+  // ---- Refresh rule ----------------------------------------------------------
+  // T_REFI must hold an urgent refresh and every wait it can meet: closing a
+  // row opened just before the request turned urgent, the refresh itself and
+  // REF_PIPE_CLOCKS of command pipeline per refresh. Per-bank mode holds one
+  // REFPB per bank in each interval, plus one T_RFC_PB for a bank refreshed
+  // last in one round and first in the next.
+
+  localparam int unsigned REF_PIPE_CLOCKS = 16;
+  localparam int unsigned REF_CLOSE_W = 10;
+  localparam int unsigned REF_NEED_W = 17;
+
+  function automatic logic refresh_rule_met(input stk_timing_t timing, input stk_ref_mode_e mode);
+    logic [REF_CLOSE_W-1:0] close;
+    logic [ REF_NEED_W-1:0] per_refresh;
+    logic [ REF_NEED_W-1:0] need;
+    close = REF_CLOSE_W'(timing.t_ras) + REF_CLOSE_W'(timing.t_rd2pre) +
+        REF_CLOSE_W'(timing.t_wr2pre) + REF_CLOSE_W'(timing.t_rp);
+    if (mode == REF_PER_BANK) begin
+      per_refresh = REF_NEED_W'(close) + REF_NEED_W'(timing.t_rrefd) + REF_NEED_W'(REF_PIPE_CLOCKS);
+      need = (per_refresh << $clog2(NUM_BANKS)) + REF_NEED_W'(timing.t_rfc_pb);
+    end else begin
+      need = REF_NEED_W'(close) + REF_NEED_W'(timing.t_rfc_ab) + REF_NEED_W'(REF_PIPE_CLOCKS);
+    end
+    return REF_NEED_W'(timing.t_refi) >= need;
+  endfunction
+
   // ---- Init page -------------------------------------------------------------
 
   localparam logic [REG_WORD_W-1:0] WORD_INIT_LEN = 6'd0;

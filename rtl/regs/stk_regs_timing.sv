@@ -12,6 +12,7 @@ module stk_regs_timing (
     input  logic                    [     stk_pkg::APB_DATA_W-1:0] wdata_i,
     input  logic                                                   commit_i,
     output logic                                                   value_ok_o,
+    output logic                                                   commit_ok_o,
     output logic                    [     stk_pkg::APB_DATA_W-1:0] rdata_o,
     output stk_pkg::stk_timing_t                                   timing_o,
     output stk_pkg::stk_chan_ctrl_t                                chan_ctrl_o
@@ -19,6 +20,40 @@ module stk_regs_timing (
 
   import stk_pkg::*;
   import stk_regs_pkg::*;
+
+  localparam int unsigned NUM_MODES = 2;
+
+  typedef logic [NUM_MODES-1:0] mode_vec_t;
+
+  stk_timing_t    shadow_q;
+  stk_timing_t    committed_q;
+  stk_chan_ctrl_t chan_ctrl_q;
+
+  // ---- Refresh rule ----------------------------------------------------------
+  // Judged one cycle after the sets change, to keep the adders off the
+  // PSLVERR path. Every APB access has a setup phase, so the flops have
+  // caught up with the previous write by the next access phase.
+
+  function automatic mode_vec_t rule_by_mode(input stk_timing_t timing);
+    return {refresh_rule_met(timing, REF_PER_BANK), refresh_rule_met(timing, REF_ALL_BANK)};
+  endfunction
+
+  localparam mode_vec_t RULE_RESET = rule_by_mode(STK_TIMING_REF);
+
+  mode_vec_t shadow_rule_q;
+  mode_vec_t committed_rule_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shadow_rule_q    <= RULE_RESET;
+      committed_rule_q <= RULE_RESET;
+    end else begin
+      shadow_rule_q    <= rule_by_mode(shadow_q);
+      committed_rule_q <= rule_by_mode(committed_q);
+    end
+  end
+
+  assign commit_ok_o = shadow_rule_q[chan_ctrl_q.ref_mode];
 
   // ---- Legality --------------------------------------------------------------
 
@@ -34,16 +69,13 @@ module stk_regs_timing (
     end
     if (word_i == WORD_REFRESH) begin
       value_ok_o = (32'(wdata_i[7:4]) >= POSTPONE_MIN) && (32'(wdata_i[7:4]) <= POSTPONE_MAX) &&
-          (32'(wdata_i[11:8]) <= PULLIN_MAX);
+          (32'(wdata_i[11:8]) <= PULLIN_MAX) && committed_rule_q[wdata_i[0]];
     end
   end
 
   // ---- Timing shadow ---------------------------------------------------------
   // Channels copy timing_o at their safe point, so it carries the value of the
   // last commit and later writes wait for the next one.
-
-  stk_timing_t shadow_q;
-  stk_timing_t committed_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -90,8 +122,6 @@ module stk_regs_timing (
   assign timing_o = committed_q;
 
   // ---- Channel control -------------------------------------------------------
-
-  stk_chan_ctrl_t chan_ctrl_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -164,6 +194,23 @@ module stk_regs_timing (
   a_committed_legal :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    committed_q.t_rc != '0 && committed_q.t_refi != '0);
+  a_committed_meets_rule :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) refresh_rule_met(
+      committed_q, chan_ctrl_q.ref_mode
+  ));
+  a_commit_meets_rule :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) commit_i |-> refresh_rule_met(
+      shadow_q, chan_ctrl_q.ref_mode
+  ));
+  a_rule_flops_current :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (commit_i || ctrl_write_i) |-> (shadow_rule_q == rule_by_mode(
+      shadow_q
+  )) && (committed_rule_q == rule_by_mode(
+      committed_q
+  )));
+  a_reference_meets_rule :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) RULE_RESET == '1);
 `endif
 
 endmodule
