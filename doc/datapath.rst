@@ -329,16 +329,18 @@ against its own model in the testbench.
 ============ ================================================================================
 Test         Contents
 ============ ================================================================================
-``elog``     Three directed cases, each with the log drained and compared with entries in
+``elog``     Four directed cases, each with the log drained and compared with entries in
              an order worked out by hand. Both groups on all four channels in two cycles: all eight
              logged, first group in turn, no drop. Six cycles of first-group events on all
-             channels: 22 logged, the two arrivals at full queues dropped. A full log: a
-             take dropped, also in the cycle of a pop, five drops in one cycle with every
-             queue full, and a clear in a cycle of drops. Then events of every class at
-             rates up to one per channel per cycle, random pops and drop clears, phases
+             channels: 22 logged, the two arrivals at full queues dropped. A correction on
+             channel 0 under a first-group event on channel 1 in every cycle: the
+             correction is the ninth entry, taken nine cycles after its result. A full
+             log: a take dropped, also in the cycle of a pop, five drops in one cycle with
+             every queue full, and a clear in a cycle of drops. Then events of every class
+             at rates up to one per channel per cycle, random pops and drop clears, phases
              without pops, a reset under traffic. Head, count, drops and the overflow
-             pulse are compared every cycle with a model, which also checks the wait bound
-             of every event taken.
+             pulse are compared every cycle with a model, which also checks the wait
+             bound of each group (19 and 145 cycles) for every event taken.
 ``record``   Random RD, WR (good or poisoned) and scrub results over pools of 12 and 40
              lines, two inserts in one cycle, returns in issue order, two resets. Every
              popped hit, the number of lines held and the overflow flag are compared every
@@ -352,6 +354,9 @@ Test         Contents
              partial range check RECORD_COMPLETE every cycle.
 ============ ================================================================================
 
+Under the random traffic of ``make test-scrub`` (``elog``, seeds 1 and 2) the
+longest waits are 19 cycles in the first group and 145 in the second, both
+exactly at their bounds, and the correction cap takes 2,383 and 687 heads.
 The tests do not reach the saturation of ELOG_DROPS, and the scrub bit of a
 log entry is not exercised by the log test. The scrub requester is not yet
 connected to the admission arbiters in ``stk_core``, so no top-level test runs a

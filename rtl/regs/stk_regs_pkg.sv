@@ -162,6 +162,8 @@ package stk_regs_pkg;
   localparam int unsigned REF_CLOSE_W = 10;
   localparam int unsigned REF_NEED_W = 17;
 
+  // Only the terms of the rule are read from the whole set
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic refresh_rule_met(input stk_timing_t timing, input stk_ref_mode_e mode);
     logic [REF_CLOSE_W-1:0] close;
     logic [ REF_NEED_W-1:0] per_refresh;
@@ -176,6 +178,7 @@ package stk_regs_pkg;
     end
     return REF_NEED_W'(timing.t_refi) >= need;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ---- Init page -------------------------------------------------------------
 

@@ -47,9 +47,9 @@ verification plan (doc/verification.rst).
 | Programmable mode-register sequence and PHY training handshake | stk_init |
 | Partial writes by read-modify-write, poisoned lines never re-encoded as good, a per-channel poison record that holds at eight erased lanes | stk_rmw, stk_poison_rec |
 | RS(72,64) errors-and-erasures decoder, fixed latency, reformulated inversionless Berlekamp-Massey with two iterations per stage, poison recognition | stk_ecc_enc, stk_ecc_dec |
-| Patrol scrub of every line with write-back of corrected lines, error log with four-entry queues per channel and group ahead of a four-to-one arbiter, and a drop counter | stk_scrub, stk_elog_queue, stk_elog_arb, stk_elog |
+| Patrol scrub of every line with write-back of corrected lines, error log with four-entry queues per channel and group ahead of a four-to-one arbiter with a correction cap, and a drop counter | stk_scrub, stk_elog_queue, stk_elog_arb, stk_elog |
 | Per-port channel response queues and a round-robin channel-to-port matching | stk_chan_rsp, stk_xbar |
-| APB registers with PSLVERR checks, interrupts, ECC and PHY error counters, per-tenant line counters and 16-bin read-latency histograms with snapshot and clear, C header (rtl/regs/stk_hbmc_regs.h) | stk_regs |
+| APB registers with PSLVERR checks, a refresh rule on every timing commit, interrupts, ECC and PHY error counters, per-tenant line counters and 16-bin read-latency histograms with snapshot and clear, C header (rtl/regs/stk_hbmc_regs.h) | stk_regs |
 | RAM wrappers that map arrays above 4,096 bits to the ASAP7 register-file macros in synthesis | stk_ram_1r1w, stk_ram_tiles |
 
 Not yet built: the layout of the larger units and a top-level test of the
