@@ -153,6 +153,14 @@ targets, so they run and report without failing CI.
        credits are limited by the smallest room among all eight tenants, so
        one tightly capped tenant throttles the port. A lowered cap applies to
        credits granted after COMMIT.QOS.
+   * - ``refresh_overrun`` programs a T_REFI that is now refused
+     - The test commits T_REFI 256 in all-bank mode, below the refresh rule
+       (623 DRAM clocks with the reference set, interface specification,
+       section 8.3). The commit gets PSLVERR, the reference set stays active,
+       and REFRESH_OVERRUN is not raised within the test's 4,000 cycles. Its
+       PHY model still counts owed refreshes against T_REFI 256, so the owed
+       peaks it reports (up to 60) are not the block's. It is a known failure
+       of ``make test-top`` until the test is rewritten for the rule.
    * - REFRESH_OVERRUN after a timing commit
      - A timing set must meet the refresh rule (interface specification,
        section 8.3), which leaves room in one interval for an urgent refresh

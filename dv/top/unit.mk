@@ -34,7 +34,7 @@ TOP_CI_RUNS := \
   poison_record_overflow:1 poison_record_scrub:1
 
 # Runs that fail at this revision, each listed in doc/known_issues.rst
-TOP_KNOWN_FAIL := random_util:1
+TOP_KNOWN_FAIL := random_util:1 refresh_overrun:1
 
 # Runs that wait on a listed issue and run only by test-top-pending.
 # poison_record needs a scrub pass over all 2^15 rows, about 8.4 million
