@@ -168,9 +168,12 @@ targets, so they run and report without failing CI.
        every command for up to the largest of T_RFC_AB, T_XS and T_XP, so a
        commit made while the owed count is at POSTPONE_MAX, of a set with a
        T_REFI near the rule and a long T_XS, can pass POSTPONE_MAX + 1 once
-       and raise REFRESH_OVERRUN. This follows from the specification and was
-       not run. The count then falls back, because the rule lets refresh
-       issue faster than credit is earned.
+       and raise REFRESH_OVERRUN. A copy of ``refresh_overrun`` changed to
+       commit the reference set with T_REFI 623 and T_XS 4095 under its row
+       flood, run once outside the suite, raised REFRESH_OVERRUN, held the
+       flooded port for several thousand cycles and then drained the flood
+       without a reset. The count falls back because the rule lets refresh
+       issue faster than credit is earned. No test in the suite covers this.
    * - Scrub pass without a result
      - The scrub walker waits for every result of a pass before counting it
        and has no time-out. A missing read-valid still returns a result, so
