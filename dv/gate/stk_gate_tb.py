@@ -94,6 +94,56 @@ UNITS = {
             "side_o": "valid_o",
         },
     },
+    "stk_xbar": {
+        "reset": {
+            "take_o": 0,
+            "port_rsp_valid_o": 0,
+        },
+        "when": {
+            "take_port_o": "|take_o",
+            "port_rsp_o": "|port_rsp_valid_o",
+        },
+    },
+    "stk_chan_rsp": {
+        "reset": {
+            "avail_o": 0,
+            "rsp_valid_o": 0,
+            "credit_return_o": 0,
+            "empty_o": 1,
+        },
+        "when": {
+            "rsp_o": "rsp_valid_o",
+        },
+    },
+    "stk_poison_rec": {
+        "reset": {
+            "rd_hit_o": 0,
+            "overflow_o": 0,
+            "count_o": 0,
+        },
+    },
+    "stk_rmw": {
+        "types": {
+            "rmw_done_o": "stk_pkg::stk_rmw_done_t",
+            "wbuf_free_o": "stk_pkg::stk_entry_evt_t",
+            "rmw_free_o": "stk_pkg::stk_rmw_evt_t",
+            "phy_wdata_o": "stk_pkg::stk_phy_wdata_t",
+        },
+        "reset": {
+            "rmw_done_o.valid": 0,
+            "wr_poison_o": 0,
+            "wbuf_free_o.valid": 0,
+            "rmw_free_o.valid": 0,
+            "phy_wdata_o.valid": 0,
+            "idle_o": 1,
+        },
+        "when": {
+            "rmw_done_o": "rmw_done_o.valid",
+            "wbuf_free_o": "wbuf_free_o.valid",
+            "rmw_free_o": "rmw_free_o.valid",
+            "phy_wdata_o": "phy_wdata_o.valid",
+        },
+    },
     "stk_qos": {
         "reset": {
             "grant_o": 0,
