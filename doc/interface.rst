@@ -545,7 +545,8 @@ channel, one cycle after the enqueue.
 -------------------------
 
 COMMIT.QOS applies the QoS registers in every channel and in the buckets in the
-same cycle, also under traffic. Caps, the reservation, the classes, the rates
+same cycle, also under traffic, apart from the scheduling-policy fields, which
+each channel registers once and applies one cycle later (section 8.6). Caps, the reservation, the classes, the rates
 and the depths decide the first cycle in force, and a level above a lowered
 depth is cut at the end of that cycle. A new quantum takes effect at the next
 round, and a new STARVE_CAP from the second cycle in force. Deficits, levels,
@@ -815,7 +816,10 @@ All-bank (0)     T_REFI >= C + T_RFC_AB + 16
 Per-bank (1)     T_REFI >= 16 x (C + T_RREFD + 16) + T_RFC_PB
 ================ ===================================================
 
-In per-bank mode one interval holds 16 REFPBs. Each can wait for its bank to
+The rule adds the close time and the refresh together, and takes the three
+spacings of C as a sum, so it is deliberately conservative. Some sets that it
+refuses would keep their refresh interval. In per-bank mode one interval holds
+16 REFPBs. Each can wait for its bank to
 close and for T_RREFD after the REFPB before it, and the first REFPB of a round
 can go to the bank refreshed last in the previous one, which waits T_RFC_PB.
 The reference set needs 623 DRAM clocks in all-bank and 2,326 in per-bank
@@ -921,9 +925,10 @@ after PDE to the cycle of PDX, and likewise in self-refresh from SRE to SRX.
 8.6 Scheduling policies
 -----------------------
 
-The policies use the QoS registers of section 11.7 (AGE_CAP_LC, AGE_CAP_RD,
-AGE_CAP_WR, WR_BATCH and LC_POLICY), and they act from the cycle after
-COMMIT.QOS applies them. The column picker orders its candidates as listed
+The policies use the QoS registers of section 12.7 (AGE_CAP_LC, AGE_CAP_RD,
+AGE_CAP_WR, WR_BATCH and LC_POLICY). Each channel registers them once, so a
+COMMIT.QOS written in cycle W puts them in force in the pickers from cycle
+W + 2, one cycle after the rest of the QoS set. The column picker orders its candidates as listed
 below, highest first, and the oldest candidate of the highest level issues.
 
 1. Entries past their age cap.
@@ -1236,8 +1241,9 @@ than 8 lanes, when any channel it names has a mask of exactly 8 lanes while
 that channel's POISON_STATUS.RECORD_COMPLETE is clear, when it sets TIMING
 while STATUS.INIT_BUSY is set, or when it sets TIMING and the shadow timing set
 breaks the refresh rule of section 8.3 in the mode held in REFRESH.MODE. A
-write of REFRESH is illegal when the committed timing set breaks the refresh
-rule in the written MODE. Both are refused like a write of zero to a timing
+write of REFRESH is illegal when the committed timing set (the set captured at
+the last accepted COMMIT.TIMING, whether or not the channels have copied it
+yet) breaks the refresh rule in the written MODE. Both are refused like a write of zero to a timing
 register, with PSLVERR and nothing changed. A write to CTRL.INIT_START while
 INIT_BUSY or INIT_DONE is set is accepted and does nothing. A counter written in
 the cycle of an event is cleared and then counts the event.
@@ -1464,7 +1470,10 @@ Lanes 0 to 63 are data bytes 0 to 63 and lanes 64 to 71 are check bytes 0 to 7.
 ------------------------------
 
 The power and scrub registers are live. A write takes effect in the cycle after
-its access phase. POWER_CTRL, PD_IDLE and SR_IDLE form ``stk_power_cfg_t``, and
+its access phase, except that each channel registers POWER_CTRL, PD_IDLE and
+SR_IDLE once, so they take effect in the channel in the second cycle after the
+access phase (a PDE or SRE can therefore still start in the first). IDLE_CLOSE
+is registered in the same way. POWER_CTRL, PD_IDLE and SR_IDLE form ``stk_power_cfg_t``, and
 SCRUB_CTRL, SCRUB_INTERVAL and SCRUB_RANGE form ``stk_scrub_cfg_t``. Channel c
 uses the offsets given with c. The registers are listed below.
 

@@ -236,7 +236,10 @@ The restart includes T_RFC_AB and T_XS, so no command is ready for about
 reference set).
 
 A commit request that arrives while a commit is pending is merged into it, and
-the copy takes the shadow as it is in the copy cycle. A request in the copy
+the copy takes the committed set as it is in the copy cycle. ``stk_regs``
+captures that set from the shadow registers at each accepted COMMIT.TIMING, so
+writes to the shadow registers after the COMMIT never reach the channels
+before the next COMMIT. A request in the copy
 cycle itself starts a new drain. ``ready_next`` is low while ``hold_o`` is high
 and does not anticipate a hold that starts in the next cycle.
 
