@@ -174,6 +174,58 @@ targets, so they run and report without failing CI.
        flooded port for several thousand cycles and then drained the flood
        without a reset. The count falls back because the rule lets refresh
        issue faster than credit is earned. No test in the suite covers this.
+       By reasoning from the specification, the same restart after a commit
+       made while refresh is urgent takes the reference set in per-bank mode
+       to about 793 DRAM clocks without a command (the drain of T_RFC_PB, the
+       restart of T_XS, the PRE of the urgent bank and the pipeline), in which
+       up to three per-bank credits of 351 clocks land, so the owed count can
+       reach POSTPONE_MAX + 3 and the refresh interval that the PHY model
+       checks is exceeded. COMMIT.TIMING written after every timing register
+       holds refresh for about 130 cycles each time. A drain that first
+       issues the owed refreshes, as power-state entry does, would close this
+       and is not built.
+   * - The per-bank refresh rule counts T_RFC_PB once per interval
+     - The per-bank rule (interface specification, section 8.3) charges
+       T_RFC_PB once per T_REFI, but an urgent REFPB to the bank refreshed
+       last in the previous round waits T_RFC_PB by itself. By reasoning,
+       with T_RFC_PB 500 and T_REFI 2,600 (accepted, the rule needs 2,596)
+       and one bank flooded until the end of a round, the first REFPB of the
+       next round waits about 516 DRAM clocks while a credit lands every
+       162.5, so the owed count can pass POSTPONE_MAX + 1. The reference set
+       (T_RFC_PB 230) stays within POSTPONE_MAX + 1. A rule of
+       T_REFI >= 16 x (max(C + T_RREFD, T_RFC_PB) + 16) would close it and is
+       not built. No test covers it.
+   * - A long T_XS committed before init trips the timing checker
+     - A COMMIT.TIMING before INIT_START restarts every timer with T_XS, but
+       the mode-register commands of ``stk_init`` are not held by that
+       restart. A probe that committed the reference set with T_XS 4095
+       before init stopped on the ``stk_bank`` assertion ``a_row_legal`` when
+       the first MRS issued inside the restart. The reference set's restart
+       is shorter than the init handshake, which hides it in every test. No
+       test in the suite covers it.
+   * - A throttled tenant can hold every read tracker of a port
+     - A read holds its tracker from the AR handshake, and AR is one
+       in-order channel per port. A throttled tenant with 128 outstanding
+       reads, 64 of them holding response slots under its PORT_CAP.RD_SLOTS
+       and the rest waiting for their split, holds every tracker, so AR of the
+       port accepts nothing, from any tenant, until its reads drain at its
+       token rate. The isolation of section 4.4 of the interface
+       specification is measured from the AR handshake and does not show
+       this. The master must keep such a tenant's outstanding reads below
+       what the other tenants need. Found by reasoning, not tested.
+   * - A channel held in self-refresh by SR_REQ holds R of a shared port
+     - Requests are still admitted into a channel held in self-refresh by
+       POWER_CTRL.SR_REQ and wait for the exit. A read of one tenant with a
+       line admitted into such a channel starts on R once its other lines
+       are in, because every line is admitted, and then holds R of its port
+       until software clears SR_REQ, so other tenants' reads of that port
+       wait with it. Found by reasoning, not tested.
+   * - The PHY model's per-bank pull-in count is loosely specified
+     - The verification plan states the pull-in check of the PHY model in
+       T_REFI periods without saying how a partial period is counted or
+       whether per-bank mode counts in T_REFI / 16. A spare-cycle REFPB of an
+       idle bank with REF_PULLIN_MAX 0 could be counted as one ahead. No run
+       with REF_PULLIN_MAX 0 and per-bank refresh is in the suite.
    * - Scrub pass without a result
      - The scrub walker waits for every result of a pass before counting it
        and has no time-out. A missing read-valid still returns a result, so
