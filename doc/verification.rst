@@ -125,8 +125,9 @@ since STATUS.INIT_DONE minus the refreshes issued, a REFAB counting for every
 bank. It must never exceed POSTPONE_MAX + 1, and no bank may run more than
 PULLIN_MAX refreshes ahead. INIT_DONE is polled back to back, so its cycle is
 known within two cycles, and each bound is taken at the lenient end.
-``refresh_overrun`` expects the count to pass the limit, so that run records
-the peak and leaves out the POSTPONE_MAX check.
+``refresh_overrun`` expects the count to pass the limit after its stalling
+commit, so that run records the peak and leaves out the POSTPONE_MAX check
+until the count is back within the limit.
 
 In per-bank mode the model also counts REFPB commands. It credits one REFPB for
 every T_REFI / 16 DRAM clocks since INIT_DONE, and in every cycle the credits
@@ -216,11 +217,18 @@ Test                    Stimulus and checks                                     
                         owed count of channel 0 must reach the limit and never pass
                         it, and the tenant must complete a burst at least every
                         (T_WR2PRE + T_RP + T_RFC + T_RCD_RD) / 4 + 256 cycles.
-``refresh_overrun``     T_REFI of 256 below T_RFC_AB, all-bank refresh, POSTPONE_MAX     None
-                        of 1, two ports flooding one row. The owed count must pass
-                        the limit in the PHY model, IRQ_STATUS.REFRESH_OVERRUN and
-                        ``irq_o`` must be set within 4,000 cycles and not set again
-                        after a clear while the owed count stays above the limit.
+``refresh_overrun``     Refresh rule of the interface specification (section 8.3).       None
+                        Before init, T_REFI 256 in all-bank mode and one below each
+                        rule are refused at COMMIT with TIMING_PENDING clear and the
+                        shadow kept, and a per-bank REFRESH write over the reference
+                        set is taken. T_REFI at the all-bank edge (623) holds the owed
+                        count within POSTPONE_MAX + 1 under a row flood, and a set
+                        that breaks the rule is refused under traffic with no REFAB
+                        faster than the committed T_REFI. A commit of T_XS 4,095
+                        stalls the restart past the limit: REFRESH_OVERRUN and
+                        ``irq_o`` within 4,000 cycles, no second edge after a clear,
+                        the owed count back within the limit without a reset, and the
+                        bit clear after a reset.
 ``r7_read_valid``       Dropped and spurious read-valids, alone and under streaming      R7
                         reads. SLVERR on the dropped line only, PHY_ERROR bits,
                         IRQ_STATUS, ``irq_o`` and CNT_PHY_ERROR.
@@ -248,6 +256,16 @@ Test                    Stimulus and checks                                     
                         completes without PSLVERR and takes effect, the QUANTUM shadows
                         and STATUS read their reset values, ``irq_o`` is low, and the
                         AXI requests complete after init.
+``reset_first_cycle``   Twelve resets under traffic, each with an APB read or write       None
+                        starting from three cycles before rst_ni rises to two after.
+                        An access started before the block leaves reset completes
+                        exactly two cycles after the rise, a later one with no wait
+                        state, and the written value takes effect. An AR and an AW
+                        presented from the first cycle after the rise are taken no
+                        later than the STATUS read that first shows INIT_DONE. Then a
+                        one-cycle reset with every R and B stalled and ``irq_o`` high:
+                        ``irq_o`` low in reset, IRQ, PHY_ERROR and STATUS at reset
+                        values, old data readable.
 ``init_fail``           Training error and training time-out give INIT_FAIL, the         None
                         interrupt and closed ports, then a good bring-up.
 ``map_rules``           A MAP write with a request outstanding and a misaligned window   None
@@ -312,28 +330,39 @@ Test                           Stimulus and checks                              
 The measured targets of the requirements have the runs below. Each prints its
 figure and fails when the figure misses the target.
 
-==================== ================================================================ ==============
-Test                 Stimulus and figure                                              Review finding
-==================== ================================================================ ==============
-``fair_share``       Tenants 0 to 3 on ports 0 to 3 (PORT_CFG), quanta 4:3:2:1, all   None
-                     confined to channel 0 so that its arbiter rather than the
-                     ports' response slots limits them, reads and writes of
-                     16-line bursts always queued, per-bank refresh. Each tenant's
-                     share of the data-bus cycles over 200,000 cycles
-                     (``+window``) must lie within 5 % of its share (38 to 42 %,
-                     28.5 to 31.5 %, 19 to 21 %, 9.5 to 10.5 %), and no port may
-                     run out of queued requests.
-``lc_isolation``     Tenant 0 latency-critical, in bank groups 0 and 1 of every       R12
-                     channel. Tenants 1 to 3 in bank groups 2 and 3 write full lines
-                     to random rows. 3,000 single-line reads of tenant 0 with the
-                     writers idle, then 3,000 with them running, per-bank refresh.
-                     The 99th-percentile latency may rise by at most 20 %.
-``random_util``      Single-line reads and writes, two to one, at random lines of     R11
-                     eight 2^18-line windows over every bank and channel, per-bank
-                     refresh. Lowest channel data-bus utilization over 20,000
-                     cycles at least 60 %.
-``r10_stream``       Streaming reads (above), at least 85 %.                          R10
-==================== ================================================================ ==============
+======================= ================================================================ ==============
+Test                    Stimulus and figure                                              Review finding
+======================= ================================================================ ==============
+``fair_share``          Tenants 0 to 3 on ports 0 to 3 (PORT_CFG), quanta 4:3:2:1, all   None
+                        confined to channel 0 so that its arbiter rather than the
+                        ports' response slots limits them, reads and writes of
+                        16-line bursts always queued, per-bank refresh. Each tenant's
+                        share of the data-bus cycles over 200,000 cycles
+                        (``+window``) must lie within 5 % of its share (38 to 42 %,
+                        28.5 to 31.5 %, 19 to 21 %, 9.5 to 10.5 %), and no port may
+                        run out of queued requests.
+``lc_isolation``        Tenant 0 latency-critical, in bank groups 0 and 1 of every       R12
+                        channel. Tenants 1 to 3 in bank groups 2 and 3 write full lines
+                        to random rows. 3,000 single-line reads of tenant 0 with the
+                        writers idle, then 3,000 with them running, per-bank refresh.
+                        The 99th-percentile latency may rise by at most 20 %.
+``tenant_r_isolation``  Tenants 0 and 1 on port 0 through AxUSER, each on its own IDs.   None
+                        Tenant 1 at TOKEN_RATE 8 and TOKEN_DEPTH 4, not work-
+                        conserving, keeps four 16-line INCR reads in flight. Tenant 0
+                        sends single-line reads, one in twelve cycles on average, over
+                        two windows of 10,000 cycles, tenant 1 idle and then busy.
+                        Tenant 0's p99 latency may rise by at most 20 % (interface
+                        specification, section 4.4), and tenant 1 must move its lines
+                        at its token rate.
+``tenant_w_isolation``  The same with writes, latency to the B handshake. W beats        None
+                        follow AW order, so the bound adds 16 cycles for each tenant 1
+                        burst in flight. The specification states no write bound.
+``random_util``         Single-line reads and writes, two to one, at random lines of     R11
+                        eight 2^18-line windows over every bank and channel, per-bank
+                        refresh. Lowest channel data-bus utilization over 20,000
+                        cycles at least 60 %.
+``r10_stream``          Streaming reads (above), at least 85 %.                          R10
+======================= ================================================================ ==============
 
 The power, scrub, QoS and counter features have the tests below.
 
@@ -448,24 +477,27 @@ the comparison, and each log then says so.
 
 The plusargs of the binary are listed below.
 
-===================== ==========================================================
-Plusarg               Meaning
-===================== ==========================================================
-``+test=NAME``        Test to run (``smoke`` by default)
-``+seed=N``           Seed of the testbench random source
-``+txns=N``           Transactions per port in the random tests (300)
-``+max_cycles=N``     Cycle limit of the run (400,000)
-``+max_errors=N``     Errors before the run stops (20)
-``+periods=N``        T_REFI periods of ``r6_refresh_limit`` (4)
-``+window=N``         Measured cycles of ``r10_stream`` (6,000), ``random_util``
-                      (20,000), ``fair_share`` (200,000) and ``qos_commit``
-                      (15,000 per phase)
-``+per_bank``         Per-bank refresh in ``r6_refresh_limit``
-``+lc_reads=N``       Reads per phase of ``lc_isolation`` (3,000)
-``+no_counter_check`` Skip the end-of-test counter comparison
-``+all_bank``         All-bank refresh in ``r3_conflict``
-``+verbose``          Debug messages
-===================== ==========================================================
+======================== ==========================================================
+Plusarg                  Meaning
+======================== ==========================================================
+``+test=NAME``           Test to run (``smoke`` by default)
+``+seed=N``              Seed of the testbench random source
+``+txns=N``              Transactions per port in the random tests (300)
+``+max_cycles=N``        Cycle limit of the run (400,000)
+``+max_errors=N``        Errors before the run stops (20)
+``+periods=N``           T_REFI periods of ``r6_refresh_limit`` (4)
+``+window=N``            Measured cycles of ``r10_stream`` (6,000), ``random_util``
+                         (20,000), ``fair_share`` (200,000), ``qos_commit``
+                         (15,000 per phase) and the tenant isolation tests (10,000
+                         per window)
+``+per_bank``            Per-bank refresh in ``r6_refresh_limit``
+``+lc_reads=N``          Reads per phase of ``lc_isolation`` (3,000)
+``+throttled_bursts=N``  Bursts of the throttled tenant in flight in the tenant
+                         isolation tests (4)
+``+no_counter_check``    Skip the end-of-test counter comparison
+``+all_bank``            All-bank refresh in ``r3_conflict``
+``+verbose``             Debug messages
+======================== ==========================================================
 
 6 Results
 =========

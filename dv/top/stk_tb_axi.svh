@@ -50,6 +50,7 @@ class stk_tb_axi_txn;
   longint                   t_addr;
   longint                   t_w_last;
   longint                   t_first_r;
+  longint                   t_b;
   int unsigned              beats_sent;
   int unsigned              beats_seen;
   stk_resp_e                rresp       [$];
@@ -61,6 +62,7 @@ class stk_tb_axi_txn;
     t_addr = -1;
     t_w_last = -1;
     t_first_r = -1;
+    t_b = -1;
   endfunction
 
   function string text();
@@ -447,6 +449,7 @@ class stk_tb_axi_master;
                             ));
         end
         txn.bresp = rsp.b.resp;
+        txn.t_b   = cycle;
         txn.done  = 1;
         sb.write_response(txn, rsp.b.resp, cycle);
       end

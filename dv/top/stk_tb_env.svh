@@ -25,6 +25,8 @@ class stk_tb_env;
   logic             irq;
   longint           init_done_cycle;
   bit               counter_check;
+  bit               apb_in_reset;
+  bit               irq_in_reset_checked;
 
   function new(longint unsigned seed);
     clock = new();
@@ -46,6 +48,8 @@ class stk_tb_env;
     watchdog_limit = 20000;
     max_cycles = 400000;
     counter_check = !$test$plusargs("no_counter_check");
+    apb_in_reset = 0;
+    irq_in_reset_checked = 0;
     clear_prev_counts();
   endfunction
 
@@ -75,9 +79,12 @@ class stk_tb_env;
       if (reset_asserted) axi_req[p] = '0;
       else axi[p].drive(cycle, axi_req[p]);
     end
+    // With apb_in_reset set, an access may start while rst_ni is low and
+    // must be held with PREADY low until the block leaves reset.
     if (reset_asserted) begin
-      apb_req = '0;
       apb.release_cycle = cycle + 1;
+      if (apb_in_reset) apb.drive(apb_req);
+      else apb_req = '0;
     end else begin
       apb.drive(apb_req);
     end
@@ -101,7 +108,9 @@ class stk_tb_env;
         axi[p].sample(cycle, axi_rsp[p]);
       end
     end
-    if (!reset_asserted) apb.sample(cycle, apb_rsp);
+    if (!reset_asserted || apb_in_reset) apb.sample(cycle, apb_rsp);
+    if (reset_asserted && irq_in_reset_checked && irq_value !== 1'b0)
+      stk_tb_log::error("irq_o not low during reset");
     phy.sample(cycle, reset_asserted, cmd, wdata, init_req);
     foreach (phy.chan[c]) begin
       while (phy.chan[c].dropped.size() != 0) sb.phy_dropped(phy.chan[c].dropped.pop_front());

@@ -199,6 +199,9 @@ class stk_tb_tests;
       "r13_counters":             r13_counters();
       "refresh_overrun":          refresh_overrun();
       "reset_apb_mid":            reset_apb_mid();
+      "tenant_r_isolation":       tenant_isolation(0);
+      "tenant_w_isolation":       tenant_isolation(1);
+      "reset_first_cycle":        reset_first_cycle();
       default: begin
         stk_tb_log::error({"unknown test ", name});
       end

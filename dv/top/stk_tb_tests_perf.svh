@@ -254,3 +254,144 @@ task random_util();
   env.drain("random_util");
   env.quiesce();
 endtask
+
+// ---- Two tenants on one port, one of them throttled ----------------------------------
+// Tenants 0 and 1 share port 0 through AxUSER, each on its own IDs. Tenant 1
+// holds 8/256 line of tokens per cycle and a depth of 4 lines, is not work-
+// conserving and keeps four 16-line bursts in flight. Tenant 0 sends single
+// lines. Its latency is measured over two windows of equal length, tenant 1
+// idle and then throttled and busy, from acceptance to the first R beat for
+// reads and to the B handshake for writes. The p99 may rise by at most 20 %.
+// W beats follow AW order on the one W channel, so a write may also wait for
+// the beats of every tenant 1 burst in flight, 16 cycles each, which the write
+// bound adds.
+
+task isolation_window(bit write, int unsigned cycles, int unsigned bursts, stk_tb_stats latency,
+                      output longint throttled_lines);
+  stk_tb_axi_txn measured[$];
+  stk_tb_axi_txn throttled[$];
+  int unsigned   serial;
+  int unsigned   in_flight;
+
+  serial = 0;
+  if (bursts != 0) begin
+    for (int n = 0; n < 2000 + int'(cycles); n++) begin
+      if (n == 2000) env.start_window();
+      in_flight = 0;
+      foreach (throttled[i]) if (!throttled[i].done) in_flight++;
+      if (in_flight < bursts) begin
+        throttled.push_back(make(0, write, 1, line_at(1, serial % 4, rng.below(4), rng.below(4),
+                                                      rng.below(env.setup.rows_of(1)), 0), 15, 0,
+                                 8'(8'h20 + serial % 4)));
+        env.axi[0].push(throttled[$]);
+        serial++;
+      end
+      if (n >= 2000 && rng.below(12) == 0) begin
+        measured.push_back(make(0, write, 0, line_at(0, rng.below(4), rng.below(4), rng.below(4),
+                                                     rng.below(env.setup.rows_of(0)),
+                                                     rng.below(16)), 0, 0, 8'h10));
+        env.axi[0].push(measured[$]);
+      end
+      @(env.clock.tick);
+    end
+    throttled_lines = tenant_busy(1);
+  end else begin
+    env.start_window();
+    for (int n = 0; n < int'(cycles); n++) begin
+      if (rng.below(12) == 0) begin
+        measured.push_back(make(0, write, 0, line_at(0, rng.below(4), rng.below(4), rng.below(4),
+                                                     rng.below(env.setup.rows_of(0)),
+                                                     rng.below(16)), 0, 0, 8'h10));
+        env.axi[0].push(measured[$]);
+      end
+      @(env.clock.tick);
+    end
+    throttled_lines = tenant_busy(1);
+  end
+
+  foreach (measured[i]) wait_done(measured[i], 40000);
+  foreach (measured[i]) begin
+    if (!measured[i].done) continue;
+    if (write) latency.add_latency(0, int'(measured[i].t_b - measured[i].t_addr));
+    else latency.add_latency(0, int'(measured[i].t_first_r - measured[i].t_addr));
+  end
+  foreach (throttled[i]) wait_done(throttled[i], 40000);
+endtask
+
+task tenant_isolation(bit write);
+  string       name;
+  int unsigned cycles;
+  int unsigned rate;
+  int unsigned depth;
+  int unsigned starve_cap;
+  int unsigned bursts;
+  int unsigned allowance;
+  int unsigned idle_p99;
+  int unsigned busy_p99;
+  longint      throttled_lines;
+  real         expected_lines;
+  real         most_lines;
+  real         rise;
+  stk_tb_stats idle_latency;
+  stk_tb_stats busy_latency;
+
+  name = write ? "tenant_w_isolation" : "tenant_r_isolation";
+  if (!$value$plusargs("window=%d", cycles)) cycles = 10000;
+  rate       = 8;
+  depth      = 4;
+  starve_cap = 'h400;
+  if (!$value$plusargs("throttled_bursts=%d", bursts)) bursts = 4;
+  allowance = write ? 16 * bursts : 0;
+  env.setup.pack_rows();
+  env.bring_up();
+  env.apb.write(REG_TOKEN_RATE + 4, rate);
+  env.apb.write(REG_TOKEN_DEPTH + 4, depth);
+  write_tenant_qos(1, 0, 0, 64);
+  env.apb.write(REG_COMMIT, 32'h2);
+  set_backpressure(100, 0);
+  idle_latency = new();
+  busy_latency = new();
+
+  // tenant 1 idle
+  env.clock.wait_cycles(500);
+  isolation_window(write, cycles, 0, idle_latency, throttled_lines);
+  idle_p99 = idle_latency.percentile(0, 99);
+  if (throttled_lines != 0)
+    stk_tb_log::error($sformatf("%s: %0d lines of tenant 1 while it was idle", name,
+                                throttled_lines));
+
+  // tenant 1 throttled and busy
+  isolation_window(write, cycles, bursts, busy_latency, throttled_lines);
+  busy_p99 = busy_latency.percentile(0, 99);
+  env.report_bus(name);
+
+  // The throttled tenant must have been busy at its rate and no faster, or
+  // the window measured nothing. The upper bound adds the depth, the four
+  // lines of overdraft and one starvation grant per channel and STARVE_CAP.
+  expected_lines = real'(cycles) * rate / 256.0;
+  most_lines = expected_lines + depth + 4 + 4 * (cycles / starve_cap + 1) + 16;
+  stk_tb_log::info($sformatf(
+                   "%s: tenant 1 moved %0d lines in %0d cycles, %.0f at its token rate",
+                   name, throttled_lines, cycles, expected_lines));
+  if (throttled_lines < 0.5 * expected_lines || throttled_lines > most_lines)
+    stk_tb_log::error($sformatf(
+                      "%s: tenant 1 moved %0d lines, outside %.0f to %.0f, so it was not busy at its token rate",
+                      name, throttled_lines, 0.5 * expected_lines, most_lines));
+  if (idle_latency.latency[0].size() < cycles / 24 || busy_latency.latency[0].size() < cycles / 24)
+    stk_tb_log::error($sformatf("%s: too few completed samples (%0d idle, %0d busy)", name,
+                                idle_latency.latency[0].size(), busy_latency.latency[0].size()));
+
+  rise = (idle_p99 == 0) ? 1.0e9 : real'(busy_p99) / real'(idle_p99) - 1.0;
+  stk_tb_log::info($sformatf(
+                   "%s: tenant 0 p99 %s latency %0d cycles with tenant 1 idle, %0d with %0d bursts of it in flight, rise %.1f%%, limit 20%% plus %0d cycles",
+                   name, write ? "write" : "read", idle_p99, busy_p99, bursts, 100.0 * rise,
+                   allowance));
+  stk_tb_log::info($sformatf(
+                   "%s: tenant 0 %0d samples idle (max %0d), %0d busy (max %0d)", name,
+                   idle_latency.latency[0].size(), idle_latency.percentile(0, 100),
+                   busy_latency.latency[0].size(), busy_latency.percentile(0, 100)));
+  if (real'(busy_p99) > 1.2 * real'(idle_p99) + allowance)
+    stk_tb_log::error($sformatf("%s: p99 latency of tenant 0 rose past its bound of %.0f cycles",
+                                name, 1.2 * real'(idle_p99) + allowance));
+  env.quiesce();
+endtask

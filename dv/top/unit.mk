@@ -31,7 +31,8 @@ TOP_CI_RUNS := \
   scrub_correct:1 r5_elog:1 erasure8_refused:1 lc_isolation:1 qos_regs:1 \
   qos_entry_cap:1 lc_throttled:1 lc_row_bound:1 pwr_down:1 pwr_self:1 \
   r13_counters:1 poison_record_clean:1 random_util:1 refresh_overrun:1 reset_apb_mid:1 \
-  poison_record_overflow:1 poison_record_scrub:1
+  poison_record_overflow:1 poison_record_scrub:1 tenant_r_isolation:1 tenant_w_isolation:1 \
+  reset_first_cycle:1
 
 # Runs that fail at this revision, each listed in doc/known_issues.rst
 TOP_KNOWN_FAIL := random_util:1 refresh_overrun:1
