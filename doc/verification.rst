@@ -127,7 +127,7 @@ PULLIN_MAX refreshes ahead. INIT_DONE is polled back to back, so its cycle is
 known within two cycles, and each bound is taken at the lenient end.
 ``refresh_overrun`` expects the count to pass the limit after its stalling
 commit, so that run records the peak and leaves out the POSTPONE_MAX check
-until the count is back within the limit.
+until the count has fallen below POSTPONE_MAX.
 
 In per-bank mode the model also counts REFPB commands. It credits one REFPB for
 every T_REFI / 16 DRAM clocks since INIT_DONE, and in every cycle the credits
@@ -227,8 +227,8 @@ Test                    Stimulus and checks                                     
                         faster than the committed T_REFI. A commit of T_XS 4,095
                         stalls the restart past the limit: REFRESH_OVERRUN and
                         ``irq_o`` within 4,000 cycles, no second edge after a clear,
-                        the owed count back within the limit without a reset, and the
-                        bit clear after a reset.
+                        the owed count below POSTPONE_MAX without a reset and within
+                        POSTPONE_MAX + 1 after it, and the bit clear after a reset.
 ``r7_read_valid``       Dropped and spurious read-valids, alone and under streaming      R7
                         reads. SLVERR on the dropped line only, PHY_ERROR bits,
                         IRQ_STATUS, ``irq_o`` and CNT_PHY_ERROR.

@@ -211,13 +211,15 @@ task refresh_overrun();
   end
 
   // Refresh now issues faster than credit is earned, so every owed count
-  // must fall back within the limit without a reset and stay there
+  // must fall back below POSTPONE_MAX without a reset and then stay within
+  // POSTPONE_MAX + 1. On the way down it still passes the limit between two
+  // refreshes.
   fell = -1;
   for (int i = 0; i < 40000; i++) begin
     bit settled;
     settled = 1;
     foreach (env.phy.chan[c])
-    if (env.phy.chan[c].owed_now(env.clock.cycle) > env.setup.postpone_max + 1) settled = 0;
+    if (env.phy.chan[c].owed_now(env.clock.cycle) >= env.setup.postpone_max) settled = 0;
     if (settled) begin
       fell = env.clock.cycle;
       break;
@@ -225,9 +227,9 @@ task refresh_overrun();
     @(env.clock.tick);
   end
   if (fell < 0) begin
-    stk_tb_log::error("refresh_overrun: owed count still past the limit 40000 cycles after the overrun");
+    stk_tb_log::error("refresh_overrun: owed count not below POSTPONE_MAX 40000 cycles after the overrun");
   end else begin
-    stk_tb_log::info($sformatf("refresh_overrun: every owed count back within the limit %0d cycles after the commit",
+    stk_tb_log::info($sformatf("refresh_overrun: every owed count below POSTPONE_MAX %0d cycles after the commit",
                                fell - start));
     foreach (env.phy.chan[c]) env.phy.chan[c].overrun_expected = 0;
     env.clock.wait_cycles(3000);
