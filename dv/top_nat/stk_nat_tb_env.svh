@@ -37,6 +37,8 @@ class stk_nat_tb_env;
   longint             max_cycles;
   logic               irq;
   bit                 counter_check;
+  bit                 apb_in_reset;
+  bit                 requests_in_reset;
 
   function new(longint unsigned seed);
     clock = new();
@@ -67,6 +69,8 @@ class stk_nat_tb_env;
     max_cycles         = 400000;
     irq                = 0;
     counter_check      = !$test$plusargs("no_counter_check");
+    apb_in_reset       = 0;
+    requests_in_reset  = 0;
   endfunction
 
   // The block ignores the native request fields until it leaves reset, two
@@ -96,10 +100,18 @@ class stk_nat_tb_env;
         nat_req[p] = '0;
         nat_req[p].rsp_credit = pulse;
       end
+      // Requests the block must ignore until it leaves reset
+      if (requests_in_reset && !live(cycle)) begin
+        nat_req[p].valid = 1;
+        nat_req[p].write = rng.chance(50);
+        nat_req[p].addr  = stk_line_addr_t'(setup.tenant[p % NUM_TENANTS].base_line + rng.below(64));
+        nat_req[p].tag   = 8'(rng.next32());
+      end
     end
     if (reset_asserted) begin
-      apb_req = '0;
       apb.release_cycle = cycle + 1;
+      if (apb_in_reset) apb.drive(apb_req);
+      else apb_req = '0;
     end else begin
       apb.drive(apb_req);
     end
@@ -128,7 +140,7 @@ class stk_nat_tb_env;
       end
     end
     counters.note_cycle(read_responses);
-    if (!reset_asserted) apb.sample(cycle, apb_rsp);
+    if (!reset_asserted || apb_in_reset) apb.sample(cycle, apb_rsp);
     phy.sample(cycle, reset_asserted, cmd, wdata, init_req);
     foreach (phy.chan[c]) begin
       while (phy.chan[c].dropped.size() != 0) sb.phy_dropped(phy.chan[c].dropped.pop_front());

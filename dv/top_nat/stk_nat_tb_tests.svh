@@ -151,6 +151,7 @@ class stk_nat_tb_tests;
       "counters_reset":  counters_reset();
       "latency_limit":   latency_limit();
       "counters_closed": counters_closed();
+      "reset_first_cycle": reset_first_cycle();
       default: begin
         stk_tb_log::error({"unknown test ", name});
       end
@@ -636,6 +637,85 @@ class stk_nat_tb_tests;
       stk_tb_log::error($sformatf("fair_share: %0d data-bus cycles on rows of no tenant", -total));
     env.report_bus("fair_share");
     foreach (env.nat[p]) env.traffic_left[p] = 0;
+    env.quiesce();
+  endtask
+
+  // ---- APB and native requests around the release of reset ---------------------------
+  // Each reset falls with traffic in flight. Every port sends a read or write
+  // request in every cycle of the reset and of the two cycles after rst_ni
+  // rises, which the block must ignore, so no response may carry them. An APB
+  // access starts between three cycles before the rise and two after it. One
+  // started before the block leaves reset completes exactly two cycles after
+  // the rise, a later one with no wait state.
+
+  task reset_first_cycle();
+    stk_tb_apb_op op;
+    longint       release_cycle;
+    longint       expected;
+    string        what;
+    env.bring_up();
+    fill(0, 0, 64);
+    env.quiesce();
+    foreach (env.traffic[p]) begin
+      env.traffic[p].tenants      = '{1, 2, 3};
+      env.traffic[p].region_lines = 512;
+    end
+    randomize_ports();
+
+    for (int i = 0; i < 12; i++) begin
+      int        start;
+      bit        write;
+      bit [31:0] value;
+      int        cycles;
+      start  = i / 2 - 3;
+      write  = i % 2;
+      value  = 32'h100 | 32'(i);
+      cycles = 3 + rng.below(8);
+      what   = $sformatf("APB %s starting %0d cycles after rst_ni rose",
+                         write ? "write" : "read", start);
+      foreach (env.nat[p]) env.start_traffic(p, 100000);
+      env.clock.wait_cycles(200 + rng.below(400));
+
+      env.apb_in_reset      = (start < 0);
+      env.requests_in_reset = 1;
+      fork
+        env.reset(cycles, 0);
+        begin
+          env.clock.wait_cycles(cycles + start);
+          op = new();
+          op.write = write;
+          op.addr  = write ? REG_IRQ_ENABLE : REG_ID;
+          op.wdata = value;
+          env.apb.queue.push_back(op);
+        end
+      join
+      while (!op.done) @(env.clock.tick);
+      env.clock.wait_cycles(2);
+      env.apb_in_reset      = 0;
+      env.requests_in_reset = 0;
+
+      release_cycle = env.apb.release_cycle;
+      expected = release_cycle + start + 1;
+      if (expected < release_cycle + 2) expected = release_cycle + 2;
+      stk_tb_log::info($sformatf("%s: completed %0d cycles after the rise, expected %0d", what,
+                                 op.cycle - release_cycle, expected - release_cycle));
+      if (op.cycle != expected)
+        stk_tb_log::error($sformatf("%s: completed %0d cycles after the rise, expected %0d",
+                                    what, op.cycle - release_cycle, expected - release_cycle));
+      if (op.slverr) stk_tb_log::error({what, ": PSLVERR"});
+      if (!write && op.rdata != ID_VALUE)
+        stk_tb_log::error($sformatf("%s: ID read 0x%08h", what, op.rdata));
+      if (write) env.apb.expect_read(REG_IRQ_ENABLE, value, 32'h1FF, {what, ", IRQ_ENABLE"});
+      env.apb.expect_read(REG_IRQ_STATUS, 0, '1, {what, ", IRQ_STATUS"});
+      env.bring_up();
+      run_traffic(40);
+    end
+    for (int i = 0; i < 64; i++) begin
+      stk_nat_tb_req read;
+      read = make(2 * (i % 4), 0, 0, base(0) + i);
+      env.nat[read.port].push(read);
+    end
+    env.drain("reads of data written before the resets");
     env.quiesce();
   endtask
 

@@ -24,7 +24,7 @@ TOP_NAT_CFLAGS := --output-split-cfuncs 2000 --output-split 20000 \
 TOP_NAT_CI_RUNS := \
   smoke:1 random:1 random:2 random_init:3 order:1 poison:1 decerr:1 reset_mid:1 \
   fair_share_short:1 fair_share_read_short:1 r13_counters:1 counters_snap:1 \
-  counters_reset:1 counters_closed:1
+  counters_reset:1 counters_closed:1 reset_first_cycle:1
 
 # Runs that fail at this revision, each listed in doc/known_issues.rst
 TOP_NAT_KNOWN_FAIL :=
