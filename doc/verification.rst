@@ -668,6 +668,13 @@ Test                  Stimulus and checks
                       back to back from all ports: ``NAT_DECERR`` and no column
                       command. Writes outside a window alias filled lines, which
                       must keep their data.
+``reset_first_cycle`` Twelve resets under traffic. Every port sends a read or write
+                      request in each cycle of reset and of the two cycles after
+                      rst_ni rises, and no response may carry one. An APB read or
+                      write starts from three cycles before the rise to two after
+                      it, completes exactly two cycles after the rise when it
+                      started earlier, otherwise with no wait state, and the
+                      written value takes effect.
 ``reset_mid``         Reset with traffic in flight, then reset during training. An
                       APB read of ID starts in the first cycle after ``rst_ni``
                       rises. A response credit in the first cycle out of reset
