@@ -234,10 +234,9 @@ task refresh_overrun();
     foreach (env.phy.chan[c]) env.phy.chan[c].overrun_expected = 0;
     env.clock.wait_cycles(3000);
   end
-  flood_stop("refresh_overrun flood");
   env.start_traffic(2, 0);
   env.start_traffic(3, 0);
-  env.drain("refresh_overrun traffic");
+  flood_stop("refresh_overrun flood and traffic");
 
   // Reset clears the interrupt, and traffic at the reference interval runs
   env.reset(20);
