@@ -517,6 +517,9 @@ Shares at quanta 1:1, then 3:1 after a commit   within 5 % of  50.04 / 49.96 %,
 under traffic (``qos_commit``)                  each share     75.00 / 25.00 %
 p99 read latency rise of the latency tenant     20 %           82 to 91 cycles,
 (``lc_isolation``)                                             11.0 %
+p99 read latency rise of tenant 0 beside a      20 %           157 to 156 cycles,
+throttled tenant on its port                                   -0.6 %
+(``tenant_r_isolation``)
 Random 2:1 traffic, lowest channel over         60 %           57.2 %, missed
 20,000 cycles (``random_util``)
 =============================================== ============== ====================
