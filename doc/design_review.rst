@@ -283,10 +283,9 @@ way as the first review. Each fault below was shown with a failing case.
        arbiter keeps one. The drop counter and the specification disagreed on
        whether the other counts.
      - specification violation
-     - Every event not logged is counted as a drop. A per-channel queue of
-       uncorrectable events ahead of the arbiter is not built.
-     - ``test-scrub`` log phase. The per-channel queue is not built (known
-       issues).
+     - Every event not logged is counted as a drop. Each channel queues four
+       events of each group ahead of the arbiter.
+     - ``test-scrub`` log phases (``elog``), ``r5_elog``
    * - V8
      - The row picker chooses again the command it issues in the same cycle,
        which is then dropped, so the row lane carries at most one command every
@@ -312,3 +311,121 @@ way as the first review. Each fault below was shown with a failing case.
      - The shown write head rotates among tenants in every cycle in which it
        is not granted.
      - ``test-port`` write-rotation phase
+
+5 Review of the read start, error-log cap, refresh rule and boundary registers
+==============================================================================
+
+Three faults were found in the landed design by reading it against the
+requirements (T1 to T3), and each was fixed. The changes that fixed them, the
+spare-cycle per-bank refresh and the register stage at the channel boundary
+were then read against the requirements and the specification alone, without
+the RTL, in the same way as the first review (P1 to P11). A fault that is not
+closed is listed in the known issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 10 30 22
+
+   * - Ref
+     - Failing case
+     - Severity
+     - Fix
+     - Cover
+   * - T1
+     - Two tenants share an AXI port through AxUSER. A read of the throttled
+       tenant starts on R with its first line and then waits for each next
+       line at its token rate, so the other tenant's single-line reads wait on
+       R (p99 157 to 2,353 cycles).
+     - specification violation
+     - A read starts on R only when every one of its lines is admitted or
+       outside the window (interface specification, section 4.4).
+     - ``tenant_r_isolation``, ``test-port`` start-rule and isolation phases,
+       ``formal-port`` (``a_start_admitted``)
+   * - T2
+     - A steady stream of uncorrectable events on any channel keeps every
+       correction out of the error log (5,400 cycles seen).
+     - specification violation
+     - The second group is served after the first has passed over it eight
+       times. Both wait bounds are stated (section 9.2).
+     - ``test-scrub`` ``elog`` phases check both bounds for every event
+   * - T3
+     - A timing set with T_REFI shorter than the refresh it needs is accepted,
+       refresh stays urgent and the banks it blocks wait until a reset.
+     - deadlock
+     - COMMIT.TIMING and REFRESH writes are refused when the set breaks the
+       refresh rule of section 8.3.
+     - ``test-regs`` refresh-rule phases, ``refresh_overrun``
+   * - P1
+     - A timing register written after an accepted COMMIT.TIMING and before
+       the channels copy the set would bypass the refresh rule.
+     - deadlock
+     - None needed. ``stk_regs`` captures the set at the accepted COMMIT, and
+       the channels copy that capture. The timing datasheet now says so.
+     - ``timing_commit``
+   * - P2
+     - A timing commit while refresh is urgent holds every command through
+       the drain and the restart (about 793 DRAM clocks in per-bank mode at
+       the reference set), so the owed count passes POSTPONE_MAX + 1.
+     - timing violation
+     - Not built: the drain should first issue the owed refreshes. Listed in
+       the known issues.
+     - ``refresh_overrun`` reaches REFRESH_OVERRUN after a commit with a long
+       T_XS. No test at the reference set.
+   * - P3
+     - The per-bank rule charges T_RFC_PB once per interval, while the first
+       REFPB of a round can wait T_RFC_PB by itself. T_RFC_PB 500 with
+       T_REFI 2,600 is accepted and can pass POSTPONE_MAX + 1.
+     - timing violation
+     - Not built: T_REFI >= 16 x (max(C + T_RREFD, T_RFC_PB) + 16). Listed in
+       the known issues.
+     - None
+   * - P4
+     - The committed set that a REFRESH write is judged against was not
+       defined while a commit is pending.
+     - specification violation
+     - The set captured at the last accepted COMMIT.TIMING (section 12.1).
+     - ``test-regs`` refresh-rule phases, ``refresh_overrun``
+   * - P5
+     - The refresh rule refuses sets that keep their interval, because it
+       adds the three precharge spacings and the refresh together.
+     - specification violation
+     - The specification states that the rule is deliberately conservative.
+     - ``test-regs`` refresh-rule phases
+   * - P6
+     - A throttled tenant with 128 outstanding reads holds every read tracker
+       of its port, so AR accepts nothing from any tenant.
+     - target missed
+     - None in the port, because AR is one in-order channel. Listed in the
+       known issues.
+     - None
+   * - P7
+     - A read with a line admitted into a channel held in self-refresh by
+       SR_REQ holds R of its port until software clears SR_REQ.
+     - specification violation
+     - Not built. Listed in the known issues.
+     - None
+   * - P8
+     - The specification said that a spare-cycle REFPB never takes the place
+       of an ACT, while the row picker issues it whenever its registered row
+       command is dropped, which a lower-ranked ACT could have used.
+     - specification violation
+     - The specification states the picker's rule (section 8.3).
+     - ``test-sched`` spare-refresh phase
+   * - P9
+     - The PHY model's pull-in count does not say how a partial T_REFI period
+       or a per-bank credit is counted.
+     - specification violation
+     - Not changed. Listed in the known issues.
+     - None
+   * - P10
+     - Sections 6.6, 8.6 and 12.7 disagreed on the cycle in which the
+       scheduling-policy fields of a COMMIT.QOS act.
+     - specification violation
+     - All three state cycle W + 2 for the registered policy fields.
+     - ``qos_commit``
+   * - P11
+     - Power fields and IDLE_CLOSE were said to act in the cycle after their
+       write, one cycle before the channel sees them.
+     - specification violation
+     - Section 12.9 states the added cycle.
+     - ``pwr_down``, ``pwr_self``
