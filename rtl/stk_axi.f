@@ -24,6 +24,7 @@ rtl/bank/stk_bank.sv
 rtl/ref/stk_ref.sv
 rtl/ref/stk_power.sv
 rtl/init/stk_init.sv
+rtl/sched/stk_sched_pkg.sv
 rtl/sched/stk_sched_age.sv
 rtl/sched/stk_sched_rdret.sv
 rtl/sched/stk_sched_row.sv
@@ -31,6 +32,11 @@ rtl/sched/stk_sched_policy.sv
 rtl/sched/stk_sched_resv.sv
 rtl/sched/stk_sched_cand.sv
 rtl/sched/stk_sched_pick.sv
+rtl/sched/stk_sched_entry.sv
+rtl/sched/stk_sched_view.sv
+rtl/sched/stk_sched_select.sv
+rtl/sched/stk_sched_issue.sv
+rtl/sched/stk_sched_policies.sv
 rtl/sched/stk_sched.sv
 rtl/qos/stk_qos_wait.sv
 rtl/qos/stk_qos_tokens.sv

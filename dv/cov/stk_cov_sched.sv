@@ -53,7 +53,7 @@ module stk_cov_sched #(
       row_entry_taken && !row_from_lc && !row_from_aged && (row_grant != '0));
 endmodule
 
-bind stk_sched stk_cov_sched #(
+bind stk_sched_select stk_cov_sched #(
     .DEPTH(DEPTH)
 ) u_cov_sched (
     .clk_i(clk_i),

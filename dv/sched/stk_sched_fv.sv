@@ -344,8 +344,9 @@ module stk_sched_fv
       c_rmw_write_after_wait : cover (wr_issue.valid && wr_issue.rmw && sh_waited_q[col_index]);
       c_queue_full : cover (sh_pend_q == '1);
       c_row_pre_dropped :
-      cover (dut.u_row.cmd_q.valid && (dut.u_row.cmd_q.op == ROW_PRE) && enable_i && !hold_i &&
-             ready_now_i[dut.u_row.cmd_q.bank].pre.ok && !bank_state_i[dut.u_row.cmd_q.bank].open);
+      cover (dut.u_select.u_row.cmd_q.valid && (dut.u_select.u_row.cmd_q.op == ROW_PRE) &&
+             enable_i && !hold_i && ready_now_i[dut.u_select.u_row.cmd_q.bank].pre.ok &&
+             !bank_state_i[dut.u_select.u_row.cmd_q.bank].open);
     end
   end
 

@@ -56,7 +56,7 @@ module tb_sched;
   );
 
   assign vif.probe_col_entry  = ENTRY_W'(u_dut.col_index);
-  assign vif.probe_write_mode = u_dut.u_policy.write_mode_q;
+  assign vif.probe_write_mode = u_dut.u_policies.u_policy.write_mode_q;
 
   initial vif.tb_bound_on = 1'b0;
 
@@ -70,9 +70,10 @@ module tb_sched;
   initial row_state_drops = 0;
 
   always @(posedge clk) begin
-    if (vif.rst_ni && u_dut.issue_enable && u_dut.u_row.cmd_q.valid &&
-        (((u_dut.u_row.cmd_q.op == ROW_PRE) && !u_dut.u_row.cmd_open) ||
-         ((u_dut.u_row.cmd_q.op inside {ROW_ACT, ROW_REFPB}) && u_dut.u_row.cmd_open))) begin
+    if (vif.rst_ni && u_dut.issue_enable && u_dut.u_select.u_row.cmd_q.valid &&
+        (((u_dut.u_select.u_row.cmd_q.op == ROW_PRE) && !u_dut.u_select.u_row.cmd_open) ||
+         ((u_dut.u_select.u_row.cmd_q.op inside {ROW_ACT, ROW_REFPB}) &&
+          u_dut.u_select.u_row.cmd_open))) begin
       row_state_drops++;
     end
   end

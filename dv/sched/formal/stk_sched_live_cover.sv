@@ -71,7 +71,7 @@ module stk_sched_live_cover #(
   logic resv_served;
 
   assign resv_blocks = u_harness.resv_active &&
-      ((u_harness.dut.u_resv.younger_q & u_harness.sh_pend_q) != '0);
+      ((u_harness.dut.u_policies.u_resv.younger_q & u_harness.sh_pend_q) != '0);
   assign resv_served = u_harness.resv_active && u_harness.col_final &&
       (u_harness.col_index == u_harness.resv_index);
 

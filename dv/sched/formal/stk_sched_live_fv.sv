@@ -452,7 +452,7 @@ module stk_sched_live_fv
 
   always_comb begin
     for (int unsigned e = 0; e < DEPTH; e++) begin
-      entry_wait[e] = dut.u_policy.age_q[e];
+      entry_wait[e] = dut.u_policies.u_policy.age_q[e];
     end
   end
 
@@ -494,15 +494,16 @@ module stk_sched_live_fv
       entry_column[e] = dut.column_q[e];
       entry_slot[e]   = dut.rmw_slot_q[e];
     end
-    stage_bank   = entry_bank[dut.stage_index_q];
-    stage_row    = entry_row[dut.stage_index_q];
-    stage_column = entry_column[dut.stage_index_q];
+    stage_bank   = entry_bank[dut.u_entry.stage_index_q];
+    stage_row    = entry_row[dut.u_entry.stage_index_q];
+    stage_column = entry_column[dut.u_entry.stage_index_q];
   end
 
   always_comb begin
     for (int unsigned i = 0; i < DEPTH; i++) begin
       for (int unsigned j = 0; j < DEPTH; j++) begin
-        older[i][j] = (i < j) ? dut.u_age.first_q[i][j] : ((i > j) && !dut.u_age.first_q[j][i]);
+        older[i][j] = (i < j) ? dut.u_select.u_age.first_q[i][j] :
+            ((i > j) && !dut.u_select.u_age.first_q[j][i]);
         elder[j][i] = older[i][j];
         same_line[i][j] = (i != j) && (entry_bank[i] == entry_bank[j]) &&
             (entry_row[i] == entry_row[j]) && (entry_column[i] == entry_column[j]) &&
@@ -530,13 +531,14 @@ module stk_sched_live_fv
   always_comb begin
     resv_index = '0;
     for (int unsigned e = 0; e < DEPTH; e++) begin
-      if (dut.u_resv.onehot_q[e]) begin
+      if (dut.u_policies.u_resv.onehot_q[e]) begin
         resv_index = resv_index | IDX_W'(e);
       end
     end
   end
 
-  assign resv_active = dut.u_resv.valid_q && ((dut.u_resv.onehot_q & sh_pend_q) != '0);
+  assign resv_active = dut.u_policies.u_resv.valid_q &&
+      ((dut.u_policies.u_resv.onehot_q & sh_pend_q) != '0);
 
   // ---- Registered row command owner ---------------------------------------------
   // The entry that chose the registered command cannot have issued a column
@@ -547,8 +549,9 @@ module stk_sched_live_fv
   always_comb begin
     for (int unsigned e = 0; e < DEPTH; e++) begin
       row_owner[e] = sh_pend_q[e] && dut.settled_q[e] && !dut.hit_q[e] &&
-          (entry_bank[e] == dut.u_row.cmd_q.bank) &&
-          ((dut.u_row.cmd_q.op != ROW_ACT) || (entry_row[e] == dut.u_row.cmd_q.row));
+          (entry_bank[e] == dut.u_select.u_row.cmd_q.bank) &&
+          ((dut.u_select.u_row.cmd_q.op != ROW_ACT) ||
+           (entry_row[e] == dut.u_select.u_row.cmd_q.row));
     end
   end
 
@@ -562,7 +565,7 @@ module stk_sched_live_fv
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       resv_time_q <= '0;
-    end else if (dut.u_resv.load) begin
+    end else if (dut.u_policies.u_resv.load) begin
       resv_time_q <= '0;
     end else if (resv_active && (resv_time_q != '1)) begin
       resv_time_q <= resv_time_q + 1'b1;
@@ -575,53 +578,57 @@ module stk_sched_live_fv
   // ---- Queue-wide state -------------------------------------------------------
   h_credit :
   assert property (@(posedge clk_i) !rst_ni ||
-      (32'(dut.credit_q) + 32'(sh_reads_q) == RSP_CREDITS));
+      (32'(dut.u_issue.credit_q) + 32'(sh_reads_q) == RSP_CREDITS));
   h_window :
-  assert property (@(posedge clk_i) !rst_ni || ((dut.u_policy.window_mask_q & ~WINDOW_MASK) == '0));
+  assert property (@(posedge clk_i) !rst_ni ||
+      ((dut.u_policies.u_policy.window_mask_q & ~WINDOW_MASK) == '0));
   h_no_urgent :
-  assert property (@(posedge clk_i) !rst_ni || (dut.u_row.urgent_col_q == '0));
+  assert property (@(posedge clk_i) !rst_ni || (dut.u_select.u_row.urgent_col_q == '0));
   h_row_choice :
-  assert property (@(posedge clk_i) !rst_ni || !dut.u_row.cmd_q.valid ||
-      ((dut.u_row.cmd_q.op inside {ROW_ACT, ROW_PRE}) && (32'(dut.u_row.cmd_q.bank) < MODEL_BANKS) &&
-       (dut.u_row.cmd_q.row[ROW_W-1:1] == '0)));
+  assert property (@(posedge clk_i) !rst_ni || !dut.u_select.u_row.cmd_q.valid ||
+      ((dut.u_select.u_row.cmd_q.op inside {ROW_ACT, ROW_PRE}) &&
+       (32'(dut.u_select.u_row.cmd_q.bank) < MODEL_BANKS) &&
+       (dut.u_select.u_row.cmd_q.row[ROW_W-1:1] == '0)));
   h_row_act_closed :
-  assert property (@(posedge clk_i) !rst_ni || !dut.u_row.cmd_q.valid ||
-      (dut.u_row.cmd_q.op != ROW_ACT) || !open_q[dut.u_row.cmd_q.bank[0]]);
+  assert property (@(posedge clk_i) !rst_ni || !dut.u_select.u_row.cmd_q.valid ||
+      (dut.u_select.u_row.cmd_q.op != ROW_ACT) || !open_q[dut.u_select.u_row.cmd_q.bank[0]]);
   h_row_owner :
-  assert property (@(posedge clk_i) !rst_ni || !dut.u_row.cmd_q.valid || (row_owner != '0));
+  assert property (@(posedge clk_i) !rst_ni || !dut.u_select.u_row.cmd_q.valid ||
+      (row_owner != '0));
   h_pass_ok :
   assert property (@(posedge clk_i) !rst_ni ||
-      !dut.u_resv.pass_ok_q || (dut.u_resv.passes_q < POLICY.lc_pass_max));
+      !dut.u_policies.u_resv.pass_ok_q || (dut.u_policies.u_resv.passes_q < POLICY.lc_pass_max));
   h_pass_exact :
-  assert property (@(posedge clk_i) !rst_ni || !dut.u_resv.valid_q ||
-      (dut.u_resv.pass_ok_q == (dut.u_resv.passes_q < POLICY.lc_pass_max)));
+  assert property (@(posedge clk_i) !rst_ni || !dut.u_policies.u_resv.valid_q ||
+      (dut.u_policies.u_resv.pass_ok_q == (dut.u_policies.u_resv.passes_q < POLICY.lc_pass_max)));
   h_resv_passes :
   assert property (@(posedge clk_i) !rst_ni || !resv_active ||
-      ((dut.u_resv.passes_q <= POLICY.lc_pass_max + 1'b1) &&
-       (32'(dut.u_resv.passes_q) <= 32'(resv_time_q))));
+      ((dut.u_policies.u_resv.passes_q <= POLICY.lc_pass_max + 1'b1) &&
+       (32'(dut.u_policies.u_resv.passes_q) <= 32'(resv_time_q))));
   h_resv_wait_low :
   assert property (@(posedge clk_i) !rst_ni || !resv_active ||
       (32'(resv_wait) >= 32'(resv_cap) + 2 + 32'(resv_time_q)));
   h_resv_onehot :
-  assert property (@(posedge clk_i) !rst_ni || !dut.u_resv.valid_q ||
-      ((dut.u_resv.onehot_q != '0) &&
-       ((dut.u_resv.onehot_q & (dut.u_resv.onehot_q - 1'b1)) == '0)));
+  assert property (@(posedge clk_i) !rst_ni || !dut.u_policies.u_resv.valid_q ||
+      ((dut.u_policies.u_resv.onehot_q != '0) &&
+       ((dut.u_policies.u_resv.onehot_q & (dut.u_policies.u_resv.onehot_q - 1'b1)) == '0)));
   h_resv_self :
-  assert property (@(posedge clk_i) !rst_ni || !dut.u_resv.valid_q ||
-      ((dut.u_resv.younger_q & dut.u_resv.onehot_q) == '0));
+  assert property (@(posedge clk_i) !rst_ni || !dut.u_policies.u_resv.valid_q ||
+      ((dut.u_policies.u_resv.younger_q & dut.u_policies.u_resv.onehot_q) == '0));
   h_resv_aged :
   assert property (@(posedge clk_i) !rst_ni || !resv_active || aged_expect[resv_index]);
   h_resv_bank :
   assert property (@(posedge clk_i) !rst_ni || !resv_active ||
-      (dut.u_resv.bank_q == entry_bank[resv_index]));
+      (dut.u_policies.u_resv.bank_q == entry_bank[resv_index]));
   h_stage :
   assert property (@(posedge clk_i) !rst_ni || !dut.stage_valid_q ||
-      (sh_pend_q[dut.stage_index_q] && (entry_wait[dut.stage_index_q] == '0) &&
+      (sh_pend_q[dut.u_entry.stage_index_q] && (entry_wait[dut.u_entry.stage_index_q] == '0) &&
        (dut.stage_q.bank == stage_bank) && (dut.stage_q.row == stage_row) &&
        (dut.stage_q.column == stage_column) &&
-       (32'(dut.stage_q.kind) == 32'(sh_kind_q[dut.stage_index_q]))));
+       (32'(dut.stage_q.kind) == 32'(sh_kind_q[dut.u_entry.stage_index_q]))));
   h_enq_free :
-  assert property (@(posedge clk_i) !rst_ni || !dut.enq_ready_q || !sh_held_q[dut.enq_index_q]);
+  assert property (@(posedge clk_i) !rst_ni || !dut.u_entry.enq_ready_q ||
+      !sh_held_q[dut.enq_index_q]);
 
   for (genvar s = 0; s < RMW_SLOTS; s++) begin : g_slot
     h_slot_busy :
@@ -661,13 +668,13 @@ module stk_sched_live_fv
         (32'(entry_slot[e]) < RMW_SLOTS));
     h_aged :
     assert property (@(posedge clk_i) !rst_ni || !sh_pend_q[e] ||
-        (dut.u_policy.aged_q[e] == aged_expect[e]));
+        (dut.u_policies.u_policy.aged_q[e] == aged_expect[e]));
     h_settled :
     assert property (@(posedge clk_i) !rst_ni || !sh_pend_q[e] ||
-        (dut.settled_q[e] == !(dut.stage_valid_q && (32'(dut.stage_index_q) == e))));
+        (dut.settled_q[e] == !(dut.stage_valid_q && (32'(dut.u_entry.stage_index_q) == e))));
     h_new_staged :
     assert property (@(posedge clk_i) !rst_ni || !sh_pend_q[e] || (entry_wait[e] != '0) ||
-        (dut.stage_valid_q && (32'(dut.stage_index_q) == e)));
+        (dut.stage_valid_q && (32'(dut.u_entry.stage_index_q) == e)));
     h_read_wait :
     assert property (@(posedge clk_i) !rst_ni || !sh_pend_q[e] ||
         ((!sh_rmw_read_q[e] || (entry_wait[e] >= 2)) && (!sh_merged_q[e] || (entry_wait[e] >= 3))));
@@ -688,11 +695,11 @@ module stk_sched_live_fv
          ((owed_free_q[e] == '0) || (sh_held_q[e] && !sh_pend_q[e]))));
     h_resv_younger :
     assert property (@(posedge clk_i) !rst_ni || !resv_active || !sh_pend_q[e] ||
-        (32'(resv_index) == e) || (dut.u_resv.younger_q[e] == older[resv_index][e]));
+        (32'(resv_index) == e) || (dut.u_policies.u_resv.younger_q[e] == older[resv_index][e]));
     // an older entry was not age-capped when the reservation was loaded
     h_other_older :
     assert property (@(posedge clk_i) !rst_ni || !resv_active || !sh_pend_q[e] ||
-        (32'(resv_index) == e) || dut.u_resv.younger_q[e] ||
+        (32'(resv_index) == e) || dut.u_policies.u_resv.younger_q[e] ||
         (32'(entry_wait[e]) <= 32'(entry_cap[e]) + 1 + 32'(resv_time_q)));
     // With two entries a younger entry either came after the reserved entry
     // reached its cap, or it took the place of the entry whose reservation
@@ -700,7 +707,7 @@ module stk_sched_live_fv
     if (DEPTH == 2) begin : g_two
       h_other_younger :
       assert property (@(posedge clk_i) !rst_ni || !resv_active || !sh_pend_q[e] ||
-          (32'(resv_index) == e) || !dut.u_resv.younger_q[e] ||
+          (32'(resv_index) == e) || !dut.u_policies.u_resv.younger_q[e] ||
           (32'(entry_wait[e]) <= 32'(resv_cap) + 1 + 32'(resv_time_q)));
       // A younger entry that was past its own cap before the load would
       // have been reserved first.
@@ -709,7 +716,7 @@ module stk_sched_live_fv
           (32'(resv_index) == e) || (32'(entry_wait[e]) <= 32'(entry_cap[e]) + 2 + 32'(resv_time_q)));
       h_other_fresh :
       assert property (@(posedge clk_i) !rst_ni || !resv_active || !sh_pend_q[e] ||
-          (32'(resv_index) == e) || !dut.u_resv.younger_q[e] ||
+          (32'(resv_index) == e) || !dut.u_policies.u_resv.younger_q[e] ||
           (32'(resv_wait) == 32'(resv_cap) + 2 + 32'(resv_time_q)) ||
           (32'(entry_wait[e]) < 32'(resv_time_q)));
     end
@@ -718,7 +725,7 @@ module stk_sched_live_fv
   for (genvar i = 0; i < DEPTH; i++) begin : g_pair
     h_age_upper :
     assert property (@(posedge clk_i) !rst_ni ||
-        ((dut.u_age.first_q[i] & DEPTH'((1 << (i + 1)) - 1)) == '0));
+        ((dut.u_select.u_age.first_q[i] & DEPTH'((1 << (i + 1)) - 1)) == '0));
     for (genvar j = 0; j < DEPTH; j++) begin : g_with
       if (i != j) begin : g_other
         h_age_order :

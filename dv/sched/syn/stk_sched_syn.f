@@ -5,6 +5,7 @@ rtl/bank/stk_bank_timers.sv
 rtl/bank/stk_bank_chan_timers.sv
 rtl/bank/stk_bank_ready.sv
 rtl/bank/stk_bank.sv
+rtl/sched/stk_sched_pkg.sv
 rtl/sched/stk_sched_age.sv
 rtl/sched/stk_sched_rdret.sv
 rtl/sched/stk_sched_row.sv
@@ -12,6 +13,11 @@ rtl/sched/stk_sched_policy.sv
 rtl/sched/stk_sched_resv.sv
 rtl/sched/stk_sched_cand.sv
 rtl/sched/stk_sched_pick.sv
+rtl/sched/stk_sched_entry.sv
+rtl/sched/stk_sched_view.sv
+rtl/sched/stk_sched_select.sv
+rtl/sched/stk_sched_issue.sv
+rtl/sched/stk_sched_policies.sv
 rtl/sched/stk_sched.sv
 dv/sched/syn/stk_sched_syn.sv
 dv/sched/syn/stk_sched_syn_small.sv
