@@ -22,11 +22,15 @@ WORK = ROOT / "build" / "mutants"
 LINT_WAIVERS = ["-Wno-SYNCASYNCNET", "-Wno-fatal", "-Wno-lint", "-Wno-style"]
 
 
-def load_rows(units):
+def load_rows(units, idents):
     lines = TABLE.read_text().splitlines()
     names = lines[0].split("\t")
     rows = [dict(zip(names, line.split("\t"))) for line in lines[1:] if line]
-    return [row for row in rows if not units or row["unit"] in units]
+    missing = set(idents) - {row["id"] for row in rows}
+    if missing:
+        sys.exit(f"FAIL: no mutant rows {' '.join(sorted(missing))}")
+    return [row for row in rows
+            if (not units or row["unit"] in units) and (not idents or row["id"] in idents)]
 
 
 def copy_tree(target):
@@ -76,6 +80,7 @@ def run_one(row, timeout, work):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--units", nargs="*", default=[])
+    parser.add_argument("--rows", nargs="*", default=[], help="row ids to run, all by default")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--timeout", type=int, default=600)
     parser.add_argument("--work", type=Path, default=WORK)
@@ -85,7 +90,7 @@ def main():
                         help="rows that make mutants-equiv proves equivalent")
     args = parser.parse_args()
 
-    rows = load_rows(args.units)
+    rows = load_rows(args.units, args.rows)
     if not rows:
         sys.exit("FAIL: no mutant rows selected")
     work = args.work.resolve()

@@ -27,7 +27,14 @@ above, and its rows were not changed after that run.
 m31 left the table when the admission choice of stk_qos was rebuilt around
 its late count compares and its line was gone.
 
-`make mutants` (`run.py`) lints each mutant copy and runs its test. A failing
+m04, m06 and m45 moved with the split of stk_sched into its own modules and
+now name stk_sched_issue and stk_sched_select, with their old and new text
+unchanged. At the same time m07, m13, m14, m17, m20, m22, m30, m33, m38 and m40
+took the current line numbers of their unchanged text, which earlier edits of
+their files had moved.
+
+`make mutants` (`run.py`) lints each mutant copy and runs its test. `run.py
+--rows m04 m06` runs the named rows only, and `--units` selects by unit. A failing
 test, the testbench's cycle watchdog included, kills the mutant. A build error
 or a wall-clock time-out is not a kill. The run fails unless every mutant is
 killed, except the rows named in MUTANT_KNOWN_SURVIVORS (mutants.mk), each of
