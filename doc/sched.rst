@@ -30,22 +30,53 @@ FIFO that is popped exactly ``rl_i`` cycles after the RD.
                           │                                └──> tag FIFO ──> rd_return_*
     ready_next_i ──> row picker (rank select) ──> command register ──> row_cmd_o
 
-The modules are listed below.
+``stk_sched`` itself holds only the occupancy outputs and the assertions that
+span its parts. The logic sits in five modules below it, which exchange
+signals under the names this datasheet uses (``pend_q``, ``col_grant``). The
+entry kinds, phases and pick selects are defined in ``stk_sched_pkg``. The
+modules are listed below.
 
-===================== ==========================================================
-Module                Contents
-===================== ==========================================================
-``stk_sched``         Entry state, enqueue stage, dependency and row-hit
-                      updates, picked-entry fields, credits, occupancy outputs
-``stk_sched_cand``    Column and row candidate vectors and their priority levels
-``stk_sched_pick``    Select by level and then age, one for each picker
-``stk_sched_age``     Age matrix and the oldest-first select of the bank
-                      reservation
-``stk_sched_row``     Row command register, refresh, idle close
-``stk_sched_policy``  Entry ages, batch direction, activate window
-``stk_sched_resv``    Bank reservation for the oldest age-capped entry
-``stk_sched_rdret``   Read-return FIFO on a delay line of the issue strobe
-===================== ==========================================================
+======================= ========================================================
+Module                  Contents
+======================= ========================================================
+``stk_sched``           Occupancy and status outputs, assertions across parts
+``stk_sched_entry``     Entry state, free-entry select, enqueue stage,
+                        dependency and row-hit updates
+``stk_sched_view``      Per-entry bank readiness, kind and phase views,
+                        old-data slot select, bank summaries
+``stk_sched_select``    Row and column pickers and the picked-entry fields
+``stk_sched_issue``     Releases and write issue, response credits, old-data
+                        slot state, read-return tag
+``stk_sched_policies``  Latency-class misses, entry ages and bank reservation
+``stk_sched_cand``      Column and row candidate vectors and their priority
+                        levels
+``stk_sched_pick``      Select by level and then age, one for each picker
+``stk_sched_age``       Age matrix and the oldest-first select of the bank
+                        reservation
+``stk_sched_row``       Row command register, refresh, idle close
+``stk_sched_policy``    Entry ages, batch direction, activate window
+``stk_sched_resv``      Bank reservation for the oldest age-capped entry
+``stk_sched_rdret``     Read-return FIFO on a delay line of the issue strobe
+======================= ========================================================
+
+The instance tree is shown below.
+
+.. code-block:: text
+
+    stk_sched
+    ├── u_entry     stk_sched_entry
+    ├── u_view      stk_sched_view
+    ├── u_select    stk_sched_select
+    │   ├── u_row       stk_sched_row
+    │   ├── u_cand      stk_sched_cand
+    │   ├── u_age       stk_sched_age
+    │   ├── u_pick      stk_sched_pick (column)
+    │   └── u_row_pick  stk_sched_pick (row)
+    ├── u_issue     stk_sched_issue
+    │   └── u_rdret     stk_sched_rdret
+    └── u_policies  stk_sched_policies
+        ├── u_policy    stk_sched_policy
+        └── u_resv      stk_sched_resv
 
 2 Ports
 =======
