@@ -72,8 +72,7 @@ module tb_sched;
   always @(posedge clk) begin
     if (vif.rst_ni && u_dut.issue_enable && u_dut.u_select.u_row.cmd_q.valid &&
         (((u_dut.u_select.u_row.cmd_q.op == ROW_PRE) && !u_dut.u_select.u_row.cmd_open) ||
-         ((u_dut.u_select.u_row.cmd_q.op inside {ROW_ACT, ROW_REFPB}) &&
-          u_dut.u_select.u_row.cmd_open))) begin
+         ((u_dut.u_select.u_row.cmd_q.op inside {ROW_ACT, ROW_REFPB}) && u_dut.u_select.u_row.cmd_open))) begin
       row_state_drops++;
     end
   end
