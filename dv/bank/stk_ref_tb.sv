@@ -67,6 +67,7 @@ module stk_ref_tb
   int     rounds;
   int     preferred;
   int     self_cycles;
+  int     early_taken;
 
   function automatic int bank_level(int b);
     if (!pending_seen[b] && !bank_open[b]) return 0;
@@ -133,7 +134,8 @@ module stk_ref_tb
     got = int'($signed(owed));
     want_urgent = enable && (want >= postpone);
     want_valid  = want_urgent || (enable && !busy && want > -pullin) ||
-        (enable && flush && want > 0);
+        (enable && flush && want > 0) ||
+        (enable && per_bank && want > 0 && !pending_seen[model_bank]);
     if (got != want || ref_req.urgent !== want_urgent || ref_req.valid !== want_valid ||
         ref_req.per_bank !== per_bank || (per_bank && int'(ref_req.bank) != model_bank) ||
         overrun !== 1'b0) begin
@@ -370,6 +372,46 @@ module stk_ref_tb
       errors++;
       $display("ERROR: stk_ref per-bank flood: %0d rounds", rounds);
     end
+
+    // Busy per-bank channel whose stand-in takes every request that is not
+    // urgent at random, as spare row-lane cycles would. Owed stays below the
+    // limit, and a REFPB ahead of urgency never goes to a bank with queued
+    // work as the unit saw it.
+    start(1, 4, 2, 640);
+    enable = 1;
+    busy   = 1;
+    rounds = 0;
+    early_taken = 0;
+    for (int phase = 0; phase < 30; phase++) begin
+      bank_pending = 16'($urandom()) | 16'($urandom());
+      bank_open    = '0;
+      repeat (60) begin
+        bit take;
+        take = ref_req.valid && !ref_req.urgent && ($urandom_range(3, 0) == 0);
+        if (take && pending_seen[int'(ref_req.bank)]) begin
+          errors++;
+          $display("ERROR: stk_ref per-bank early: bank %0d requested with queued work",
+                   ref_req.bank);
+        end
+        if (take) early_taken++;
+        step("per-bank early", take || ref_req.urgent);
+      end
+    end
+    if (early_taken < 16 || rounds < 1) begin
+      errors++;
+      $display("ERROR: stk_ref per-bank early: %0d early REFPB, %0d rounds, owed up to %0d",
+               early_taken, rounds, owed_max_seen);
+    end
+    $display("stk_ref: per-bank early: %0d REFPB ahead of urgency, %0d rounds, owed up to %0d",
+             early_taken, rounds, owed_max_seen);
+
+    // Every bank busy: nothing is requested before the limit
+    start(1, 3, 2, 640);
+    enable       = 1;
+    busy         = 1;
+    bank_pending = '1;
+    serve_urgent("per-bank all busy", 600, 3);
+    expect_range("per-bank all busy", 3, 0);
 
     // Flush before a power state: owed refreshes are requested while busy
     start(0, 4, 0, 40);

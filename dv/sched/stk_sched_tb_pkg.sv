@@ -130,6 +130,7 @@ package stk_sched_tb_pkg;
     longint          cycle;
     longint          col_at    [NUM_BANKS];
     bit              act_block [NUM_BANKS];
+    bit              act_refuse;
 
     function new(tb_log log);
       this.log  = log;
@@ -144,6 +145,7 @@ package stk_sched_tb_pkg;
         col_at[b]    = -1000;
         act_block[b] = 1'b0;
       end
+      act_refuse = 1'b0;
     endfunction
 
     function stk_slot_t random_slot();
@@ -200,6 +202,12 @@ package stk_sched_tb_pkg;
           now[b].act.ok = 1'b0;
           vif.ready_now_i[b].act.ok = 1'b0;
           vif.ready_next_i[b].act.ok = 1'b0;
+        end
+        // A stand-in for T_RRD_S: every ACT is refused in this cycle only,
+        // so the registered ACT is dropped.
+        if (act_refuse) begin
+          now[b].act.ok = 1'b0;
+          vif.ready_now_i[b].act.ok = 1'b0;
         end
       end
       chan_now        = random_chan();
@@ -935,6 +943,7 @@ package stk_sched_tb_pkg;
     int                     act_log_bank      [        $];
     longint                 act_log_cycle     [        $];
     longint                 pre_log_cycle     [        $];
+    longint                 refpb_log_cycle   [        $];
     bit                     prio_check;
     int                     prio_checked;
     longint                 skip_cycle;
@@ -1166,6 +1175,7 @@ package stk_sched_tb_pkg;
           act_log_cycle.push_back(log.cycle);
         end
         if (row.op == ROW_PRE) pre_log_cycle.push_back(log.cycle);
+        if (row.op == ROW_REFPB) refpb_log_cycle.push_back(log.cycle);
         case (row.op)
           ROW_ACT: begin
             banks.check_slot("ACT", banks.now[row_bank].act, row.slot);
@@ -1287,6 +1297,7 @@ package stk_sched_tb_pkg;
       act_log_bank.delete();
       act_log_cycle.delete();
       pre_log_cycle.delete();
+      refpb_log_cycle.delete();
       vif.idle_close_i = 8'(cfg.idle_close);
       age_reported     = 1'b0;
       hold_left        = 0;
@@ -1738,6 +1749,99 @@ package stk_sched_tb_pkg;
                act_log_cycle.size() > 0 ? act_log_cycle[$] - act_log_cycle[0] + 1 : 0);
     endtask
 
+    // ---- Refresh in spare row-lane cycles ------------------------------------
+    // Misses to eight closed banks and a per-bank refresh that is not urgent,
+    // for bank 10, which has no queued work. Every cycle from the first ACT
+    // carries an ACT except the one in which readiness refuses the registered
+    // ACT, and the model expects the REFPB in exactly that cycle. Without a
+    // refused cycle it expects the REFPB in the first cycle after the last
+    // ACT. A second part requests bank 0 while its miss is queued, and the
+    // REFPB must come after that miss has issued its read.
+    task automatic ref_spare_phase(int refuse_after);
+      sched_req list[$];
+      longint   refused = -1;
+      longint   expect_refpb;
+      longint   first_act;
+      int       expect_acts;
+      string    name;
+      name = (refuse_after < 0) ? "refidle" : "refspare";
+      directed_setup(name, quiet_policy());
+      refresh.per_bank = 1'b1;
+      for (int i = 0; i < 8; i++) begin
+        list.push_back(directed_req(K_READ, ((i % 4) * 4) + (i / 4), 3, i, 1'b0));
+      end
+      enqueue_held(list);
+      repeat (3) cycle();
+      refresh.active = 1'b1;
+      refresh.urgent = 1'b0;
+      refresh.age    = 0;
+      refresh.bank   = 10;
+      disable_left   = 0;
+      for (int n = 0; n < 40; n++) begin
+        banks.act_refuse = (refuse_after >= 0) && (refused < 0) &&
+            (act_log_cycle.size() == refuse_after);
+        cycle();
+        if (banks.act_refuse) refused = log.cycle;
+        banks.act_refuse = 1'b0;
+      end
+      expect_acts = 8;
+      if (act_log_cycle.size() != expect_acts || refpb_log_cycle.size() != 1) begin
+        log.fail($sformatf("%s: %0d ACTs and %0d REFPB, expected %0d and 1", name,
+                           act_log_cycle.size(), refpb_log_cycle.size(), expect_acts));
+      end else begin
+        first_act    = act_log_cycle[0];
+        expect_refpb = (refused >= 0) ? refused : first_act + 8;
+        if (refpb_log_cycle[0] != expect_refpb) begin
+          log.fail($sformatf("%s: REFPB in cycle %0d, model expects %0d", name,
+                             refpb_log_cycle[0] - first_act, expect_refpb - first_act));
+        end
+        foreach (act_log_cycle[i]) begin
+          longint step = longint'(i);
+          longint want = first_act + step + ((refused >= 0 && first_act + step >= refused) ? 1 : 0);
+          if (act_log_cycle[i] != want) begin
+            log.fail($sformatf("%s: ACT %0d in cycle %0d, model expects %0d", name, i,
+                               act_log_cycle[i] - first_act, want - first_act));
+          end
+        end
+      end
+      $display("phase %-8s %0d ACTs, REFPB %0d cycles after the first ACT", name,
+               act_log_cycle.size(),
+               (refpb_log_cycle.size() > 0 && act_log_cycle.size() > 0) ?
+               refpb_log_cycle[0] - act_log_cycle[0] : -1);
+      drain(2000);
+
+      // The requested bank holds a queued miss
+      if (refuse_after >= 0) begin
+        sched_req victim;
+        longint   done_at;
+        directed_setup("refbusy", quiet_policy());
+        refresh.per_bank = 1'b1;
+        list.delete();
+        victim = directed_req(K_READ, 0, 3, 0, 1'b0);
+        list.push_back(victim);
+        enqueue_held(list);
+        repeat (3) cycle();
+        refresh.active = 1'b1;
+        refresh.urgent = 1'b0;
+        refresh.age    = 0;
+        refresh.bank   = 0;
+        disable_left   = 0;
+        done_at        = -1;
+        for (int n = 0; n < 60; n++) begin
+          cycle();
+          if (done_at < 0 && col_log_cycle.size() > 0) done_at = col_log_cycle[$];
+        end
+        if (refpb_log_cycle.size() != 1 || done_at < 0 || refpb_log_cycle[0] <= done_at) begin
+          log.fail($sformatf("refbusy: %0d REFPB, first in cycle %0d, read done in cycle %0d",
+                             refpb_log_cycle.size(),
+                             refpb_log_cycle.size() > 0 ? refpb_log_cycle[0] : -1, done_at));
+        end
+        $display("phase %-8s REFPB %0d cycles after the read of the queued miss", "refbusy",
+                 refpb_log_cycle.size() > 0 ? refpb_log_cycle[0] - done_at : -1);
+        drain(2000);
+      end
+    endtask
+
     // ---- Activate held for a latency-class miss -----------------------------
     // The latency-class read's bank refuses its ACT for a while. Meanwhile a
     // non-latency-class ACT may not take the fourth place of the window.
@@ -1991,6 +2095,8 @@ package stk_sched_tb_pkg;
       row_direction_phase(1'b0);
       row_direction_phase(1'b1);
       row_stream_phase();
+      ref_spare_phase(2);
+      ref_spare_phase(-1);
       lc_act_phase();
       bounded_phase();
       idle_scrub_phase();

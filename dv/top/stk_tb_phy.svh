@@ -125,6 +125,18 @@ localparam int unsigned PRE_REOPEN_CYCLES = 64;
 
 // ---- One pseudo-channel ----------------------------------------------------
 
+typedef enum int {
+  LANE_ACT,
+  LANE_PRE,
+  LANE_REFRESH,
+  LANE_RRD_S,
+  LANE_RRD_L,
+  LANE_FAW,
+  LANE_DROPPED,
+  LANE_NO_MISS,
+  LANE_CATEGORIES
+} stk_tb_lane_e;
+
 class stk_tb_phy_chan;
   typedef enum int {
     PH_OFF,
@@ -236,6 +248,15 @@ class stk_tb_phy_chan;
   longint            cmd_rd_tenant               [NUM_TENANTS + 1];
   longint            sre_cycle;
 
+  // ---- Row-lane breakdown ----------------------------------------------------
+  // Each cycle of the window in one category, from the scheduler's own row
+  // lane (issued command and the ACT held in its row command register)
+  longint            lane_count                  [LANE_CATEGORIES];
+  longint            lane_last_act_t;
+  int unsigned       lane_last_act_group;
+  longint            lane_last_refpb_t;
+  longint            lane_act_t                  [              $];
+
   function new(int unsigned channel, longint unsigned seed, stk_tb_setup setup);
     this.channel = channel;
     this.setup = setup;
@@ -266,6 +287,9 @@ class stk_tb_phy_chan;
     owed_refpb_peak  = 0;
     overrun_expected = 0;
     owed_floor       = 0;
+    lane_last_act_t  = -1000;
+    lane_last_act_group = 0;
+    lane_last_refpb_t = -1000;
     clear_counts();
   endfunction
 
@@ -288,6 +312,7 @@ class stk_tb_phy_chan;
       wr_tenant[t]   = 0;
     end
     foreach (cmd_rd_tenant[t]) cmd_rd_tenant[t] = 0;
+    foreach (lane_count[k]) lane_count[k] = 0;
   endfunction
 
   // ---- Owner of a cell -----------------------------------------------------------
@@ -1129,6 +1154,49 @@ class stk_tb_phy_chan;
     end
     memory[key] = word;
     stored_poison.delete(key);
+  endfunction
+
+  // ---- Row-lane breakdown ----------------------------------------------------
+  // A cycle without an ACT is put in the first category that explains it:
+  // a PRE on the lane, a REFPB or its T_RREFD, T_RRD_S after the last ACT,
+  // a held ACT of the last ACT's group within T_RRD_L, T_FAW, a held ACT
+  // dropped for a bank rule, and last no ACT held at all.
+
+  function void row_lane(longint cycle, stk_row_cmd_t issued, bit held_act,
+                         int unsigned held_group);
+    longint      last_t;
+    longint      t;
+    stk_tb_lane_e       kind;
+    last_t = cycle * SLOTS + SLOTS - 1;
+    t      = cycle * SLOTS + issued.slot;
+    if (issued.valid && issued.op == ROW_ACT) begin
+      kind = LANE_ACT;
+    end else if (issued.valid && issued.op inside {ROW_PRE, ROW_PREA}) begin
+      kind = LANE_PRE;
+    end else if ((issued.valid && issued.op == ROW_REFPB) ||
+                 lane_last_refpb_t + timing[0][T_RREFD] > last_t) begin
+      kind = LANE_REFRESH;
+    end else if (lane_last_act_t + timing[0][T_RRD_S] > last_t) begin
+      kind = LANE_RRD_S;
+    end else if (held_act && held_group == lane_last_act_group &&
+                 lane_last_act_t + timing[0][T_RRD_L] > last_t) begin
+      kind = LANE_RRD_L;
+    end else if (lane_act_t.size() == 4 && lane_act_t[0] + timing[0][T_FAW] > last_t) begin
+      kind = LANE_FAW;
+    end else if (held_act) begin
+      kind = LANE_DROPPED;
+    end else begin
+      kind = LANE_NO_MISS;
+    end
+    if (cycle >= window_start) lane_count[kind]++;
+
+    if (issued.valid && issued.op == ROW_ACT) begin
+      lane_last_act_t = t;
+      lane_last_act_group = issued.bank_group;
+      lane_act_t.push_back(t);
+      if (lane_act_t.size() > 4) void'(lane_act_t.pop_front());
+    end
+    if (issued.valid && issued.op == ROW_REFPB) lane_last_refpb_t = t;
   endfunction
 
   function void start_window(longint cycle);

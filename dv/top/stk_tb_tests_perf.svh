@@ -199,6 +199,28 @@ task lc_isolation();
   env.quiesce();
 endtask
 
+// ---- Row-lane breakdown ----------------------------------------------------------
+// Reported only. The categories are those of stk_tb_phy_chan::row_lane.
+
+function void report_row_lane(string what);
+  foreach (env.phy.chan[c]) begin
+    longint total;
+    total = 0;
+    foreach (env.phy.chan[c].lane_count[k]) total += env.phy.chan[c].lane_count[k];
+    if (total == 0) continue;
+    $display(
+        "INFO    %s ch%0d row lane: ACT %.1f%%, PRE %.1f%%, REFPB or T_RREFD %.1f%%, T_RRD_S %.1f%%, T_RRD_L %.1f%%, T_FAW %.1f%%, ACT dropped %.1f%%, no ACT held %.1f%% of %0d cycles",
+        what, c, 100.0 * env.phy.chan[c].lane_count[LANE_ACT] / total,
+        100.0 * env.phy.chan[c].lane_count[LANE_PRE] / total,
+        100.0 * env.phy.chan[c].lane_count[LANE_REFRESH] / total,
+        100.0 * env.phy.chan[c].lane_count[LANE_RRD_S] / total,
+        100.0 * env.phy.chan[c].lane_count[LANE_RRD_L] / total,
+        100.0 * env.phy.chan[c].lane_count[LANE_FAW] / total,
+        100.0 * env.phy.chan[c].lane_count[LANE_DROPPED] / total,
+        100.0 * env.phy.chan[c].lane_count[LANE_NO_MISS] / total, total);
+  end
+endfunction
+
 // ---- Random 64-byte traffic, two reads to one write --------------------------------
 
 task random_util();
@@ -238,6 +260,7 @@ task random_util();
     @(env.clock.tick);
   end
   env.report_bus("random_util");
+  report_row_lane("random_util");
   worst = 1.0;
   mean  = 0.0;
   foreach (env.phy.chan[c]) begin

@@ -50,6 +50,20 @@ module stk_tb_top;
       .phy_init_error_i(phy_init_error)
   );
 
+  // ---- Row-lane probe ---------------------------------------------------------
+  // The scheduler's issued row command and its held ACT, for the breakdown
+  // that random_util reports
+
+  stk_row_cmd_t       probe_row_cmd  [NUM_CHANNELS];
+  logic               probe_held_act [NUM_CHANNELS];
+  logic [BANK_ID_W-1:0] probe_held_bank[NUM_CHANNELS];
+
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_probe
+    assign probe_row_cmd[c]   = dut.u_core.g_chan[c].u_chan.u_sched.row_cmd_o;
+    assign probe_held_act[c]  = dut.u_core.g_chan[c].u_chan.u_sched.u_row.act_chosen_o;
+    assign probe_held_bank[c] = dut.u_core.g_chan[c].u_chan.u_sched.u_row.act_bank_o;
+  end
+
   // ---- Clock -----------------------------------------------------------------
 
   initial begin
@@ -119,6 +133,10 @@ module stk_tb_top;
       env.drive(cycle, rst_n, axi_req, apb_req, phy_rdata, phy_init_done, phy_init_error);
       #(PERIOD / 4);
       env.sample(cycle, axi_rsp, apb_rsp, irq, phy_cmd, phy_wdata, phy_init_req);
+      foreach (probe_row_cmd[c]) begin
+        env.phy.chan[c].row_lane(cycle, probe_row_cmd[c], probe_held_act[c],
+                                 probe_held_bank[c][BANK_ID_W-1:BA_W]);
+      end
     end
   endtask
 

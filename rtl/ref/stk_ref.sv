@@ -192,17 +192,23 @@ module stk_ref
   end
 
   // ---- Request -------------------------------------------------------------------
-  // Urgent at POSTPONE_MAX owed. Below that a refresh is requested only while
-  // the channel is idle, until PULLIN_MAX refreshes are done ahead.
+  // Urgent at POSTPONE_MAX owed. Below that a refresh is requested while the
+  // channel is idle, until PULLIN_MAX refreshes are done ahead. In per-bank
+  // mode a REFPB that is owed is also requested while the channel is busy,
+  // once the chosen bank has no queued work. The scheduler issues such a
+  // request only in a cycle that carries no other row command.
+
+  logic early;
 
   assign postpone_max = $signed({1'b0, ctrl_i.ref_postpone_max});
   assign pullin_floor = -$signed({1'b0, ctrl_i.ref_pullin_max});
+  assign early        = per_bank && (owed_q > 0) && !pending_q[bank_q];
 
   // A flush asks for the refreshes owed before a power state is entered.
   always_comb begin
     ref_req_o.urgent = enable_i && (owed_q >= postpone_max);
     ref_req_o.valid    = ref_req_o.urgent || (enable_i && !busy_i && (owed_q > pullin_floor)) ||
-        (enable_i && flush_i && (owed_q > 0));
+        (enable_i && flush_i && (owed_q > 0)) || (enable_i && early);
     ref_req_o.per_bank = per_bank;
     ref_req_o.bank = per_bank ? bank_q : '0;
   end
@@ -252,6 +258,10 @@ module stk_ref
   assert property (@(posedge clk_i) disable iff (!rst_ni) NUM_REF_BANKS == NUM_BANKS);
   a_bank_not_done :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !done_q[bank_q]);
+  a_early_per_bank :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (ref_req_o.valid && busy_i && !flush_i && !ref_req_o.urgent) |->
+      (per_bank && (owed_q > 0) && !pending_q[bank_q]));
   a_no_refresh_in_self :
   assert property (@(posedge clk_i) disable iff (!rst_ni) self_refresh_i |-> !issued);
 `endif

@@ -52,11 +52,15 @@ module stk_sched_row
   row_choice_t                 cmd_q;
   logic                        unused_power_ready;
   row_choice_t                 cmd_next;
+  row_choice_t                 spare_q;
+  row_choice_t                 spare_next;
 
   logic        [NUM_BANKS-1:0] bank_open;
   logic                        any_open;
   logic                        cmd_all_bank;
   logic        [NUM_BANKS-1:0] cmd_bank_mask;
+  logic        [NUM_BANKS-1:0] spare_bank_mask;
+  logic        [NUM_BANKS-1:0] lane_bank_mask;
   logic        [NUM_BANKS-1:0] ref_banks;
   logic        [NUM_BANKS-1:0] urgent_banks;
 
@@ -80,16 +84,20 @@ module stk_sched_row
 
   always_comb begin
     for (int unsigned b = 0; b < NUM_BANKS; b++) begin
-      cmd_bank_mask[b] = cmd_all_bank || (cmd_q.valid && (32'(cmd_q.bank) == b));
-      ref_banks[b]     = ref_req_i.valid && (!ref_req_i.per_bank || (32'(ref_req_i.bank) == b));
-      urgent_banks[b]  = ref_banks[b] && ref_req_i.urgent;
+      cmd_bank_mask[b]   = cmd_all_bank || (cmd_q.valid && (32'(cmd_q.bank) == b));
+      spare_bank_mask[b] = spare_q.valid && (32'(spare_q.bank) == b);
+      ref_banks[b]       = ref_req_i.valid && (!ref_req_i.per_bank || (32'(ref_req_i.bank) == b));
+      urgent_banks[b]    = ref_banks[b] && ref_req_i.urgent;
     end
   end
 
-  // The column picker skips every bank that this cycle's row command closes
-  // or refreshes, whether or not the command turns out to be legal. Its
-  // urgent-refresh mask is registered to keep the refresh request off the
-  // column path, so a column command can still issue in the first urgent cycle.
+  assign lane_bank_mask = cmd_bank_mask | spare_bank_mask;
+
+  // The column picker skips every bank that this cycle's row command or spare
+  // refresh closes or refreshes, whether or not the command turns out to be
+  // legal. The urgent-refresh mask is registered to keep the refresh request
+  // off the column path, so a column command can still issue in the first
+  // urgent cycle.
   logic [NUM_BANKS-1:0] urgent_col_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -104,11 +112,11 @@ module stk_sched_row
     for (int unsigned b = 0; b < NUM_BANKS; b++) begin
       col_block_o[b] = urgent_col_q[b] || cmd_all_bank ||
           (cmd_q.valid && (cmd_q.op == ROW_PRE || cmd_q.op == ROW_REFPB) &&
-           (32'(cmd_q.bank) == b));
+           (32'(cmd_q.bank) == b)) || spare_bank_mask[b];
     end
   end
 
-  assign pick_block_o = cmd_bank_mask | urgent_banks;
+  assign pick_block_o = lane_bank_mask | urgent_banks;
 
   // ---- Issue of the registered command ---------------------------------------
 
@@ -153,14 +161,49 @@ module stk_sched_row
 
   assign fire = cmd_q.valid && issue_enable_i && legal_now;
 
+  // ---- Issue of the spare-cycle refresh --------------------------------------
+  // A refresh that is not urgent takes the row lane only in a cycle in which
+  // the registered command does not issue, so it never displaces an ACT. Its
+  // bank must still be the requested one and hold no queued work.
+
+  logic              spare_legal;
+  logic [SLOT_W-1:0] spare_slot;
+  logic              spare_fire;
+  logic              spare_open;
+  logic              spare_wanted;
+
+  assign spare_open = bank_open[spare_q.bank];
+  assign spare_wanted = ref_req_i.valid && ref_req_i.per_bank && (ref_req_i.bank == spare_q.bank) &&
+      !bank_pending_i[spare_q.bank];
+
   always_comb begin
-    row_cmd_o            = '0;
-    row_cmd_o.valid      = fire;
-    row_cmd_o.op         = fire ? cmd_q.op : ROW_NOP;
-    row_cmd_o.bank_group = cmd_q.bank[BANK_ID_W-1:BA_W];
-    row_cmd_o.bank       = cmd_q.bank[BA_W-1:0];
-    row_cmd_o.addr       = CMD_ADDR_W'(cmd_q.row);
-    row_cmd_o.slot       = slot_now;
+    if (spare_q.op == ROW_PRE) begin
+      spare_legal = ready_now_i[spare_q.bank].pre.ok && spare_open;
+      spare_slot  = ready_now_i[spare_q.bank].pre.slot;
+    end else begin
+      spare_legal = ready_now_i[spare_q.bank].refpb.ok && !spare_open;
+      spare_slot  = ready_now_i[spare_q.bank].refpb.slot;
+    end
+  end
+
+  assign spare_fire = spare_q.valid && issue_enable_i && !fire && spare_wanted && spare_legal;
+
+  always_comb begin
+    row_cmd_o = '0;
+    if (spare_fire) begin
+      row_cmd_o.valid      = 1'b1;
+      row_cmd_o.op         = spare_q.op;
+      row_cmd_o.bank_group = spare_q.bank[BANK_ID_W-1:BA_W];
+      row_cmd_o.bank       = spare_q.bank[BA_W-1:0];
+      row_cmd_o.slot       = spare_slot;
+    end else begin
+      row_cmd_o.valid      = fire;
+      row_cmd_o.op         = fire ? cmd_q.op : ROW_NOP;
+      row_cmd_o.bank_group = cmd_q.bank[BANK_ID_W-1:BA_W];
+      row_cmd_o.bank       = cmd_q.bank[BA_W-1:0];
+      row_cmd_o.addr       = CMD_ADDR_W'(cmd_q.row);
+      row_cmd_o.slot       = slot_now;
+    end
   end
 
   assign act_fire_o = fire && (cmd_q.op == ROW_ACT);
@@ -171,8 +214,9 @@ module stk_sched_row
 
   always_comb begin
     for (int unsigned b = 0; b < NUM_BANKS; b++) begin
-      close_o[b] = fire && ((cmd_q.op == ROW_PREA) ||
-                            ((cmd_q.op == ROW_PRE) && (32'(cmd_q.bank) == b)));
+      close_o[b] = (fire && ((cmd_q.op == ROW_PREA) ||
+                             ((cmd_q.op == ROW_PRE) && (32'(cmd_q.bank) == b)))) ||
+          (spare_fire && (spare_q.op == ROW_PRE) && (32'(spare_q.bank) == b));
     end
   end
 
@@ -200,14 +244,15 @@ module stk_sched_row
   always_comb begin
     for (int unsigned b = 0; b < NUM_BANKS; b++) begin
       idle_expired[b] = (idle_close_i != '0) && (idle_count_q[b] >= idle_close_i) &&
-          bank_open[b] && !bank_hit_i[b] && ready_next_i[b].pre.ok && !cmd_bank_mask[b] &&
+          bank_open[b] && !bank_hit_i[b] && ready_next_i[b].pre.ok && !lane_bank_mask[b] &&
           !urgent_banks[b];
     end
   end
 
   // ---- Refresh choice --------------------------------------------------------
-  // A refresh that is not urgent goes ahead only while its banks hold no
-  // queued work. An urgent one closes its banks and then refreshes.
+  // An all-bank refresh that is not urgent goes ahead only while the queue is
+  // empty. A per-bank one goes to the spare-cycle register below. An urgent
+  // refresh closes its banks and then refreshes, ahead of every other choice.
 
   logic                        ref_go;
   logic                        ref_choose;
@@ -216,7 +261,7 @@ module stk_sched_row
 
   assign ref_bank = ref_req_i.bank;
   assign ref_go   = ref_req_i.valid && (ref_req_i.urgent ||
-      (ref_req_i.per_bank ? !bank_pending_i[ref_bank] : !queue_pending_i));
+      (!ref_req_i.per_bank && !queue_pending_i));
 
   always_comb begin
     ref_choice      = '0;
@@ -232,12 +277,26 @@ module stk_sched_row
       end
     end else if (bank_open[ref_bank]) begin
       ref_choice.op = ROW_PRE;
-      ref_choose    = !cmd_bank_mask[ref_bank] && ready_next_i[ref_bank].pre.ok;
+      ref_choose    = !lane_bank_mask[ref_bank] && ready_next_i[ref_bank].pre.ok;
     end else begin
       ref_choice.op = ROW_REFPB;
-      ref_choose    = !cmd_bank_mask[ref_bank] && ready_next_i[ref_bank].refpb.ok;
+      ref_choose    = !lane_bank_mask[ref_bank] && ready_next_i[ref_bank].refpb.ok;
     end
     ref_choice.valid = ref_go && ref_choose;
+  end
+
+  // ---- Spare-cycle refresh choice --------------------------------------------
+  // A per-bank refresh that is not urgent and whose bank holds no queued work
+  // is registered beside the row command. Its PRE or REFPB issues only in a
+  // cycle that the registered command leaves empty.
+
+  always_comb begin
+    spare_next = '0;
+    spare_next.bank = ref_bank;
+    spare_next.op = bank_open[ref_bank] ? ROW_PRE : ROW_REFPB;
+    spare_next.valid = issue_enable_i && ref_req_i.valid && ref_req_i.per_bank &&
+        !ref_req_i.urgent && !bank_pending_i[ref_bank] && !lane_bank_mask[ref_bank] &&
+        (bank_open[ref_bank] ? ready_next_i[ref_bank].pre.ok : ready_next_i[ref_bank].refpb.ok);
   end
 
   // ---- Idle close choice -----------------------------------------------------
@@ -283,9 +342,11 @@ module stk_sched_row
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cmd_q <= '0;
+      cmd_q   <= '0;
+      spare_q <= '0;
     end else begin
-      cmd_q <= cmd_next;
+      cmd_q   <= cmd_next;
+      spare_q <= spare_next;
     end
   end
 
@@ -309,6 +370,26 @@ module stk_sched_row
   a_choice_op :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       cmd_q.valid |-> cmd_q.op inside {ROW_ACT, ROW_PRE, ROW_PREA, ROW_REFAB, ROW_REFPB});
+  a_spare_op :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      spare_q.valid |-> spare_q.op inside {ROW_PRE, ROW_REFPB});
+  a_spare_lane_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) spare_fire |-> !fire);
+  a_spare_requested :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      spare_fire |-> (ref_req_i.valid && ref_req_i.per_bank && (ref_req_i.bank == spare_q.bank)));
+  a_spare_no_work :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      spare_fire |-> !bank_pending_i[spare_q.bank]);
+  a_spare_refpb_closed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (spare_fire && (spare_q.op == ROW_REFPB)) |-> !bank_open[spare_q.bank]);
+  a_spare_pre_col_skip :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (spare_fire && (spare_q.op == ROW_PRE)) |-> col_block_o[spare_q.bank]);
+  a_spare_not_entry_bank :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      spare_q.valid |-> !(entry_valid_i && (entry_bank_i == spare_q.bank)));
 `endif
 
 endmodule
