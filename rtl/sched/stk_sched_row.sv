@@ -49,20 +49,26 @@ module stk_sched_row
     logic                 pass;
   } row_choice_t;
 
-  row_choice_t                 cmd_q;
-  logic                        unused_power_ready;
-  row_choice_t                 cmd_next;
-  row_choice_t                 spare_q;
-  row_choice_t                 spare_next;
+  typedef struct packed {
+    logic                 valid;
+    stk_row_op_e          op;
+    logic [BANK_ID_W-1:0] bank;
+  } spare_choice_t;
 
-  logic        [NUM_BANKS-1:0] bank_open;
-  logic                        any_open;
-  logic                        cmd_all_bank;
-  logic        [NUM_BANKS-1:0] cmd_bank_mask;
-  logic        [NUM_BANKS-1:0] spare_bank_mask;
-  logic        [NUM_BANKS-1:0] lane_bank_mask;
-  logic        [NUM_BANKS-1:0] ref_banks;
-  logic        [NUM_BANKS-1:0] urgent_banks;
+  row_choice_t                   cmd_q;
+  logic                          unused_power_ready;
+  row_choice_t                   cmd_next;
+  spare_choice_t                 spare_q;
+  spare_choice_t                 spare_next;
+
+  logic          [NUM_BANKS-1:0] bank_open;
+  logic                          any_open;
+  logic                          cmd_all_bank;
+  logic          [NUM_BANKS-1:0] cmd_bank_mask;
+  logic          [NUM_BANKS-1:0] spare_bank_mask;
+  logic          [NUM_BANKS-1:0] lane_bank_mask;
+  logic          [NUM_BANKS-1:0] ref_banks;
+  logic          [NUM_BANKS-1:0] urgent_banks;
 
   // ---- Bank views ------------------------------------------------------------
 
