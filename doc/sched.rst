@@ -258,7 +258,8 @@ commands can issue in consecutive cycles.
 -----------------
 
 The column picker skips the bank of the registered row command when it is a PRE
-or REFPB, and every bank when it is a PREA or REFAB. It does so whether or not
+or REFPB, and every bank when it is a PREA or REFAB. It also skips the bank of
+the registered spare-cycle refresh (section 7.5). It does so whether or not
 the row command is legal in the cycle. It also skips every bank that an urgent
 refresh request covered in the previous cycle. This mask is registered so that
 ``ref_req_i`` does not reach ``col_cmd_o`` in the same cycle, so one column
@@ -305,7 +306,8 @@ REFPB     ``refpb.ok``, bank closed, per-bank refresh of that bank requested
 
 Nothing issues while ``enable_i`` is low or ``hold_i`` is high, and nothing is
 chosen for the next cycle. While a command is registered, the picker chooses
-no other command for its bank, and no all-bank command at all.
+no other command for its bank, and no all-bank command at all. The same holds
+for the bank of the registered spare-cycle refresh (section 7.5).
 
 7.2 Priority
 ------------
@@ -316,8 +318,9 @@ The row picker chooses, in this order:
    then REFAB. A per-bank refresh issues PRE while its bank is open and then
    REFPB. While it waits, no ACT goes to the banks it covers, and no column
    command from its second urgent cycle on (section 6.2).
-2. A refresh that is not urgent, in the same way, but only while the banks it
-   covers hold no pending entry.
+2. An all-bank refresh that is not urgent, in the same way, but only while the
+   queue holds no pending entry. A per-bank refresh that is not urgent is not
+   chosen here (section 7.5).
 3. For a pending, settled and dependency-free entry that does not hit and is
    not waiting for its old line, an ACT when its bank is closed, or a PRE when
    its bank is open on a row that no issuable entry hits (section 7.3). An RMW
@@ -397,6 +400,32 @@ that cycle the row picker chooses the refresh PRE while the column picker may
 still issue an RDA or WRA to the bank (section 6.2), and the PRE is then
 dropped. Otherwise the row picker never chooses a PRE for a bank with an
 issuable hit, and the column picker skips the bank of a registered PRE.
+
+7.5 Spare-cycle refresh
+-----------------------
+
+A per-bank refresh request that is not urgent is registered beside the row
+command register, never in it. In cycle N the picker registers it when the
+requested bank holds no pending entry, no registered command covers the bank,
+and ``ready_next_i`` has the command ready (PRE when the bank is open, REFPB
+when it is closed). In cycle N + 1 it issues when all of the following hold:
+
+* the registered row command does not issue in the cycle, because there is
+  none or the checks of section 7.1 drop it,
+* the request still names the bank and the bank still holds no pending entry,
+* its command is ready in ``ready_now_i`` and the bank is in the state it needs.
+
+The registered row command is the best ready miss of section 7.2. When it is
+dropped for T_RRD_S or T_FAW, no other ACT could issue in the cycle either. When
+it is dropped for T_RRD_L, another ACT could issue only if a ready miss of
+another bank group was ranked below it, which happens only for a latency-class
+or age-capped miss in the busy group. Under all-miss traffic the free cycles
+are mostly those after an ACT at slot 2 or 3. A REFPB there starts
+T_RREFD one DRAM clock after that ACT, which is the smallest delay a REFPB can
+cause to the next ACT. Once the request turns urgent, item 1 of section 7.2
+takes over. The spare choice needs one extra select from the registered
+command's issue check into the command output, and adds nothing to the path
+from the readiness inputs into either pick.
 
 8 Policies
 ==========
@@ -818,6 +847,15 @@ rowdirw     Two reads and then two writes to closed banks of four bank groups, w
             WR_BATCH.HIGH 2 so that the channel is in write mode. The two writes, the
             youngest entries, must be activated first, in the model's order.
 rowstrm     Misses to eight closed banks give eight ACTs in eight consecutive cycles
+refspare    Misses to eight closed banks and a per-bank refresh that is not urgent for
+            bank 10, which has no queued work. Readiness refuses every ACT in the
+            cycle after the second ACT. The REFPB must issue in exactly that cycle
+            and the ACTs in every other cycle from the first, as the model
+            predicts (section 7.5).
+refbusy     A per-bank refresh that is not urgent for bank 0 while a miss to bank 0
+            is queued. The REFPB must come after the read of that miss.
+refidle     As refspare with no refused cycle. The REFPB must issue in the first
+            cycle after the eighth ACT.
 lcact       A latency-class miss whose ACT is refused for 60 cycles and twelve other
             misses. No other ACT may take the fourth place of a window (section 8.3),
             and the window must reach three ACTs while the miss waits.
@@ -847,4 +885,8 @@ simulation: dependency completeness, no issue with a dependency, no issue of an
 entry that is not pending, free entry offered, hit bits exact, PRE to an open
 bank and ACT or REFPB to a closed one, column level 3 served first, no command
 of an entry the reservation blocks, skips only for scrubs, and a one-hot
-reserved entry that is never itself blocked.
+reserved entry that is never itself blocked. For the spare-cycle refresh they
+check that it issues only when the registered command does not, only as
+requested and to a bank without pending entries, a REFPB only to a closed bank,
+a PRE only to a bank the column picker skips, and that its bank is never the
+bank of the chosen row entry.

@@ -298,17 +298,26 @@ is defined as follows.
   chosen for the next REFPB (section 5.3).
 * With ``flush_i`` high (power-state entry), ``valid`` is also set while owed is
   above zero.
+* In per-bank mode ``valid`` is also set while owed is above zero and the
+  registered ``bank_pending_i`` bit of ``bank`` is clear, whether or not the
+  channel is busy.
 
-While the channel is busy, refresh is postponed until owed reaches ``P``. While
-it is idle, refresh is requested until ``L`` refreshes are done ahead. The
+In all-bank mode, refresh is postponed until owed reaches ``P`` while the
+channel is busy. In per-bank mode a busy channel is asked for each owed REFPB
+as soon as the chosen bank has no queued work, and the scheduler issues it only
+in a row-lane cycle that no other command uses (channel scheduler datasheet,
+section 7.5). Refresh is postponed to ``P`` only while every bank left in the
+round has queued work, or while the row lane has no free cycle. While the
+channel is idle, refresh is requested until ``L`` refreshes are done ahead. The
 request is computed from owed as it stands at the start of the cycle, so a
 refresh issued in this cycle is seen in the next one.
 
 Owed never exceeds ``P + 1`` when the scheduler issues the refresh within one
 interval of the request becoming urgent, and at once when owed has reached
 ``P + 1``. ``stk_ref`` asserts that owed stays within ``-L`` and ``P + 1``, that
-every refresh issued was requested, and that a REFPB goes to the requested
-bank.
+every refresh issued was requested, that a REFPB goes to the requested
+bank, and that a request on a busy channel below ``P`` is a per-bank request
+with owed above zero for a bank with no queued work.
 
 ``overrun_o`` pulses for one cycle when owed first passes ``P + 1``. It feeds
 REFRESH_OVERRUN and can occur only when the scheduler breaks the rule above.
@@ -412,7 +421,12 @@ channel that pulls in to the limit, no pull-in budget, a late enable and
 per-bank mode. Per-bank runs with random queued work and open rows check that
 every round refreshes each bank exactly once, and a run with one bank always
 busy and open checks the postponement limit and round completion while that
-bank is flooded. Flush and self-refresh runs check the request at entry and the
+bank is flooded. In the per-bank early run the channel stays busy with random
+queued work and the stand-in takes requests that are not urgent at random, as
+free row-lane cycles would. The model's request includes the per-bank rule of
+section 5.2, every such REFPB must go to a bank without queued work, and at
+least 16 must issue. A run with every bank busy checks that nothing is
+requested before ``P``. Flush and self-refresh runs check the request at entry and the
 owed count held at zero. ``overrun_o`` must stay low throughout, and the
 overrun pulse itself is not driven by any test, because its condition also
 fires the ``stk_ref`` assertion on the owed limit.
@@ -440,20 +454,21 @@ The results of ``make test-bank`` (seed 1) are listed below.
 Result                                             Value
 ================================================== ==========
 Cycles of random traffic                           24,000
-Timing commits applied                             15
-ACTs held back by the four-activate window         672
-Auto-precharges                                    1,572
-Column commands in consecutive cycles, same group  1,438
-Column commands in consecutive cycles, other group 5,968
+Timing commits applied                             14
+ACTs held back by the four-activate window         702
+Auto-precharges                                    1,956
+Column commands in consecutive cycles, same group  2,198
+Column commands in consecutive cycles, other group 5,747
 ``ready_now`` views later than legal               0
 ``ready_next`` views later than legal              0
 Rule violations                                    0
 Per-bank refresh rounds checked                    12
-Power-down entries and exits                       82, 81
+Per-bank REFPB requested ahead of urgency, taken   93
+Power-down entries and exits                       90, 89
 Self-refresh entries and exits                     7, 7
-Entries ended by a request                         7
-Requests in the T_XP window after PDX              4
-Refreshes issued by the power unit at entry        31
+Entries ended by a request                         5
+Requests in the T_XP window after PDX              7
+Refreshes issued by the power unit at entry        30
 ================================================== ==========
 
 Seeds 2, 3 and 4 (``BANK_SEED``) were also run and pass.
