@@ -108,7 +108,8 @@ violation, specification violation or target missed.
        by all-bank refresh at 65.7%.
      - target missed
      - Ceilings stated. Throughput tests use per-bank refresh.
-     - ``random_util``, which misses the target (known issues)
+     - ``random_util`` (60.1 % lowest channel on seed 1, a small margin,
+       known issues)
    * - R12
      - Writers fill the four-activate window and a latency-critical read waits
        behind them.

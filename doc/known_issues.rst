@@ -20,21 +20,26 @@ targets, so they run and report without failing CI.
 
    * - Issue
      - Reason
-   * - Random 2:1 traffic reaches 59.4 % of the data bus
-     - ``random_util`` measures 59.4 % on the lowest channel and 59.9 % mean
-       (target 60 %). Seeds 2 and 3 give 60.0 % and 60.2 % on the lowest
-       channel. Nearly every access is a row miss, so the bus carries one line
-       per ACT and the activate rate bounds it. T_RRD_S of the reference set
-       (6 DRAM clocks) allows two ACTs in three cycles, a ceiling of 66.7 %,
-       and every REFPB takes a row slot and stops ACTs for T_RREFD. Counters
-       in the testbench found, on channel 0 over the window, 60.2 % of cycles
-       with an ACT, 30.3 % without one because the ACT before it issued in
-       slot 2 or 3 (T_RRD_S), 3.4 % taken by a REFPB or within T_RREFD after
-       it, 1.4 % whose ACT was dropped for T_RRD_L because only one bank group
-       had a ready miss, 4.4 % with no miss to a bank that was ready and
-       0.3 % with a PRE. The queue holds about 59 entries, so the banks' row
-       cycle, not the queue depth, leaves those 4.4 % without a ready miss.
-       It is a known failure of ``make test-top``.
+   * - Random 2:1 traffic meets 60 % of the data bus by a small margin
+     - ``random_util`` measures 60.1 % on the lowest channel and 60.7 % mean
+       on seed 1 (``make test-top``, target 60 %). Nearly every access is a
+       row miss, so the activate rate bounds the data bus. T_RRD_S of the
+       reference set (6 DRAM clocks) allows two ACTs in three cycles, a
+       ceiling of 66.7 %, and every REFPB stops ACTs for T_RREFD (12 clocks).
+       A per-bank REFPB is now requested as soon as it is owed and its bank
+       has no queued work, and issues only in a row-lane cycle that carries
+       no other command, so it starts T_RREFD one or two clocks after the ACT
+       before it. The row-lane counters of the testbench give, over the
+       window, the shares of cycles below (channel 1 is the lowest).
+       Channel 0: 61.1 % with an ACT, 31.3 % held by T_RRD_S, 3.4 % with a
+       REFPB or within T_RREFD after it, 0.4 % whose ACT of the last ACT's
+       bank group was held by T_RRD_L, 3.6 % with no ACT registered and
+       0.1 % with a PRE. Channel 1: 60.1, 31.0, 3.5, 0.5, 4.8 and 0.1 %.
+       The REFPB share is unchanged from the previous revision (3.4 %), but
+       its cycles now overlap those that T_RRD_S would have held. The
+       cycles with no ACT registered are those in which no queued miss has
+       its bank closed and ready, and no change of the row ranking or the
+       idle close was made for them.
    * - Tenants that share an AXI ID stall the port
      - A port holds an AR or AW while its ID has outstanding transactions of
        another tenant (interface specification, section 4.2). AXI accepts
@@ -270,9 +275,6 @@ below with its best figure and the make target that measured it.
        a channel built for four ports, not the eight of stk_nat, and
        ``synth-block`` now builds the channel with the top's configuration.
        No stk_nat block figure exists.
-   * - Random 2:1 traffic at 60 % of the data bus
-     - 59.4 % lowest channel, 59.9 % mean (``make test-top``, ``random_util``)
-     - See section 1.
    * - Every unit routed with no DRC violation and no negative slack at
        either corner (``make pnr``)
      - stk_power, stk_ref, stk_init and stk_elog pass ``make pnr`` and

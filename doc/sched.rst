@@ -425,7 +425,7 @@ T_RREFD one DRAM clock after that ACT, which is the smallest delay a REFPB can
 cause to the next ACT. Once the request turns urgent, item 1 of section 7.2
 takes over. The spare choice needs one extra select from the registered
 command's issue check into the command output, and adds nothing to the path
-from the readiness inputs into either pick.
+from the readiness inputs into either pick. No synthesis has been run with it.
 
 8 Policies
 ==========

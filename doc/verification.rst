@@ -520,7 +520,7 @@ p99 read latency rise of the latency tenant     20 %           82 to 91 cycles,
 p99 read latency rise of tenant 0 beside a      20 %           157 to 156 cycles,
 throttled tenant on its port                                   -0.6 %
 (``tenant_r_isolation``)
-Random 2:1 traffic, lowest channel over         60 %           57.2 %, missed
+Random 2:1 traffic, lowest channel over         60 %           60.1 %
 20,000 cycles (``random_util``)
 =============================================== ============== ====================
 
