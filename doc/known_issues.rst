@@ -22,7 +22,8 @@ targets, so they run and report without failing CI.
      - Reason
    * - Random 2:1 traffic meets 60 % of the data bus by a small margin
      - ``random_util`` measures 60.1 % on the lowest channel and 60.7 % mean
-       on seed 1 (``make test-top``, target 60 %). Nearly every access is a
+       on seed 1 (``make test-top``, target 60 %). Seeds 2 and 3 give 60.5 %
+       and 60.6 % on the lowest channel (60.8 % and 61.0 % mean). Nearly every access is a
        row miss, so the activate rate bounds the data bus. T_RRD_S of the
        reference set (6 DRAM clocks) allows two ACTs in three cycles, a
        ceiling of 66.7 %, and every REFPB stops ACTs for T_RREFD (12 clocks).
