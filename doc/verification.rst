@@ -509,14 +509,14 @@ run, against the integrated RTL of this revision. Those marked long come from
 =============================================== ============== ====================
 Figure                                          Limit          Measured
 =============================================== ============== ====================
-Streaming-read data-bus utilization, lowest     85 %           93.7 %
+Streaming-read data-bus utilization, lowest     85 %           92.2 %
 channel (``r10_stream``)
 Shares at quanta 4:3:2:1 over 200,000 cycles    within 5 % of  40.00, 30.00, 20.00,
 (``fair_share``, long)                          each share     10.00 %
 Shares at quanta 1:1, then 3:1 after a commit   within 5 % of  50.04 / 49.96 %,
 under traffic (``qos_commit``)                  each share     75.00 / 25.00 %
-p99 read latency rise of the latency tenant     20 %           82 to 91 cycles,
-(``lc_isolation``)                                             11.0 %
+p99 read latency rise of the latency tenant     20 %           82 to 89 cycles,
+(``lc_isolation``)                                             8.5 %
 p99 read latency rise of tenant 0 beside a      20 %           157 to 156 cycles,
 throttled tenant on its port                                   -0.6 %
 (``tenant_r_isolation``)

@@ -98,9 +98,9 @@ at the slow ASAP7 corner before placement.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | ECC decoder latency | at most 12 cycles | 8 cycles | `make test-ecc` |
-| Streaming-read data-bus utilization, lowest channel | 85 % | 93.7 % | `make test-top` (r10_stream) |
+| Streaming-read data-bus utilization, lowest channel | 85 % | 92.2 % | `make test-top` (r10_stream) |
 | Shares of four saturating tenants at quanta 4:3:2:1 over 200,000 cycles, at the data bus | within 5 % | 40.00 / 30.00 / 20.00 / 10.00 % | `make test-top-long` (fair_share) |
-| Latency-class p99 read latency, idle against three row-thrashing writers | rise of at most 20 % | 82 to 91 cycles, 11.0 % | `make test-top` (lc_isolation) |
+| Latency-class p99 read latency, idle against three row-thrashing writers | rise of at most 20 % | 82 to 89 cycles, 8.5 % | `make test-top` (lc_isolation) |
 | Random 64-byte 2:1 read/write traffic, lowest channel | 60 % | 60.1 % (mean 60.7 %) | `make test-top` (random_util) |
 | stk_nat shares at quanta 4:3:2:1, reads only, 20,000 cycles | within 5 % | 39.82 / 29.85 / 20.06 / 10.27 % | `make test-top-nat` (fair_share_read_short) |
 | stk_nat shares at quanta 4:3:2:1, half writes, over 200,000 cycles | within 5 % | 40.03 / 29.85 / 19.97 / 10.15 % | `make test-top-nat-long` (fair_share) |
