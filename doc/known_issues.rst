@@ -40,7 +40,9 @@ targets, so they run and report without failing CI.
        its cycles now overlap those that T_RRD_S would have held. The
        cycles with no ACT registered are those in which no queued miss has
        its bank closed and ready, and no change of the row ranking or the
-       idle close was made for them.
+       idle close was made for them. With the same change ``r10_stream``
+       fell from 93.7 % to 92.2 % on seed 1 (target 85 %), and the cause was
+       not traced.
    * - Tenants that share an AXI ID stall the port
      - A port holds an AR or AW while its ID has outstanding transactions of
        another tenant (interface specification, section 4.2). AXI accepts
