@@ -60,8 +60,8 @@ module stk_tb_top;
 
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_probe
     assign probe_row_cmd[c]   = dut.u_core.g_chan[c].u_chan.u_sched.row_cmd_o;
-    assign probe_held_act[c]  = dut.u_core.g_chan[c].u_chan.u_sched.u_row.act_chosen_o;
-    assign probe_held_bank[c] = dut.u_core.g_chan[c].u_chan.u_sched.u_row.act_bank_o;
+    assign probe_held_act[c]  = dut.u_core.g_chan[c].u_chan.u_sched.u_select.u_row.act_chosen_o;
+    assign probe_held_bank[c] = dut.u_core.g_chan[c].u_chan.u_sched.u_select.u_row.act_bank_o;
   end
 
   // ---- Clock -----------------------------------------------------------------
