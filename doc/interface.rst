@@ -855,10 +855,12 @@ within the postponement limit. Queued work is sampled one cycle late.
 In per-bank mode a REFPB is also requested while the channel has work, from the
 cycle in which at least one REFPB is owed and the chosen bank has no queued
 entry. Such a request is not urgent. Its REFPB, and a PRE first when the bank is
-open, issues only in a cycle in which the row lane carries no other command
-(no ACT is ready to issue, or none is waiting), and only while the bank still
-has no queued entry. A REFPB therefore never takes the place of an ACT until
-the request is urgent. Because a request of this kind needs at least one owed
+open, issues only in a cycle in which the row command that the row picker
+registered a cycle earlier does not issue (none was registered, or timing
+holds it), and only while the bank still has no queued entry. A REFPB
+therefore never takes the place of the registered row command. It can take a
+cycle in which a lower-ranked ACT, which the picker did not register, would
+have been legal. Because a request of this kind needs at least one owed
 REFPB, it never pulls refresh in, and the pull-in limit still bounds the
 refreshes done ahead while the channel is idle.
 
