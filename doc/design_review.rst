@@ -411,7 +411,7 @@ closed is listed in the known issues.
        command is dropped, which a lower-ranked ACT could have used.
      - specification violation
      - The specification states the picker's rule (section 8.3).
-     - ``test-sched`` spare-refresh phase
+     - ``test-sched`` phases ``refspare`` and ``refbusy``
    * - P9
      - The PHY model's pull-in count does not say how a partial T_REFI period
        or a per-bank credit is counted.
