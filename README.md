@@ -35,14 +35,14 @@ verification plan (doc/verification.rst).
 
 | Feature | Units |
 |---|---|
-| stk_axi: four AXI4 slave ports of 512 bits, INCR, WRAP and FIXED bursts of every size, 128 reads and 64 writes outstanding per port, per-ID in-order read release, B after admission | stk_port_axi |
+| stk_axi: four AXI4 slave ports of 512 bits, INCR, WRAP and FIXED bursts of every size, 128 reads and 64 writes outstanding per port, per-ID in-order read release in which a read starts on R only once all its lines are admitted, B after admission | stk_port_axi |
 | stk_nat: eight native ports of 512 bits with request and response credits, tagged out-of-order responses and a poison status | stk_port_nat |
 | Queues per channel and tenant in every port, per-tenant response-slot and write-line caps, one tenant per AXI ID at a time | stk_port_tq, stk_port_txq |
 | Address map with bit selects, XOR hashing, tenant windows, confinement to channels and banks, per-tenant row base and a map conflict check | stk_amap, stk_regs |
 | Admission per channel: starvation caps, latency class, token buckets shared by the channels, deficit-weighted round robin, entry caps and a latency-class reservation, all committed through shadows | stk_qos, stk_qos_tokens |
 | 64-entry channel queue with same-address ordering, age caps per class, column and row priorities, write batching on watermarks, an activate held for latency-class misses and a bank reservation that bounds an age-capped entry's wait | stk_sched |
 | Every DRAM timing a register, checked per bank, bank group and channel with the four-activate window, readiness published from registers with an exact bypass, committed through shadows at a safe point | stk_bank |
-| All-bank and per-bank refresh with postponement and pull-in and a per-bank choice that prefers idle banks, urgent refresh that blocks the affected banks | stk_ref |
+| All-bank and per-bank refresh with postponement and pull-in and a per-bank choice that prefers idle banks, per-bank refresh of idle banks in row-lane cycles left empty, urgent refresh that blocks the affected banks | stk_ref |
 | Power-down and self-refresh, entered after programmed idle times or on request | stk_power |
 | Programmable mode-register sequence and PHY training handshake | stk_init |
 | Partial writes by read-modify-write, poisoned lines never re-encoded as good, a per-channel poison record that holds at eight erased lanes | stk_rmw, stk_poison_rec |
