@@ -502,27 +502,11 @@ Plusarg                  Meaning
 6 Results
 =========
 
-The figures below were measured on the reference timing set, seed 1 of each
-run, against the integrated RTL of this revision. Those marked long come from
-``make test-top-long``.
-
-=============================================== ============== ====================
-Figure                                          Limit          Measured
-=============================================== ============== ====================
-Streaming-read data-bus utilization, lowest     85 %           92.2 %
-channel (``r10_stream``)
-Shares at quanta 4:3:2:1 over 200,000 cycles    within 5 % of  40.00, 30.00, 20.00,
-(``fair_share``, long)                          each share     10.00 %
-Shares at quanta 1:1, then 3:1 after a commit   within 5 % of  50.04 / 49.96 %,
-under traffic (``qos_commit``)                  each share     75.00 / 25.00 %
-p99 read latency rise of the latency tenant     20 %           82 to 89 cycles,
-(``lc_isolation``)                                             8.5 %
-p99 read latency rise of tenant 0 beside a      20 %           157 to 156 cycles,
-throttled tenant on its port                                   -0.6 %
-(``tenant_r_isolation``)
-Random 2:1 traffic, lowest channel over         60 %           60.1 %
-20,000 cycles (``random_util``)
-=============================================== ============== ====================
+The measured figures of the targets, with the make target and run that
+measured each, are kept in one place, the Measured results table of the
+README. The limits are those of the requirements. ``qos_commit`` and
+``tenant_r_isolation`` check the limits of the interface specification
+(sections 6.6 and 4.4) and are listed there too.
 
 With the four tenants of ``fair_share`` spread over channels 0 and 1 instead
 of channel 0 alone, tenant 0 received 37.3 %, tenant 2 21.5 % and tenant 3
@@ -742,17 +726,8 @@ fail. A run prints ``PASS`` or ``FAIL`` as its last line and exits non-zero on
 failure. Every run ends with the counter check of section 7.3, and
 ``counters_snap`` takes ``+actions=N`` (40) CNT_CTRL and HIST_EDGE accesses.
 
-``fair_share_short`` and ``fair_share`` fail at this revision and are listed in
-``TOP_NAT_KNOWN_FAIL``. The shares measured on seed 1 are listed below.
-
-================================ =================================== ==========
-Run                              Shares of tenants 0 to 3 (%)        Limit
-================================ =================================== ==========
-``fair_share``, half writes,     35.56, 30.62, 22.05, 11.76          Missed
-200,000 cycles
-``fair_share_read``, reads only, 39.70, 30.07, 20.10, 10.13          Met
-200,000 cycles
-================================ =================================== ==========
+``TOP_NAT_KNOWN_FAIL`` is empty at this revision. The shares of the stk_nat
+share runs are in the Measured results table of the README.
 
 The following are not checked by this testbench: the per-tenant caps of
 PORT_CAP through the credits, requests sent against credits held while the
