@@ -41,8 +41,9 @@ targets, so they run and report without failing CI.
        cycles with no ACT registered are those in which no queued miss has
        its bank closed and ready, and no change of the row ranking or the
        idle close was made for them. With the same change ``r10_stream``
-       fell from 93.7 % to 92.2 % on seed 1 (target 85 %), and the cause was
-       not traced.
+       fell from 93.7 % to 92.2 % on seed 1 (target 85 %), and to 91.1 % once
+       a read also waits for all its lines to be admitted before it starts on
+       R. The cause of either step was not traced.
    * - Tenants that share an AXI ID stall the port
      - A port holds an AR or AW while its ID has outstanding transactions of
        another tenant (interface specification, section 4.2). AXI accepts
@@ -161,14 +162,6 @@ targets, so they run and report without failing CI.
        credits are limited by the smallest room among all eight tenants, so
        one tightly capped tenant throttles the port. A lowered cap applies to
        credits granted after COMMIT.QOS.
-   * - ``refresh_overrun`` programs a T_REFI that is now refused
-     - The test commits T_REFI 256 in all-bank mode, below the refresh rule
-       (623 DRAM clocks with the reference set, interface specification,
-       section 8.3). The commit gets PSLVERR, the reference set stays active,
-       and REFRESH_OVERRUN is not raised within the test's 4,000 cycles. Its
-       PHY model still counts owed refreshes against T_REFI 256, so the owed
-       peaks it reports (up to 60) are not the block's. It is a known failure
-       of ``make test-top`` until the test is rewritten for the rule.
    * - REFRESH_OVERRUN after a timing commit
      - A timing set must meet the refresh rule (interface specification,
        section 8.3), which leaves room in one interval for an urgent refresh
@@ -176,12 +169,13 @@ targets, so they run and report without failing CI.
        every command for up to the largest of T_RFC_AB, T_XS and T_XP, so a
        commit made while the owed count is at POSTPONE_MAX, of a set with a
        T_REFI near the rule and a long T_XS, can pass POSTPONE_MAX + 1 once
-       and raise REFRESH_OVERRUN. A copy of ``refresh_overrun`` changed to
-       commit the reference set with T_REFI 623 and T_XS 4095 under its row
-       flood, run once outside the suite, raised REFRESH_OVERRUN, held the
-       flooded port for several thousand cycles and then drained the flood
-       without a reset. The count falls back because the rule lets refresh
-       issue faster than credit is earned. No test in the suite covers this.
+       and raise REFRESH_OVERRUN, which holds the flooded banks for several
+       thousand cycles. The count falls back without a reset because the rule
+       lets refresh issue faster than credit is earned. ``refresh_overrun``
+       reaches it with T_REFI 623 and T_XS 4,095:
+       the owed count reaches 3, the interrupt is raised once, and the count
+       falls below POSTPONE_MAX about 4,800 cycles after the commit, without
+       a reset.
        By reasoning from the specification, the same restart after a commit
        made while refresh is urgent takes the reference set in per-bank mode
        to about 793 DRAM clocks without a command (the drain of T_RFC_PB, the

@@ -35,7 +35,7 @@ TOP_CI_RUNS := \
   reset_first_cycle:1
 
 # Runs that fail at this revision, each listed in doc/known_issues.rst
-TOP_KNOWN_FAIL := refresh_overrun:1
+TOP_KNOWN_FAIL :=
 
 # Runs that wait on a listed issue and run only by test-top-pending.
 # poison_record needs a scrub pass over all 2^15 rows, about 8.4 million

@@ -98,7 +98,7 @@ at the slow ASAP7 corner before placement.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | ECC decoder latency | at most 12 cycles | 8 cycles | `make test-ecc` |
-| Streaming-read data-bus utilization, lowest channel | 85 % | 92.2 % | `make test-top` (r10_stream) |
+| Streaming-read data-bus utilization, lowest channel | 85 % | 91.1 % | `make test-top` (r10_stream) |
 | Shares of four saturating tenants at quanta 4:3:2:1 over 200,000 cycles, at the data bus | within 5 % | 40.00 / 30.00 / 20.00 / 10.00 % | `make test-top-long` (fair_share) |
 | Latency-class p99 read latency, idle against three row-thrashing writers | rise of at most 20 % | 82 to 89 cycles, 8.5 % | `make test-top` (lc_isolation) |
 | Random 64-byte 2:1 read/write traffic, lowest channel | 60 % | 60.1 % (mean 60.7 %) | `make test-top` (random_util) |
