@@ -24,7 +24,12 @@ PNR_SOURCES_stk_chan_rsp   := rtl/common/stk_pkg.sv rtl/common/stk_ram_1r1w.sv r
 PNR_SOURCES_stk_poison_rec := rtl/common/stk_pkg.sv rtl/common/stk_fifo.sv rtl/chan/stk_poison_rec.sv
 PNR_SOURCES_stk_xbar       := rtl/common/stk_pkg.sv rtl/common/stk_rr_arb.sv rtl/core/stk_xbar.sv
 
+# Units whose port count, not their cells, sets the die size take a lower
+# core utilization, so that every pin finds a place on the die edge.
+PNR_UTIL_stk_xbar := 5
+
 PNR_SOURCES        = $(PNR_SOURCES_$(SYN_TOP))
+PNR_UTIL           = $(PNR_UTIL_$(SYN_TOP))
 PNR_F              = $(or $(SYN_F),$(if $(PNR_SOURCES),$(SYN_WORK)/sources.f))
 PNR_RESULTS        = $(SYN_WORK)/results/asap7/$(SYN_TOP)/base
 PNR_LOGS           = $(SYN_WORK)/logs/asap7/$(SYN_TOP)/base
@@ -55,7 +60,7 @@ pnr:
 pnr-layout: synth-netlist
 	@echo "pnr: layout of $(SYN_TOP), $$(free -g | awk '/^Mem:/ {print $$7}') GB available, log in $(SYN_WORK)/pnr.log"
 	@start=$$(date +%s); \
-	 $(SYN_FLOW) finish > $(SYN_WORK)/pnr.log 2>&1 \
+	 $(SYN_FLOW) $(if $(PNR_UTIL),CORE_UTILIZATION=$(PNR_UTIL)) finish > $(SYN_WORK)/pnr.log 2>&1 \
 	   || { tail -20 $(SYN_WORK)/pnr.log; echo "FAIL: pnr $(SYN_TOP) layout"; exit 1; }; \
 	 echo "pnr: $(SYN_TOP) layout took $$(( ($$(date +%s) - start + 30) / 60 )) min"
 
