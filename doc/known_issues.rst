@@ -274,19 +274,25 @@ below with its best figure and the make target that measured it.
        No stk_nat block figure exists.
    * - Every unit routed with no DRC violation and no negative slack at
        either corner (``make pnr``)
-     - stk_power, stk_ref, stk_init and stk_elog pass ``make pnr`` and
-       ``make gate`` (README, Layout)
+     - stk_power, stk_ref, stk_init, stk_elog and stk_ecc_enc pass
+       ``make pnr`` and ``make gate`` (README, Layout)
      - The block is laid out unit by unit. stk_regs (99,880 cells),
        stk_ecc_dec (120,968) and stk_chan (346,989) are well past 30,000
        cells, which take about an hour to route here, and no reduced-size
-       build of them exists. stk_ecc_enc (9,271 cells), stk_amap (13,587), stk_qos, stk_rmw
+       build of them exists. stk_amap (13,587 cells), stk_qos, stk_rmw
        (14,281 cells with 21 register-file macros), stk_scrub, stk_bank
-       (29,976), stk_sched, the port units, stk_xbar and stk_core have not
-       been laid out. Detailed route alone took about seven minutes for a
+       (29,976), stk_sched, the port units, stk_chan_rsp, the poison record
+       and stk_core have not been laid out. stk_xbar stopped at pin placement
+       at the shared utilization of 40 %, because its 4,206 pins need a die
+       edge of about 404 um, and is laid out at 5 % instead
+       (``make pnr SYN_TOP=stk_xbar``), a run that had not finished at this
+       revision. Detailed route alone took about seven minutes for a
        unit of 900 cells and 22 minutes for stk_elog, and the shared machine
        ran out of free memory during the runs, which stalled one layout for
-       about 45 minutes. ``make gate`` has expected reset values only for
-       the units listed in dv/gate/stk_gate_tb.py and fails for any other.
+       about 45 minutes. ``make gate`` has expected reset values for the
+       units listed in dv/gate/stk_gate_tb.py, the crossbar, the channel
+       response buffer, the poison record and stk_rmw among them, and fails
+       for any other.
    * - CI time of ten minutes for lint, elab and test
      - 50 minutes for lint, elab, formal, test, mutants and coverage together
        (``.ci/run`` on a clean clone of this revision, 8 cores, sharing the

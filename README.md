@@ -148,6 +148,9 @@ floorplan to finish, with two threads on the shared machine.
 | stk_ref | 1,307 | 141.0 | +706.4 ps | +59.5 ps | 0 | 12 min | `make pnr SYN_TOP=stk_ref` |
 | stk_init | 3,584 | 316.2 | +735.9 ps | +38.6 ps | 0 | 22 min | `make pnr SYN_TOP=stk_init` |
 | stk_elog | 6,930 | 981.2 | +833.5 ps | +42.7 ps | 0 | 29 min | `make pnr SYN_TOP=stk_elog` |
+| stk_ecc_enc | 10,521 | 1,689.2 | +1,078.1 ps | +51.2 ps | 0 | 94 min (three threads) | `make pnr SYN_TOP=stk_ecc_enc` |
 
-The other units have not been laid out, and no top-level test has been run on
-a synthesized netlist (doc/known_issues.rst, sections 2 and 3).
+stk_ecc_enc ran while the machine held a load average of 10 to 40, and its
+detailed route (55 of its 94 minutes) was restarted once after the run was
+stopped. The other units have not been laid out, and no top-level test has
+been run on a synthesized netlist (doc/known_issues.rst, sections 2 and 3).
