@@ -22,7 +22,7 @@ WORK = ROOT / "build" / "mutants"
 LINT_WAIVERS = ["-Wno-SYNCASYNCNET", "-Wno-fatal", "-Wno-lint", "-Wno-style"]
 
 
-def load_rows(units, idents):
+def load_rows(units, idents=()):
     lines = TABLE.read_text().splitlines()
     names = lines[0].split("\t")
     rows = [dict(zip(names, line.split("\t"))) for line in lines[1:] if line]
