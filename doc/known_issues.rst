@@ -260,24 +260,26 @@ below with its best figure and the make target that measured it.
        +89.3 ps, ports +383.4 ps or more). stk_chan now registers the
        committed timing set and its commit pulse at its boundary, so that net
        ends at four registers. The block was synthesized again with that
-       change, but its synthesis had not finished when this revision was
+       change, but its synthesis had not finished when a revision was
        recorded, so the figure above is from the revision before it. The
-       channel alone now gives -36.7 ps (``make synth SYN_TOP=stk_chan
-       SYN_F=rtl/chan/stk_chan.f SYNTH_HIERARCHICAL=1``) on a path from the
-       static RL field of ``chan_ctrl_i``, given 30 % of the period as input
-       delay, through the scheduler and the power-state machine into the bank
-       timers, and +413.5 ps register to register. A register stage on the
-       channel control at the channel boundary would remove it and was not
-       made. The earlier stk_nat figure (3,154,030 cells, 453,178 um^2) linked
-       a channel built for four ports, not the eight of stk_nat, and
-       ``synth-block`` now builds the channel with the top's configuration.
-       No stk_nat block figure exists.
+       channel now also registers its control, power and scheduling-policy
+       fields, and alone it meets with +243.4 ps (worst path from the
+       ``enable_i`` input) and +403.0 ps register to register, 347,313 cells
+       (``make synth SYN_TOP=stk_chan SYN_F=rtl/chan/stk_chan.f
+       SYNTH_HIERARCHICAL=1``, stk_axi configuration, synthesized before the
+       scheduler split and the spare-cycle refresh). The rest of stk_axi was
+       synthesized again with these changes and had not finished after more
+       than three hours on the shared machine, so no block figure of this
+       revision exists. The earlier stk_nat figure (3,154,030 cells,
+       453,178 um^2) linked a channel built for four ports, not the eight of
+       stk_nat, and ``synth-block`` now builds the channel with the top's
+       configuration. No stk_nat block figure exists.
    * - Every unit routed with no DRC violation and no negative slack at
        either corner (``make pnr``)
      - stk_power, stk_ref, stk_init, stk_elog and stk_ecc_enc pass
        ``make pnr`` and ``make gate`` (README, Layout)
      - The block is laid out unit by unit. stk_regs (99,880 cells),
-       stk_ecc_dec (120,968) and stk_chan (346,989) are well past 30,000
+       stk_ecc_dec (120,968) and stk_chan (347,313) are well past 30,000
        cells, which take about an hour to route here, and no reduced-size
        build of them exists. stk_amap (13,587 cells), stk_qos, stk_rmw
        (14,281 cells with 21 register-file macros), stk_scrub, stk_bank

@@ -114,22 +114,25 @@ at the slow ASAP7 corner before placement.
 | stk_qos at four ports (stk_axi): cells, worst setup slack | 0 ps or more | 10,473 cells, 1,282 um^2, +226.0 ps (register to register +1,664.9 ps) | `make synth SYN_TOP=stk_qos SYN_F=rtl/qos/stk_qos.f` |
 | stk_qos at eight ports (stk_nat): cells, worst setup slack | 0 ps or more | 17,990 cells, 2,240 um^2, +223.2 ps (register to register +1,635.3 ps) | `make synth SYN_TOP=stk_qos SYN_F=rtl/qos/stk_qos.f VERILOG_TOP_PARAMS="CFG stk_pkg::STK_CFG_NAT"` |
 | Whole stk_axi (four channels, four ports, RAMs on register-file macros) | 0 ps or more | 2,733,245 cells, 387,209 um^2, -526.9 ps, missed | `make synth-block SYN_TOP=stk_axi` |
-| stk_chan with the 64-entry scheduler, timing checker, refresh, RMW and decoder | 0 ps or more | 347,349 cells, 48,305 um^2, -36.7 ps from the static RL input, missed (register to register +413.5 ps) | `make synth SYN_TOP=stk_chan SYN_F=rtl/chan/stk_chan.f SYNTH_HIERARCHICAL=1` |
+| stk_chan with the 64-entry scheduler, timing checker, refresh, RMW and decoder, channel control registered at its boundary | 0 ps or more | 347,313 cells, 48,339 um^2, +243.4 ps (register to register +403.0 ps) | `make synth SYN_TOP=stk_chan SYN_F=rtl/chan/stk_chan.f SYNTH_HIERARCHICAL=1` |
 
-The whole-block figure is from the revision before this one. It linked one
-stk_chan netlist four times into the rest of the block, and its worst paths
-started at one timing register of stk_regs, whose inverter drove 453
-bank-timer inputs of the four channels across the hierarchy, unbuffered before
-placement. Every unit but the channels met inside the block (stk_regs
-+89.3 ps, the ports +383 ps or more). stk_chan now registers the committed
-timing set at its boundary. The block was synthesized again with that change,
-but the run had not finished when this revision was recorded. The stk_chan
-figure above is from that run. Its worst path starts at the static RL field
-of the channel control input, which the SDC gives 30 % of the period as input
-delay. No stk_nat block figure exists. The synthesis of stk_qos alone was run
-with its inputs given 30 % of the period as port delay, although they come
-from registers in the block. doc/known_issues.rst lists these with the open
-faults.
+The whole-block figure is from an earlier revision. It linked one stk_chan
+netlist four times into the rest of the block, and its worst paths started at
+one timing register of stk_regs, whose inverter drove 453 bank-timer inputs of
+the four channels across the hierarchy, unbuffered before placement. Every
+unit but the channels met inside the block (stk_regs +89.3 ps, the ports
++383 ps or more). stk_chan now registers the committed timing set, the
+channel control, the power fields and the scheduling-policy fields at its
+boundary, and the stk_chan figure above is of that design, synthesized with
+the stk_axi configuration (before the scheduler was split into modules and
+before the spare-cycle refresh, neither of which was synthesized). Its worst
+path runs from the ``enable_i`` input, given 30 % of the period as input
+delay, into the registered row command. The rest of the block was being
+synthesized again with these changes when this revision was recorded, so no
+block figure of this revision exists, and no stk_nat block figure exists.
+The synthesis of stk_qos alone was run with its inputs given 30 % of the
+period as port delay, although they come from registers in the block.
+doc/known_issues.rst lists these with the open faults.
 
 ### Layout
 
