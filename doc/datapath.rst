@@ -358,6 +358,48 @@ Under the random traffic of ``make test-scrub`` (``elog``, seeds 1 and 2) the
 longest waits are 19 cycles in the first group and 145 in the second, both
 exactly at their bounds, and the correction cap takes 2,383 and 687 heads.
 The tests do not reach the saturation of ELOG_DROPS, and the scrub bit of a
-log entry is not exercised by the log test. The scrub requester is not yet
-connected to the admission arbiters in ``stk_core``, so no top-level test runs a
-scrub.
+log entry is not exercised by the log test. Scrub at the top level is run by
+``scrub_correct``, ``m2_scrub_race`` and ``poison_record_scrub`` of
+``make test-top``.
+
+9 Area
+======
+
+The channel was synthesized with the stk_axi configuration by
+``make synth SYN_TOP=stk_chan SYN_F=rtl/chan/stk_chan.f SYNTH_HIERARCHICAL=1``,
+with its control registered at its boundary and before the scheduler was
+split into modules and the spare-cycle refresh was added. Its cells and area
+by unit, from the hierarchical report of that run, are listed below. RAM
+macros count as one cell each, with their full area.
+
+=============================== ========= =============
+Unit                            Cells     Area (um^2)
+=============================== ========= =============
+``stk_sched``                   154,219   18,603.4
+``stk_ecc_dec``                 126,120   16,729.3
+``stk_bank``                    39,220    4,501.0
+``stk_rmw`` without its encoder 4,896     3,763.4
+``stk_ecc_enc``                 9,383     1,617.7
+``stk_chan_rsp``                2,467     1,292.5
+Poison record                   3,796     555.7
+``stk_ref``                     1,264     144.2
+``stk_power``                   745       88.4
+Channel glue and read return    5,203     1,043.3
+Whole channel                   347,313   48,338.8
+=============================== ========= =============
+
+The scheduler is the largest unit. About 80,000 of its cells are the
+per-entry state of 64 entries and what is computed from it in every cycle:
+the dependency compare of a new entry against every queued one, the row-hit
+and bank views per entry and the bank summaries. The row candidate ranking
+and select take 21,000, the age matrix 11,700, the column pick 11,100, the
+policies 10,700, the read-return FIFO 8,400 and the reservation 7,100. These
+arrays need a compare or a view per entry in the same cycle, so they are
+flops and not RAMs. The decoder's cells are mostly the correction stage
+(48,000, the Forney values and the 72-lane correction), the Chien search
+(14,800) and the four key-equation stages (36,300).
+
+The rest of each block (ports, address maps, admission, registers, crossbar
+and core) has no area figure of its own at this revision, because the
+synthesis of the rest of stk_axi had not finished.
+
