@@ -665,6 +665,9 @@ select is split into group winners and a final pick.
 12.1 Synthesis
 --------------
 
+Inside the channel the scheduler holds 154,219 cells and 18,603 um^2, and the
+Data Path datasheet (section 9) says where they go.
+
 The scheduler is synthesized together with ``stk_bank``, which computes
 ``ready_now_i`` and ``bank_state_i`` from its registered timers and takes the
 scheduler's commands back, so the column loop is timed as it runs in the
