@@ -33,6 +33,13 @@ unchanged. At the same time m07, m13, m14, m17, m20, m22, m30, m33, m38 and m40
 took the current line numbers of their unchanged text, which earlier edits of
 their files had moved.
 
+The spare-cycle refresh reformatted the two statements of stk_sched_row that
+m30 and m39 change: the assignment of m30 gained alignment spaces, and the
+term of m39 gained a closing parenthesis when a second term was added. Both
+rows now hold the statement's present text with the same operator change
+(`==` to `!=`) and its present line. m14, m36 and m42 took their new line
+numbers with their text unchanged.
+
 `make mutants` (`run.py`) lints each mutant copy and runs its test. `run.py
 --rows m04 m06` runs the named rows only, and `--units` selects by unit. A failing
 test, the testbench's cycle watchdog included, kills the mutant. A build error
