@@ -296,9 +296,10 @@ below with its best figure and the make target that measured it.
        response buffer, the poison record and stk_rmw among them, and fails
        for any other.
    * - CI time of ten minutes for lint, elab and test
-     - 50 minutes for lint, elab, formal, test, mutants and coverage together
-       (``.ci/run`` on a clean clone of this revision, 8 cores, sharing the
-       machine with two synthesis runs)
+     - 53 minutes for lint, elab, test, formal and mutants (``.ci/run`` on a
+       clean clone with an empty HOME, 8 cores, sharing the machine with a
+       synthesis and a layout run), then 26 minutes for ``make coverage`` run
+       alone beside a mutant run. Not measured on two cores.
      - The decoders make large C++ models, and both top-level testbenches and
        several unit testbenches build them.
 

@@ -910,10 +910,10 @@ in that list stands in the known issues.
 8.6 Results
 -----------
 
-The figures below were measured by ``make coverage`` in ``.ci/run`` on a
-clean clone of this revision, merging 47 ``stk_axi`` runs and 14 ``stk_nat``
-runs, the known-failure run ``random_util`` included. The target passed with
-``COVERAGE_KNOWN_MISS`` empty. The coverage of each unit folder is listed
+The figures below were measured by ``make coverage`` on the revision of this
+landing, run alone after ``.ci/run`` had run the other targets on a clean
+clone, merging 50 ``stk_axi`` runs and 15 ``stk_nat`` runs. The target passed
+with ``COVERAGE_KNOWN_MISS`` empty. The coverage of each unit folder is listed
 below.
 
 ========== =========== ======== ============== ========
@@ -922,19 +922,19 @@ Unit       Lines       Lines    Branches       Branches
 ========== =========== ======== ============== ========
 amap       56 / 56     100.0    24 / 24        100.0
 bank       470 / 470   100.0    85 / 85        100.0
-chan       89 / 89     100.0    56 / 56        100.0
+chan       90 / 90     100.0    58 / 58        100.0
 common     22 / 22     100.0    25 / 25        100.0
 core       41 / 41     100.0    30 / 30        100.0
 ecc        168 / 168   100.0    36 / 36        100.0
 init       35 / 39     89.7     21 / 25        84.0
-port       239 / 239   100.0    268 / 271      98.9
+port       261 / 261   100.0    280 / 283      98.9
 qos        99 / 99     100.0    33 / 33        100.0
-ref        107 / 117   91.5     77 / 84        91.7
-regs       535 / 548   97.6     336 / 351      95.7
+ref        108 / 118   91.5     77 / 84        91.7
+regs       538 / 551   97.6     338 / 353      95.8
 rmw        29 / 29     100.0    39 / 39        100.0
-sched      364 / 364   100.0    166 / 167      99.4
-scrub      57 / 59     96.6     56 / 61        91.8
-Total      2311 / 2340 98.8     1252 / 1287    97.3
+sched      368 / 368   100.0    172 / 173      99.4
+scrub      62 / 64     96.9     61 / 67        91.0
+Total      2347 / 2376 98.8     1279 / 1315    97.3
 ========== =========== ======== ============== ========
 
 All 66 cover points were hit. ``c_record_overflow`` is reached only by
