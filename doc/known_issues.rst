@@ -298,8 +298,11 @@ below with its best figure and the make target that measured it.
    * - CI time of ten minutes for lint, elab and test
      - 53 minutes for lint, elab, test, formal and mutants (``.ci/run`` on a
        clean clone with an empty HOME, 8 cores, sharing the machine with a
-       synthesis and a layout run), then 26 minutes for ``make coverage`` run
-       alone beside a mutant run. Not measured on two cores.
+       synthesis and a layout run). That run stopped at the mutants, because
+       the statements of m30 and m39 had been reformatted. Their rows were
+       updated and run again (killed), and ``make coverage`` then took
+       26 minutes alone beside that mutant run. The whole of ``.ci/run`` was
+       not run again, and it was not measured on two cores.
      - The decoders make large C++ models, and both top-level testbenches and
        several unit testbenches build them.
 
