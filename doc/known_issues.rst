@@ -276,7 +276,7 @@ below with its best figure and the make target that measured it.
        configuration. No stk_nat block figure exists.
    * - Every unit routed with no DRC violation and no negative slack at
        either corner (``make pnr``)
-     - stk_power, stk_ref, stk_init, stk_elog and stk_ecc_enc pass
+     - stk_power, stk_ref, stk_init, stk_elog, stk_ecc_enc and stk_xbar pass
        ``make pnr`` and ``make gate`` (README, Layout)
      - The block is laid out unit by unit. stk_regs (99,880 cells),
        stk_ecc_dec (120,968) and stk_chan (347,313) are well past 30,000
@@ -286,9 +286,7 @@ below with its best figure and the make target that measured it.
        (29,976), stk_sched, the port units, stk_chan_rsp, the poison record
        and stk_core have not been laid out. stk_xbar stopped at pin placement
        at the shared utilization of 40 %, because its 4,206 pins need a die
-       edge of about 404 um, and is laid out at 5 % instead
-       (``make pnr SYN_TOP=stk_xbar``), a run that had not finished at this
-       revision. Detailed route alone took about seven minutes for a
+       edge of about 404 um, and is laid out at 5 % instead. Detailed route alone took about seven minutes for a
        unit of 900 cells and 22 minutes for stk_elog, and the shared machine
        ran out of free memory during the runs, which stalled one layout for
        about 45 minutes. ``make gate`` has expected reset values for the

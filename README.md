@@ -152,6 +152,7 @@ floorplan to finish, with two threads on the shared machine.
 | stk_init | 3,584 | 316.2 | +735.9 ps | +38.6 ps | 0 | 22 min | `make pnr SYN_TOP=stk_init` |
 | stk_elog | 6,930 | 981.2 | +833.5 ps | +42.7 ps | 0 | 29 min | `make pnr SYN_TOP=stk_elog` |
 | stk_ecc_enc | 10,521 | 1,689.2 | +1,078.1 ps | +51.2 ps | 0 | 94 min (three threads) | `make pnr SYN_TOP=stk_ecc_enc` |
+| stk_xbar (core utilization 5 %, pin-limited) | 9,065 | 962.2 | +215.5 ps | +48.6 ps | 0 | 80 min wall (three threads) | `make pnr SYN_TOP=stk_xbar` |
 
 stk_ecc_enc ran while the machine held a load average of 10 to 40, and its
 detailed route (55 of its 94 minutes) was restarted once after the run was
