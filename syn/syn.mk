@@ -57,6 +57,9 @@ synth-netlist:
 # Cells and area add four channels to the rest. read_slang refuses a black box
 # with type parameters, so the channels are emptied after elaboration
 # instead, with a nominal cost that the flow's hierarchy pass needs.
+# The rest stops at the Yosys netlist: the flow's database step needs a
+# layout view of every cell and the channel black boxes have none, so the
+# block is first read as a whole in the timing run.
 # make synth-block-report links and times the two netlists again.
 
 SYN_CHAN_CFG_stk_nat := CFG stk_pkg::STK_CFG_NAT
@@ -90,8 +93,9 @@ synth-block-rest:
 	  setattr -mod -set gate_cost_equivalent 100000 =stk_chan\$$$(SYN_TOP).u_core.g_chan*; \
 	  write_rtlil $(SYN_CANON)" >> $(SYN_WORK)/synth.log 2>&1 \
 	  || { echo "FAIL: synth-block $(SYN_TOP) channel black boxes"; exit 1; }
-	@$(SYN_FLOW) SYNTH_HIERARCHICAL=1 synth >> $(SYN_WORK)/synth.log 2>&1 \
+	@$(SYN_FLOW) SYNTH_HIERARCHICAL=1 $(SYN_RESULTS)/1_2_yosys.v >> $(SYN_WORK)/synth.log 2>&1 \
 	  || { tail -20 $(SYN_WORK)/synth.log; echo "FAIL: synth-block $(SYN_TOP)"; exit 1; }
+	@cp $(SYN_RESULTS)/1_2_yosys.sdc $(SYN_RESULTS)/1_synth.sdc
 
 .PHONY: synth-block-report
 synth-block-report:
