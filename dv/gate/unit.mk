@@ -1,0 +1,127 @@
+# ============================================================================
+# unit.mk
+# stk_axi top-level test of the synthesized netlist
+# ============================================================================
+
+# make gate-top runs outside CI, like make pnr. It synthesizes stk_axi at the
+# reduced configuration stk_gate_pkg::STK_CFG_GATE, builds the top-level
+# testbench around the flat netlist with the ASAP7 cell models, and runs
+# GTOP_RUNS. make gate-top-rtl runs the same wrapper and configuration on the
+# RTL, so that a netlist failure can be told from a failure of the reduced
+# configuration. Each synthesis and C++ build first waits for GTOP_MEM_GB
+# (GTOP_RTL_MEM_GB for the RTL) of available memory, and fails after
+# GTOP_MEM_WAIT minutes.
+
+GTOP_BUILD     := $(BUILD)/gate_top
+GTOP_CFG       := stk_gate_pkg::STK_CFG_GATE
+GTOP_SOURCES   := $(GTOP_BUILD)/sources.f
+GTOP_SYN_WORK   = $(abspath $(BUILD)/syn/stk_gate_axi)
+GTOP_NETLIST    = $(GTOP_SYN_WORK)/results/asap7/stk_gate_axi/base/1_2_yosys.v
+GTOP_STAT       = $(GTOP_SYN_WORK)/reports/asap7/stk_gate_axi/base/synth_stat.txt
+GTOP_CELLS     := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+                  $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+GTOP_MACROS    := dv/ram/stk_regfile_model.sv dv/ram/fakeregfile_32x46.sv \
+                  dv/ram/fakeregfile_64x64.sv dv/ram/fakeregfile_128x64.sv
+GTOP_WRAP      := dv/gate/stk_gate_pkg.sv dv/gate/stk_axi_gate.sv
+GTOP_PKGS       = $(filter %_pkg.sv,$(TOP_RTL))
+GTOP_RUNS      ?= smoke:1 random:1
+GTOP_TIMEOUT   ?= 14400
+GTOP_MEM_GB    ?= 8
+GTOP_RTL_MEM_GB ?= 5
+GTOP_MEM_WAIT  ?= 60
+
+# The netlist holds one flat module of several hundred thousand cells, so
+# the C++ is split finely and built at -O1.
+GTOP_VFLAGS := --binary --timing --assert --x-assign unique --x-initial unique \
+  -Wno-fatal -Wno-lint -Wno-style $(LINT_WAIVERS) --build-jobs 2 \
+  --output-split-cfuncs 2000 --output-split 20000 \
+  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
+  -Idv/top --top-module stk_tb_top
+
+define GTOP_WAIT_MEMORY
+waited=0; \
+while avail=$$(free -g | awk '/^Mem:/ {print $$7}'); test "$$avail" -lt $(1); do \
+  test $$waited -lt $(GTOP_MEM_WAIT) \
+    || { echo "FAIL: gate-top: $$avail GB available after $$waited min, $(1) GB needed"; exit 1; }; \
+  echo "gate-top: $$avail GB available, waiting for $(1) GB"; \
+  sleep 60; waited=$$((waited + 1)); \
+done; \
+echo "gate-top: $$avail GB available"
+endef
+
+.PHONY: gate-top gate-top-synth gate-top-build gate-top-run gate-top-rtl
+
+gate-top:
+	@start=$$(date +%s); status=0; \
+	 if $(MAKE) --no-print-directory gate-top-synth && \
+	    $(MAKE) --no-print-directory gate-top-build && \
+	    $(MAKE) --no-print-directory gate-top-run; then :; else status=1; fi; \
+	 echo "gate-top: took $$(( ($$(date +%s) - start + 30) / 60 )) min"; \
+	 test $$status = 0 || { echo "FAIL: gate-top"; exit 1; }; \
+	 echo "PASS: gate-top"
+
+# ---- Synthesis -------------------------------------------------------------------
+# The file list is rtl/stk_axi.f with the reduced configuration and the
+# packed-port top added.
+
+$(GTOP_SOURCES): rtl/stk_axi.f dv/gate/unit.mk
+	@mkdir -p $(GTOP_BUILD)
+	@{ cat rtl/stk_axi.f; echo dv/gate/stk_gate_pkg.sv; echo dv/gate/stk_gate_axi.sv; } > $@
+
+gate-top-synth: $(GTOP_SOURCES)
+	@$(call GTOP_WAIT_MEMORY,$(GTOP_MEM_GB))
+	@start=$$(date +%s); \
+	 $(MAKE) --no-print-directory synth-netlist SYN_TOP=stk_gate_axi SYN_F=$(GTOP_SOURCES) \
+	   VERILOG_TOP_PARAMS="CFG $(GTOP_CFG)" SYN_CORES=1; \
+	 echo "gate-top: synthesis took $$(( ($$(date +%s) - start + 30) / 60 )) min"
+	@test -f $(GTOP_NETLIST) || { echo "FAIL: gate-top: no netlist $(GTOP_NETLIST)"; exit 1; }
+	@cells=$$(awk '/cells$$/ && $$1 ~ /^[0-9]+$$/ {n = $$1} END {print n}' $(GTOP_STAT)); \
+	 macros=$$(awk '$$NF ~ /^fakeregfile_/ {n += $$1} END {print n + 0}' $(GTOP_STAT)); \
+	 test -n "$$cells" || { echo "FAIL: gate-top: no cell count in $(GTOP_STAT)"; exit 1; }; \
+	 echo "gate-top: stk_gate_axi cells $$cells, of which $$macros register-file macros"
+
+# ---- Netlist build ----------------------------------------------------------------
+
+gate-top-build:
+	@test -f $(GTOP_NETLIST) || { echo "FAIL: gate-top: no netlist $(GTOP_NETLIST) (run make gate-top-synth)"; exit 1; }
+	@mkdir -p $(GTOP_BUILD)/gate
+	@$(call GTOP_WAIT_MEMORY,$(GTOP_MEM_GB))
+	@start=$$(date +%s); \
+	 $(VERILATOR) $(GTOP_VFLAGS) -Mdir $(GTOP_BUILD)/gate/obj -o ../Vstk_tb_top \
+	   $(GTOP_PKGS) $(GTOP_WRAP) $(GTOP_NETLIST) $(GTOP_CELLS) $(GTOP_MACROS) $(TOP_TB) \
+	   > $(GTOP_BUILD)/gate/build.log 2>&1 \
+	   || { tail -30 $(GTOP_BUILD)/gate/build.log; echo "FAIL: gate-top (netlist build, see $(GTOP_BUILD)/gate/build.log)"; exit 1; }; \
+	 echo "gate-top: netlist build took $$(( ($$(date +%s) - start + 30) / 60 )) min"
+
+# ---- Runs -------------------------------------------------------------------------
+
+gate-top-run:
+	@test -x $(GTOP_BUILD)/gate/Vstk_tb_top || { echo "FAIL: gate-top: no netlist build (run make gate-top-build)"; exit 1; }
+	@TOP_KNOWN_FAIL="" TOP_COUNTER_CHECK=1 TOP_JOBS=2 TOP_TIMEOUT=$(GTOP_TIMEOUT) TOP_LABEL=gate_top \
+	  dv/top/run_top.sh $(GTOP_BUILD)/gate $(GTOP_RUNS)
+
+# ---- RTL of the same wrapper and configuration -------------------------------------
+# stk_axi is the wrapper here, so the RTL top is compiled from a copy renamed
+# stk_axi_rtl, with the register-file macros and their models as in the
+# netlist.
+
+GTOP_RTL_TOP := $(GTOP_BUILD)/rtl/stk_axi_rtl.sv
+
+$(GTOP_RTL_TOP): rtl/top/stk_axi.sv
+	@mkdir -p $(GTOP_BUILD)/rtl
+	@sed 's/^module stk_axi #(/module stk_axi_rtl #(/' $< > $@
+	@grep -q '^module stk_axi_rtl #(' $@ || { echo "FAIL: gate-top-rtl: rename of stk_axi"; exit 1; }
+
+$(GTOP_BUILD)/rtl/Vstk_tb_top: $(GTOP_RTL_TOP) $(TOP_RTL) $(TOP_TB) $(TOP_INC) $(GTOP_WRAP) \
+                               dv/gate/stk_gate_axi.sv rtl/common/stk_ram_tiles.sv dv/gate/unit.mk
+	@$(call GTOP_WAIT_MEMORY,$(GTOP_RTL_MEM_GB))
+	@$(VERILATOR) $(GTOP_VFLAGS) +define+STK_RAM_MACROS +define+STK_GATE_DUT=stk_axi_rtl \
+	  -Mdir $(GTOP_BUILD)/rtl/obj -o ../Vstk_tb_top \
+	  $(filter-out rtl/top/stk_axi.sv,$(TOP_RTL)) rtl/common/stk_ram_tiles.sv $(GTOP_RTL_TOP) \
+	  dv/gate/stk_gate_pkg.sv dv/gate/stk_gate_axi.sv dv/gate/stk_axi_gate.sv $(GTOP_MACROS) $(TOP_TB) \
+	  > $(GTOP_BUILD)/rtl/build.log 2>&1 \
+	  || { tail -30 $(GTOP_BUILD)/rtl/build.log; echo "FAIL: gate-top-rtl (build, see $(GTOP_BUILD)/rtl/build.log)"; exit 1; }
+
+gate-top-rtl: $(GTOP_BUILD)/rtl/Vstk_tb_top
+	@TOP_KNOWN_FAIL="" TOP_COUNTER_CHECK=1 TOP_JOBS=2 TOP_LABEL=gate_top_rtl \
+	  dv/top/run_top.sh $(GTOP_BUILD)/rtl $(GTOP_RUNS)
