@@ -1666,3 +1666,113 @@ fewer than 1,000 codewords.
 The merged data itself is not checked by these harnesses. It is checked
 against the old line and the strobes by the write path test of
 ``make test-chan`` (section 8 of the data path datasheet).
+
+10 Gate-level checks
+====================
+
+10.1 Reset check of a routed unit
+---------------------------------
+
+``make gate SYN_TOP=<module>`` runs the routed netlist of one unit in Icarus
+with the ASAP7 cell models and the register-file models of dv/ram, from X
+through reset. Every output must be known in every cycle after reset, and the
+control outputs must hold their reset values while the inputs are held at
+zero. The expected values are kept in dv/gate/stk_gate_tb.py, and ``make pnr``
+runs the check after every layout (README, Layout).
+
+10.2 Top-level test of the synthesized netlist
+----------------------------------------------
+
+``make gate-top`` (dv/gate/unit.mk, outside CI) runs the stk_axi top-level
+testbench of section 1 on a netlist of the synthesis flow. The netlist of the
+shipped configuration holds about 2.7 million cells, which does not build in
+Verilator in the memory and time of the team's machine, so the test uses a
+reduced configuration, ``stk_gate_pkg::STK_CFG_GATE``. Its ports, channels,
+tenants, widths and bank geometry are those of ``STK_CFG_AXI``, because the
+testbench is written for them, and only depths that the configuration struct
+lets vary are smaller. The fields that differ are listed below.
+
+==================== ============= ============= ====================================
+Field                STK_CFG_AXI   STK_CFG_GATE  Effect in the testbench
+==================== ============= ============= ====================================
+``queue_depth``      64            16            The write-batch high watermark (32
+                                                 at reset) is never reached, so write
+                                                 mode is entered only when no read
+                                                 waits, besides the age caps
+``rd_outstanding``   128           16            Bursts longer than 16 lines hold
+                                                 every response slot of the port
+``wr_outstanding``   64            16            Fewer write lines in flight per port
+``chan_rsp_depth``   32            8             Fewer response credits per channel
+``rmw_depth``        16            4             Fewer partial writes merged at once
+``init_table_depth`` 32            8             The testbench programs 4 entries
+==================== ============= ============= ====================================
+
+The testbench is not changed. The build substitutes a module ``stk_axi`` of
+its own (dv/gate/stk_axi_gate.sv) for the RTL file list. It takes the CFG
+parameter and ignores it, packs the struct ports and connects them to
+``stk_gate_axi`` (dv/gate/stk_gate_axi.sv), which is the synthesis top: the
+RTL ``stk_axi`` at ``STK_CFG_GATE`` behind packed ports. The testbench reads
+the scheduler's row command and held ACT by hierarchical name for the lane
+breakdown of ``random_util``. The netlist has no such path, so the wrapper
+gives that probe an idle lane. No check of ``smoke`` or ``random``
+reads it.
+
+The steps of ``make gate-top`` are listed below. Each one fails the target if
+it fails, and each synthesis and C++ build first waits for 8 GB of available
+memory.
+
+======================== ================================================================
+Step                     Action
+======================== ================================================================
+``gate-top-synth``       ``make synth-netlist SYN_TOP=stk_gate_axi`` with
+                         ``VERILOG_TOP_PARAMS="CFG stk_gate_pkg::STK_CFG_GATE"`` and
+                         ``SYN_CORES=1``, flat, RAMs above 4,096 bits on the
+                         register-file macros, and the cell count of the report
+``gate-top-build``       Verilator build of the testbench, the wrapper, the netlist,
+                         the platform's RVT cell models with empty.v and the
+                         register-file models of dv/ram, with ``--x-initial unique``
+                         and ``--x-assign unique``, C++ at -O1
+``gate-top-run``         ``smoke:1`` and ``random:1`` (``GTOP_RUNS``) by
+                         dv/top/run_top.sh, with a limit of four hours per run
+======================== ================================================================
+
+The platform's fakeregfile Verilog models have a single address and clock
+(``addr_in``, ``clk``), while the macros' Liberty views, and so the netlist,
+have separate read and write ports. The register-file models of dv/ram follow
+the Liberty pins and are used instead.
+
+``make gate-top-rtl`` builds the same wrapper and configuration on the RTL,
+with ``STK_RAM_MACROS`` and the same register-file models, and runs the same
+tests. The RTL ``stk_axi`` is compiled from a copy renamed ``stk_axi_rtl``,
+because the wrapper takes its name. A netlist failure that the RTL run does
+not show is a fault of the netlist or of the wrapper.
+
+10.3 Results
+------------
+
+The runs of this revision are listed below. The machine was shared with two
+whole-block syntheses, a layout run and other builds, and 1 to 4 GB of its
+memory was available during the synthesis.
+
+====================== ================================================= =========================
+Target                 Result                                            Time
+====================== ================================================= =========================
+``make gate-top-rtl``  ``smoke:1`` passed (1,371 cycles), ``random:1``   Build about 6 min, runs
+                       passed (8,511 cycles, 4,304 read and 4,236 write  4 s and 18 s
+                       lines compared)
+``gate-top-synth``     Failed. Yosys was stopped by the kernel's         Slang elaboration 3 min,
+                       out-of-memory killer at 6.0 GB, in the            Yosys 59 min until stopped
+                       optimization after technology mapping. The
+                       SAT-based resource sharing of the flat design
+                       alone took about 35 minutes.
+``gate-top-build``     Not run, no netlist                               
+``gate-top-run``       Not run, no netlist                               
+====================== ================================================= =========================
+
+No cell count of the reduced netlist exists. The four channel decoders alone
+hold about 484,000 cells (4 x 120,968, ``make synth SYN_TOP=stk_ecc_dec``),
+so with the four channels that the testbench needs the netlist cannot be held
+under 300,000 cells. A hierarchical synthesis (``make gate-top
+SYNTH_HIERARCHICAL=1``) runs the coarse passes module by module. The rest of
+the full block without its channels synthesized that way here with a peak of
+2.9 GB. It has not been tried for this configuration.

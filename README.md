@@ -158,3 +158,20 @@ stk_ecc_enc ran while the machine held a load average of 10 to 40, and its
 detailed route (55 of its 94 minutes) was restarted once after the run was
 stopped. The other units have not been laid out, and no top-level test has
 been run on a synthesized netlist (doc/known_issues.rst, sections 2 and 3).
+
+The top-level test of a synthesized netlist (`make gate-top`, outside CI,
+doc/verification.rst, section 10.2) uses the reduced configuration
+`stk_gate_pkg::STK_CFG_GATE` (dv/gate/stk_gate_pkg.sv), because a Verilator
+build of the 2.7-million-cell netlist does not fit this machine. It keeps the
+ports, channels, tenants, widths and bank geometry that the testbench is
+written for, and reduces queue_depth to 16, rd_outstanding and wr_outstanding
+to 16, chan_rsp_depth to 8, rmw_depth to 4 and init_table_depth to 8. The same
+wrapper and configuration on the RTL pass smoke:1 and random:1
+(`make gate-top-rtl`, 1,371 and 8,511 cycles, about six minutes with the
+build). The flat synthesis of the reduced configuration was stopped by the
+kernel's out-of-memory killer after 59 minutes, at 6.0 GB, in the optimization
+after technology mapping, while 1 to 3 GB of the machine's memory was
+available. So no cell count exists, no netlist has been built or run, and the
+target fails at its synthesis step. The four channel decoders alone hold about
+484,000 cells (4 x 120,968), so the netlist cannot be held under 300,000 cells
+while the testbench needs four channels.
