@@ -5,7 +5,7 @@
 
 # make gate-top runs outside CI, like make pnr. It synthesizes stk_axi at the
 # reduced configuration stk_gate_pkg::STK_CFG_GATE, builds the top-level
-# testbench around the flat netlist with the ASAP7 cell models, and runs
+# testbench around the netlist with the ASAP7 cell models, and runs
 # GTOP_RUNS. make gate-top-rtl runs the same wrapper and configuration on the
 # RTL, so that a netlist failure can be told from a failure of the reduced
 # configuration. Each synthesis and C++ build first waits for GTOP_MEM_GB
@@ -30,8 +30,8 @@ GTOP_MEM_GB    ?= 8
 GTOP_RTL_MEM_GB ?= 5
 GTOP_MEM_WAIT  ?= 60
 
-# The netlist holds one flat module of several hundred thousand cells, so
-# the C++ is split finely and built at -O1.
+# The flat netlist makes one very large model, so the C++ is split finely
+# and built at -O1.
 GTOP_VFLAGS := --binary --timing --assert --x-assign unique --x-initial unique \
   -Wno-fatal -Wno-lint -Wno-style $(LINT_WAIVERS) --build-jobs 2 \
   --output-split-cfuncs 2000 --output-split 20000 \
@@ -87,7 +87,7 @@ gate-top-build:
 	@mkdir -p $(GTOP_BUILD)/gate
 	@$(call GTOP_WAIT_MEMORY,$(GTOP_MEM_GB))
 	@start=$$(date +%s); \
-	 $(VERILATOR) $(GTOP_VFLAGS) -Mdir $(GTOP_BUILD)/gate/obj -o ../Vstk_tb_top \
+	 $(VERILATOR) $(GTOP_VFLAGS) --timescale 1ps/1ps -Mdir $(GTOP_BUILD)/gate/obj -o ../Vstk_tb_top \
 	   $(GTOP_PKGS) $(GTOP_WRAP) $(GTOP_NETLIST) $(GTOP_CELLS) $(GTOP_MACROS) $(TOP_TB) \
 	   > $(GTOP_BUILD)/gate/build.log 2>&1 \
 	   || { tail -30 $(GTOP_BUILD)/gate/build.log; echo "FAIL: gate-top (netlist build, see $(GTOP_BUILD)/gate/build.log)"; exit 1; }; \
