@@ -24,6 +24,37 @@ PNR_SOURCES_stk_chan_rsp   := rtl/common/stk_pkg.sv rtl/common/stk_ram_1r1w.sv r
 PNR_SOURCES_stk_poison_rec := rtl/common/stk_pkg.sv rtl/common/stk_fifo.sv rtl/chan/stk_poison_rec.sv
 PNR_SOURCES_stk_xbar       := rtl/common/stk_pkg.sv rtl/common/stk_rr_arb.sv rtl/core/stk_xbar.sv
 
+# Units with a file list of their own. The decoder stages and the register
+# groups are laid out as separate units from the lists of their parents.
+PNR_ECC_UNITS  := stk_ecc_syndrome stk_ecc_erasure stk_ecc_init stk_ecc_bm_stage \
+                  stk_ecc_chien stk_ecc_correct
+PNR_REGS_UNITS := stk_regs_timing stk_regs_map stk_regs_qos stk_regs_ecc stk_regs_err \
+                  stk_regs_cnt stk_regs_conflict
+PNR_PORT_UNITS := stk_port_axi stk_port_tq stk_port_release stk_port_txq
+
+SYN_F_stk_bank  := rtl/bank/stk_bank.f
+SYN_F_stk_sched := syn/stk_sched_pnr.f
+$(foreach unit,$(PNR_ECC_UNITS),$(eval SYN_F_$(unit) := rtl/ecc/stk_ecc.f))
+$(foreach unit,$(PNR_REGS_UNITS),$(eval SYN_F_$(unit) := rtl/regs/stk_regs.f))
+$(foreach unit,$(PNR_PORT_UNITS),$(eval SYN_F_$(unit) := syn/stk_port_pnr.f))
+
+# ---- Reduced configurations --------------------------------------------------
+# Units past about 50,000 cells are synthesized and laid out from the same RTL
+# at the queue and tracker depths of syn/stk_pnr_pkg.sv (queue_depth 16,
+# rd_outstanding 32, wr_outstanding 16). The override is exported to the flow
+# as VERILOG_TOP_PARAMS for make synth and make pnr of the unit alike, so that
+# both share one netlist in build/syn/<unit>. A run at full size sets
+# VERILOG_TOP_PARAMS= and its own SYN_F on the command line.
+PNR_PARAMS_stk_sched        := CFG stk_pnr_pkg::STK_CFG_PNR
+PNR_PARAMS_stk_port_axi     := CFG stk_pnr_pkg::STK_CFG_PNR
+PNR_PARAMS_stk_port_release := CFG stk_pnr_pkg::STK_CFG_PNR
+PNR_PARAMS_stk_port_txq     := N 32
+
+PNR_PARAMS = $(PNR_PARAMS_$(SYN_TOP))
+ifneq ($(PNR_PARAMS_$(SYN_TOP)),)
+export VERILOG_TOP_PARAMS ?= $(PNR_PARAMS_$(SYN_TOP))
+endif
+
 # Units whose port count, not their cells, sets the die size take a lower
 # core utilization, so that every pin finds a place on the die edge.
 PNR_UTIL_stk_xbar := 5

@@ -23,6 +23,50 @@ RANDOM_CYCLES = 500
 # Every output is also checked to be known in every cycle after reset, except
 # that a data output named under "when" is checked only while its qualifier
 # is high, because the unit holds it in data registers without reset.
+# Reset values are checked from the cycle named by "settle" on, for a unit
+# whose outputs follow its inputs through a pipeline that reset clears.
+
+# Reference timing set (interface specification, section 12.3)
+TIMING_REFERENCE = {
+    "t_rcd_rd": 20,
+    "t_rcd_wr": 14,
+    "t_rp": 20,
+    "t_ras": 45,
+    "t_rc": 65,
+    "t_rrd_s": 6,
+    "t_rrd_l": 9,
+    "t_faw": 22,
+    "t_ccd_s": 2,
+    "t_ccd_l": 4,
+    "t_rd2wr": 16,
+    "t_wr2rd_s": 14,
+    "t_wr2rd_l": 21,
+    "t_rd2pre": 6,
+    "t_wr2pre": 32,
+    "t_rrefd": 12,
+    "t_rfc_ab": 504,
+    "t_rfc_pb": 230,
+    "t_refi": 5616,
+    "t_xp": 11,
+    "t_cke": 8,
+    "t_xs": 519,
+    "t_ckesr": 11,
+    "t_mod": 22,
+}
+
+
+def timing_reference(port):
+    return {f"{port}.{field}": value for field, value in TIMING_REFERENCE.items()}
+
+
+# A value given as Each(v) is repeated in every one of the eight tenant
+# elements of a packed per-tenant field.
+class Each:
+    def __init__(self, value):
+        self.value = value
+
+
+TENANTS = 8
 
 UNITS = {
     "stk_power": {
@@ -152,6 +196,203 @@ UNITS = {
             "enq_valid_o": 0,
         },
     },
+
+    # ---- Bank timers and scheduler ------------------------------------------
+    "stk_bank": {
+        "types": {"timing_o": "stk_pkg::stk_timing_t"},
+        "reset": {
+            "commit_pending_o": 0,
+            "hold_o": 0,
+            **timing_reference("timing_o"),
+        },
+    },
+    # Laid out at queue_depth 16, so the whole queue is free after reset.
+    "stk_sched": {
+        "types": {
+            "row_cmd_o": "stk_pkg::stk_row_cmd_t",
+            "col_cmd_o": "stk_pkg::stk_col_cmd_t",
+            "wr_issue_o": "stk_pkg::stk_wr_issue_t",
+        },
+        "reset": {
+            "row_cmd_o.valid": 0,
+            "col_cmd_o.valid": 0,
+            "wr_issue_o.valid": 0,
+            "rd_return_valid_o": 0,
+            "idle_o": 1,
+            "busy_o": 0,
+            "bank_pending_o": 0,
+            "tenant_count_o": 0,
+            "free_count_o": 16,
+        },
+        "when": {
+            "row_cmd_o": "row_cmd_o.valid",
+            "col_cmd_o": "col_cmd_o.valid",
+            "wr_issue_o": "wr_issue_o.valid",
+            "rd_return_tag_o": "rd_return_valid_o",
+        },
+    },
+
+    # ---- Decoder stages -------------------------------------------------------
+    # The stages other than the erasure bank hold no control state and have no
+    # valid output, so only their outputs being known is checked. The all-zero
+    # word is a codeword, so its syndrome is zero.
+    "stk_ecc_syndrome": {
+        "reset": {
+            "syndrome_o": 0,
+            "zero_o": 1,
+        },
+    },
+    "stk_ecc_erasure": {
+        "reset": {
+            "busy_o": 0,
+            "full_o": 0,
+            "active_o": 0,
+        },
+    },
+    "stk_ecc_init": {},
+    "stk_ecc_bm_stage": {},
+    "stk_ecc_chien": {},
+    "stk_ecc_correct": {},
+
+    # ---- Register groups ------------------------------------------------------
+    # Reset values of the register tables (interface specification, section 12)
+    "stk_regs_timing": {
+        "types": {
+            "timing_o": "stk_pkg::stk_timing_t",
+            "chan_ctrl_o": "stk_pkg::stk_chan_ctrl_t",
+        },
+        "reset": {
+            **timing_reference("timing_o"),
+            "chan_ctrl_o.rl": 8,
+            "chan_ctrl_o.wl": 6,
+            "chan_ctrl_o.ref_mode": 0,
+            "chan_ctrl_o.ref_postpone_max": 8,
+            "chan_ctrl_o.ref_pullin_max": 8,
+            "chan_ctrl_o.idle_close": 16,
+        },
+    },
+    "stk_regs_map": {
+        "types": {"map_cfg_o": "stk_pkg::stk_map_cfg_t"},
+        "reset": {
+            "map_cfg_o.col_sel": 0x3210,
+            "map_cfg_o.channel_sel": 0x54,
+            "map_cfg_o.bank_group_sel": 0x76,
+            "map_cfg_o.bank_sel": 0x98,
+            "map_cfg_o.xor_en": 0,
+            "tenant_cfg_o": 0,
+            "port_cfg_o": 0,
+        },
+    },
+    "stk_regs_qos": {
+        "types": {"qos_cfg_o": "stk_pkg::stk_qos_cfg_t"},
+        "reset": {
+            "qos_cfg_o.quantum": Each(0x1),
+            "qos_cfg_o.token_rate": Each(0x400),
+            "qos_cfg_o.token_depth": Each(0x100),
+            "qos_cfg_o.work_conserving": Each(1),
+            "qos_cfg_o.latency_class": Each(0),
+            "qos_cfg_o.entry_cap": Each(64),
+            "qos_cfg_o.rd_slot_cap": Each(128),
+            "qos_cfg_o.wr_line_cap": Each(64),
+            "qos_cfg_o.starve_cap": 0x400,
+            "qos_cfg_o.lc_reserve": 0,
+            "qos_cfg_o.sched.age_cap_lc": 0x40,
+            "qos_cfg_o.sched.age_cap_rd": 0x200,
+            "qos_cfg_o.sched.age_cap_wr": 0x400,
+            "qos_cfg_o.sched.wr_high": 32,
+            "qos_cfg_o.sched.wr_low": 8,
+            "qos_cfg_o.sched.wr_min_batch": 8,
+            "qos_cfg_o.sched.lc_wait": 32,
+            "qos_cfg_o.sched.lc_pass_max": 4,
+        },
+    },
+    "stk_regs_ecc": {
+        "reset": {
+            "over_limit_o": 0,
+            "eight_lanes_o": 0,
+            "mask_rdata_o": 0,
+            "count_rdata_o": 0,
+            "mask_o": 0,
+            "load_o": 0,
+            "pending_o": 0,
+        },
+    },
+    "stk_regs_err": {
+        "types": {
+            "power_cfg_o": "stk_pkg::stk_power_cfg_t",
+            "scrub_cfg_o": "stk_pkg::stk_scrub_cfg_t",
+        },
+        "reset": {
+            "power_cfg_o.pd_enable": 0,
+            "power_cfg_o.pd_idle": 0x40,
+            "power_cfg_o.sr_enable": 0,
+            "power_cfg_o.sr_idle": 0x10000,
+            "power_cfg_o.sr_request": 0,
+            "scrub_cfg_o.enable": 0,
+            "scrub_cfg_o.interval": 0x1000,
+            "scrub_cfg_o.row_first": 0,
+            "scrub_cfg_o.row_last": 0x7FFF,
+            "elog_pop_o": 0,
+            "elog_drops_clear_o": 0,
+            "record_complete_o": 0,
+        },
+    },
+    # Every counter and histogram bin is zero after reset, whatever is read.
+    "stk_regs_cnt": {
+        "reset": {
+            "rdata_o": 0,
+        },
+    },
+    # The map input is held at zero, so its selects are equal and the
+    # conflict is set (interface specification, section 3.4). The check is
+    # pipelined over two cycles that reset clear, the value of the reset map.
+    "stk_regs_conflict": {
+        "settle": 2,
+        "reset": {
+            "conflict_o": 1,
+        },
+    },
+
+    # ---- Port submodules --------------------------------------------------------
+    "stk_port_tq": {
+        "reset": {
+            "adm_valid_o": 0,
+            "wr_present_o": 0,
+            "wr_granted_o": 0,
+            "empty_o": 1,
+        },
+        "when": {
+            "wr_index_o": "wr_present_o",
+        },
+    },
+    "stk_port_release": {
+        "types": {"lat_sample_o": "stk_pkg::stk_lat_sample_t"},
+        "reset": {
+            "alloc_conflict_o": 0,
+            "rd_en_o": 0,
+            "free_o": 0,
+            "r_valid_o": 0,
+            "lat_sample_o.valid": 0,
+            "idle_o": 1,
+        },
+        "when": {
+            "rd_slot_o": "rd_en_o",
+            "free_slot_o": "free_o",
+            "r_o": "r_valid_o",
+            "lat_sample_o": "lat_sample_o.valid",
+        },
+    },
+    "stk_port_txq": {
+        "reset": {
+            "head_valid_o": 0,
+            "valid_o": 0,
+            "empty_o": 1,
+        },
+        "when": {
+            "head_o": "|head_valid_o",
+            "data_o": "valid_o",
+        },
+    },
 }
 
 
@@ -189,7 +430,7 @@ def field_ranges(fields, types, sources):
             f"    {type_name} value;",
             "    int found;",
             "    value = '0;",
-            f"    value.{field} = '1;",
+            f"    value.{field} = type(value.{field})'('1);",
             "    found = -1;",
             "    for (int i = 0; i < $bits(value); i++) begin",
             "      if (value[i] && (high || found < 0)) found = i;",
@@ -238,6 +479,12 @@ def write_testbench(top, ports, unit, ranges, seed):
     for name, value in unit.get("reset", {}).items():
         if name.split(".")[0] not in {output for output, _ in outputs}:
             sys.exit(f"FAIL: gate: expected output {name} is not a port of {top}")
+        if isinstance(value, Each):
+            high, low = ranges[tuple(name.split(".", 1))]
+            width = (high - low + 1) // TENANTS
+            if width * TENANTS != high - low + 1:
+                sys.exit(f"FAIL: gate: {name} does not hold {TENANTS} equal elements")
+            value = sum(value.value << (width * index) for index in range(TENANTS))
         expected.append((name, expression(name, ranges), value))
 
     text = []
@@ -248,6 +495,7 @@ def write_testbench(top, ports, unit, ranges, seed):
     add(f"  localparam int ResetCycles  = {RESET_CYCLES};")
     add(f"  localparam int IdleCycles   = {IDLE_CYCLES};")
     add(f"  localparam int RandomCycles = {RANDOM_CYCLES};")
+    add(f"  localparam int SettleCycles = {unit.get('settle', 0)};")
     add("  reg clk_i = 1'b0;")
     add("  reg rst_ni = 1'b0;")
     for name, width in data_inputs:
@@ -290,8 +538,17 @@ def write_testbench(top, ports, unit, ranges, seed):
         add("      errors = errors + 1;")
         add(f"      if (errors <= 20) $display(\"gate: cycle %0d: {name} = %h\", cycle, {name});")
         add("    end")
+    widths = dict(outputs)
     for name, text_expr, value in expected:
-        add(f"    if (idle && {text_expr} !== {value}) begin")
+        if "." in name:
+            high, low = ranges[tuple(name.split(".", 1))]
+            width = high - low + 1
+        else:
+            width = widths[name]
+        if value >= 1 << width:
+            sys.exit(f"FAIL: gate: expected value of {name} does not fit its {width} bits")
+        literal = f"{width}'h{value:x}"
+        add(f"    if (idle && {text_expr} !== {literal}) begin")
         add("      errors = errors + 1;")
         add(f"      if (errors <= 20) $display(\"gate: cycle %0d: {name} = %b, expected {value} after reset\", cycle, {text_expr});")
         add("    end")
@@ -303,7 +560,7 @@ def write_testbench(top, ports, unit, ranges, seed):
     add("    for (cycle = 0; cycle < IdleCycles + RandomCycles; cycle = cycle + 1) begin")
     add("      if (cycle >= IdleCycles) randomize_inputs();")
     add("      #4;")
-    add("      check(cycle < IdleCycles);")
+    add("      check(cycle >= SettleCycles && cycle < IdleCycles);")
     add("      @(negedge clk_i);")
     add("    end")
     add(f'    $display("gate: {top} {len(outputs)} outputs, {sum(w for _, w in outputs)} bits, '
