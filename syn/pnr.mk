@@ -50,6 +50,10 @@ PNR_PARAMS_stk_port_axi     := CFG stk_pnr_pkg::STK_CFG_PNR
 PNR_PARAMS_stk_port_release := CFG stk_pnr_pkg::STK_CFG_PNR
 PNR_PARAMS_stk_port_txq     := N 32
 
+# The decoder has four Berlekamp-Massey stages of two slots each. The last
+# (FIRST_SLOT 6) carries the most locator multipliers, so it stands for all.
+PNR_PARAMS_stk_ecc_bm_stage := FIRST_SLOT 6
+
 PNR_PARAMS = $(PNR_PARAMS_$(SYN_TOP))
 ifneq ($(PNR_PARAMS_$(SYN_TOP)),)
 export VERILOG_TOP_PARAMS ?= $(PNR_PARAMS_$(SYN_TOP))

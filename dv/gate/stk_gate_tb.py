@@ -23,6 +23,10 @@ RANDOM_CYCLES = 500
 # Every output is also checked to be known in every cycle after reset, except
 # that a data output named under "when" is checked only while its qualifier
 # is high, because the unit holds it in data registers without reset.
+# An unpacked array named under "each" is checked element by element while
+# the element's own bit of its qualifier is high. The qualifier is given with
+# the number of its unpacked rows, because the netlist flattens every unpacked
+# array with element 0 at the top and a packed vector keeps bit 0 at the bottom.
 # Reset values are checked from the cycle named by "settle" on, for a unit
 # whose outputs follow its inputs through a pipeline that reset clears.
 
@@ -364,6 +368,9 @@ UNITS = {
         "when": {
             "wr_index_o": "wr_present_o",
         },
+        "each": {
+            "adm_req_o": ("adm_valid_o", 4),
+        },
     },
     "stk_port_release": {
         "types": {"lat_sample_o": "stk_pkg::stk_lat_sample_t"},
@@ -389,8 +396,10 @@ UNITS = {
             "empty_o": 1,
         },
         "when": {
-            "head_o": "|head_valid_o",
             "data_o": "valid_o",
+        },
+        "each": {
+            "head_o": ("head_valid_o", 1),
         },
     },
 }
@@ -525,7 +534,30 @@ def write_testbench(top, ports, unit, ranges, seed):
     for name in qualified:
         if name not in {output for output, _ in outputs}:
             sys.exit(f"FAIL: gate: qualified output {name} is not a port of {top}")
+    each = unit.get("each", {})
+    widths = dict(outputs)
+    for name, (qualifier, rows) in each.items():
+        if name not in widths or qualifier not in widths:
+            sys.exit(f"FAIL: gate: {name} or {qualifier} is not a port of {top}")
+        elements = widths[qualifier]
+        element_width = widths[name] // elements
+        if element_width * elements != widths[name] or elements % rows:
+            sys.exit(f"FAIL: gate: {name} does not split into the {elements} bits of {qualifier}")
+        columns = elements // rows
+        add(f"    if ((^{qualifier}) === 1'bx) begin")
+        add("      errors = errors + 1;")
+        add(f"      if (errors <= 20) $display(\"gate: cycle %0d: {qualifier} unknown\", cycle);")
+        add("    end")
+        for index in range(elements):
+            bit = (rows - 1 - index // columns) * columns + index % columns
+            low = (elements - 1 - index) * element_width
+            add(f"    if ({qualifier}[{bit}] === 1'b1 && (^{name}[{low + element_width - 1}:{low}]) === 1'bx) begin")
+            add("      errors = errors + 1;")
+            add(f"      if (errors <= 20) $display(\"gate: cycle %0d: {name} element {index} unknown\", cycle);")
+            add("    end")
     for name, width in outputs:
+        if name in each:
+            continue
         condition = f"(^{name}) === 1'bx"
         if name in qualified:
             qualifier = expression(qualified[name], ranges)
@@ -538,7 +570,6 @@ def write_testbench(top, ports, unit, ranges, seed):
         add("      errors = errors + 1;")
         add(f"      if (errors <= 20) $display(\"gate: cycle %0d: {name} = %h\", cycle, {name});")
         add("    end")
-    widths = dict(outputs)
     for name, text_expr, value in expected:
         if "." in name:
             high, low = ranges[tuple(name.split(".", 1))]
@@ -564,7 +595,7 @@ def write_testbench(top, ports, unit, ranges, seed):
     add("      @(negedge clk_i);")
     add("    end")
     add(f'    $display("gate: {top} {len(outputs)} outputs, {sum(w for _, w in outputs)} bits, '
-        f'{len(expected)} reset values, {len(unit.get("when", {}))} qualified, %0d idle and %0d random cycles after reset, %0d errors",'
+        f'{len(expected)} reset values, {len(unit.get("when", {})) + len(each)} qualified, %0d idle and %0d random cycles after reset, %0d errors",'
         " IdleCycles, RandomCycles, errors);")
     add(f'    if (errors == 0) $display("PASS: gate {top}");')
     add(f'    else $display("FAIL: gate {top}");')
