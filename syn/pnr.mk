@@ -30,7 +30,7 @@ PNR_ECC_UNITS  := stk_ecc_syndrome stk_ecc_erasure stk_ecc_init stk_ecc_bm_stage
                   stk_ecc_chien stk_ecc_correct
 PNR_REGS_UNITS := stk_regs_timing stk_regs_map stk_regs_qos stk_regs_ecc stk_regs_err \
                   stk_regs_cnt stk_regs_conflict
-PNR_PORT_UNITS := stk_port_axi stk_port_tq stk_port_release stk_port_txq
+PNR_PORT_UNITS := stk_port_tq stk_port_release stk_port_txq
 
 SYN_F_stk_bank  := rtl/bank/stk_bank.f
 SYN_F_stk_sched := syn/stk_sched_pnr.f
@@ -46,7 +46,6 @@ $(foreach unit,$(PNR_PORT_UNITS),$(eval SYN_F_$(unit) := syn/stk_port_pnr.f))
 # both share one netlist in build/syn/<unit>. A run at full size sets
 # VERILOG_TOP_PARAMS= and its own SYN_F on the command line.
 PNR_PARAMS_stk_sched        := CFG stk_pnr_pkg::STK_CFG_PNR
-PNR_PARAMS_stk_port_axi     := CFG stk_pnr_pkg::STK_CFG_PNR
 PNR_PARAMS_stk_port_release := CFG stk_pnr_pkg::STK_CFG_PNR
 PNR_PARAMS_stk_port_txq     := N 32
 

@@ -153,6 +153,15 @@ floorplan to finish, with two threads on the shared machine.
 | stk_elog | 6,930 | 981.2 | +833.5 ps | +42.7 ps | 0 | 29 min | `make pnr SYN_TOP=stk_elog` |
 | stk_ecc_enc | 10,521 | 1,689.2 | +1,078.1 ps | +51.2 ps | 0 | 94 min (three threads) | `make pnr SYN_TOP=stk_ecc_enc` |
 | stk_xbar (core utilization 5 %, pin-limited) | 9,065 | 962.2 | +215.5 ps | +48.6 ps | 0 | 80 min wall (three threads) | `make pnr SYN_TOP=stk_xbar` |
+| stk_regs_err (register group of stk_regs) | 1,984 | 239.6 | +530.7 ps | +38.7 ps | 0 | 26 min wall | `make pnr SYN_TOP=stk_regs_err` |
+
+Units past about 50,000 cells are laid out by their own submodules (the
+decoder stages of stk_ecc_dec, the register groups of stk_regs and the queues
+of the port) or from the same RTL at the reduced depths of syn/stk_pnr_pkg.sv
+(queue_depth 16, rd_outstanding 32, wr_outstanding 16). The file lists and
+parameters of these units are set in syn/pnr.mk, so the make targets need no
+further arguments. The decoder's Berlekamp-Massey stages are represented by
+the last of the four (FIRST_SLOT 6), which holds the most multipliers.
 
 stk_ecc_enc ran while the machine held a load average of 10 to 40, and its
 detailed route (55 of its 94 minutes) was restarted once after the run was
