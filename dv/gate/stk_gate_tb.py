@@ -27,6 +27,8 @@ RANDOM_CYCLES = 500
 # the element's own bit of its qualifier is high. The qualifier is given with
 # the number of its unpacked rows, because the netlist flattens every unpacked
 # array with element 0 at the top and a packed vector keeps bit 0 at the bottom.
+# A field named under "field" is checked only while its own qualifier is high
+# as well, because it carries no meaning otherwise.
 # Reset values are checked from the cycle named by "settle" on, for a unit
 # whose outputs follow its inputs through a pipeline that reset clears.
 
@@ -233,6 +235,9 @@ UNITS = {
             "col_cmd_o": "col_cmd_o.valid",
             "wr_issue_o": "wr_issue_o.valid",
             "rd_return_tag_o": "rd_return_valid_o",
+        },
+        "field": {
+            "wr_issue_o.rmw_slot": "wr_issue_o.rmw",
         },
     },
 
@@ -536,6 +541,10 @@ def write_testbench(top, ports, unit, ranges, seed):
             sys.exit(f"FAIL: gate: qualified output {name} is not a port of {top}")
     each = unit.get("each", {})
     widths = dict(outputs)
+    field_qualified = unit.get("field", {})
+    fields_of = {}
+    for field_name in field_qualified:
+        fields_of.setdefault(field_name.split(".")[0], []).append(field_name)
     for name, (qualifier, rows) in each.items():
         if name not in widths or qualifier not in widths:
             sys.exit(f"FAIL: gate: {name} or {qualifier} is not a port of {top}")
@@ -558,7 +567,14 @@ def write_testbench(top, ports, unit, ranges, seed):
     for name, width in outputs:
         if name in each:
             continue
-        condition = f"(^{name}) === 1'bx"
+        # bits of a field named under "field" are left to its own check
+        mask = ["1'b1"] * width
+        for field_name in fields_of.get(name, []):
+            high, low = ranges[tuple(field_name.split(".", 1))]
+            for bit in range(low, high + 1):
+                mask[width - 1 - bit] = "1'b0"
+        value = name if "1'b0" not in mask else f"({name} & {{{', '.join(mask)}}})"
+        condition = f"(^{value}) === 1'bx"
         if name in qualified:
             qualifier = expression(qualified[name], ranges)
             condition = f"({qualifier}) === 1'b1 && " + condition
@@ -570,6 +586,15 @@ def write_testbench(top, ports, unit, ranges, seed):
         add("      errors = errors + 1;")
         add(f"      if (errors <= 20) $display(\"gate: cycle %0d: {name} = %h\", cycle, {name});")
         add("    end")
+        for field_name in fields_of.get(name, []):
+            field_condition = f"({expression(field_qualified[field_name], ranges)}) === 1'b1 && " + \
+                              f"(^{expression(field_name, ranges)}) === 1'bx"
+            if name in qualified:
+                field_condition = f"({expression(qualified[name], ranges)}) === 1'b1 && " + field_condition
+            add(f"    if ({field_condition}) begin")
+            add("      errors = errors + 1;")
+            add(f"      if (errors <= 20) $display(\"gate: cycle %0d: {field_name} unknown\", cycle);")
+            add("    end")
     for name, text_expr, value in expected:
         if "." in name:
             high, low = ranges[tuple(name.split(".", 1))]
@@ -621,7 +646,8 @@ def main():
     listed = [line.strip() for line in open(args.sources) if line.strip()]
     sources = ["rtl/common/stk_pkg.sv"] + [name for name in listed
                                          if name.endswith("_pkg.sv") and name != "rtl/common/stk_pkg.sv"]
-    named = list(unit.get("reset", {})) + list(unit.get("when", {}).values())
+    named = list(unit.get("reset", {})) + list(unit.get("when", {}).values()) + \
+        list(unit.get("field", {})) + list(unit.get("field", {}).values())
     fields = sorted({tuple(name.split(".", 1)) for name in named if "." in name})
     ranges = field_ranges(fields, unit.get("types", {}), sources)
     with open(args.out, "w") as out:
