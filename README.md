@@ -154,6 +154,7 @@ floorplan to finish, with two threads on the shared machine.
 | stk_ecc_enc | 10,521 | 1,689.2 | +1,078.1 ps | +51.2 ps | 0 | 94 min (three threads) | `make pnr SYN_TOP=stk_ecc_enc` |
 | stk_xbar (core utilization 5 %, pin-limited) | 9,065 | 962.2 | +215.5 ps | +48.6 ps | 0 | 80 min wall (three threads) | `make pnr SYN_TOP=stk_xbar` |
 | stk_regs_err (register group of stk_regs) | 1,984 | 239.6 | +530.7 ps | +38.7 ps | 0 | 26 min wall | `make pnr SYN_TOP=stk_regs_err` |
+| stk_regs_ecc (register group of stk_regs) | 2,436 | 304.4 | +542.8 ps | +44.6 ps | 0 | 13 min wall | `make pnr SYN_TOP=stk_regs_ecc` |
 
 Units past about 50,000 cells are laid out by their own submodules (the
 decoder stages of stk_ecc_dec, the register groups of stk_regs and the queues
