@@ -156,6 +156,7 @@ floorplan to finish, with two threads on the shared machine.
 | stk_regs_err (register group of stk_regs) | 1,984 | 239.6 | +530.7 ps | +38.7 ps | 0 | 26 min wall | `make pnr SYN_TOP=stk_regs_err` |
 | stk_regs_ecc (register group of stk_regs) | 2,436 | 304.4 | +542.8 ps | +44.6 ps | 0 | 13 min wall | `make pnr SYN_TOP=stk_regs_ecc` |
 | stk_regs_timing (register group of stk_regs) | 3,498 | 447.6 | +514.8 ps | +43.7 ps | 0 | 17 min wall | `make pnr SYN_TOP=stk_regs_timing` |
+| stk_regs_map (register group of stk_regs) | 4,829 | 555.5 | +253.0 ps | +47.1 ps | 0 | 25 min wall | `make pnr SYN_TOP=stk_regs_map` |
 
 Units past about 50,000 cells are laid out by their own submodules (the
 decoder stages of stk_ecc_dec, the register groups of stk_regs and the queues
