@@ -104,6 +104,8 @@ module stk_port_tq #(
     logic [ TEN_IW-1:0] fetch_tenant;
     logic               fetch_valid;
     logic [  IDX_W-1:0] ram_head     [TENANTS];
+    logic [  IDX_W-1:0] fetch_head;
+    logic [  IDX_W-1:0] fetch_next;
     logic [  WIDTH-1:0] ram_rd_data;
     logic               ram_wr_en;
 
@@ -122,6 +124,11 @@ module stk_port_tq #(
     assign list_fetch[c] = fetch_valid ? fetch_onehot : '0;
     assign ram_wr_en     = push_i && 32'(push_channel_i) == c && (list_to_ram[c] != '0);
 
+    // Only the fetched list follows its link, so one read of next_q per
+    // channel serves all its lists
+    assign fetch_head    = ram_head[fetch_tenant];
+    assign fetch_next    = next_q[fetch_head];
+
     stk_ram_1r1w #(
         .DEPTH(ENTRIES),
         .WIDTH(WIDTH)
@@ -132,7 +139,7 @@ module stk_port_tq #(
         .wr_addr_i(push_index),
         .wr_data_i(WIDTH'(push_req_i)),
         .rd_en_i  (fetch_valid),
-        .rd_addr_i(ram_head[fetch_tenant]),
+        .rd_addr_i(fetch_head),
         .rd_data_o(ram_rd_data)
     );
 
@@ -178,7 +185,7 @@ module stk_port_tq #(
                                     (list_fetch[c][t] && ram_count_q == COUNT_W'(1)))) begin
             ram_head_q <= push_index;
           end else if (list_fetch[c][t]) begin
-            ram_head_q <= next_q[ram_head_q];
+            ram_head_q <= fetch_next;
           end
         end
       end
@@ -216,6 +223,9 @@ module stk_port_tq #(
       a_fetch_has_entry :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
                        list_fetch[c][t] |-> ram_count_q != '0);
+      a_fetch_own_head :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+                       list_fetch[c][t] |-> fetch_head == ram_head_q);
 `endif
     end
   end
