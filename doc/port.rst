@@ -148,6 +148,38 @@ The tenant queues have one entry for every response slot and write buffer
 line of the port, so a line is never refused by its queue, and a channel or
 tenant that is not granted holds only its own lines.
 
+Every array above 4,096 bits is a ``stk_ram_1r1w`` and is built from
+register-file macros in synthesis. These are the AR lists (9,216 bits), the AW
+queue (4,608), the response buffer (65,792), the write buffer (36,864) and the
+tenant queue entries (7,680 per channel). Every array kept in flops is smaller
+than that. The largest are listed below with the access that keeps them in
+flops.
+
+=============================== ====== ================================================
+Array                           Bits   Access that needs flops
+=============================== ====== ================================================
+Tenant queue heads              3,840  All 32 heads are presented to admission in
+                                       every cycle (3 entries of 40 bits per list)
+Read tracker latency tags       2,816  The turn count of every tracker advances in
+                                       the same cycle
+Read tracker beats, first slot  2,944  Written at allocation and at the first link
+and first beats                        of another tracker in the same cycle, and read
+                                       in the cycle the queued transaction is loaded
+Read tracker IDs and order      2,816  Every entry is compared with the new ID and
+links (``stk_port_id_order``)          with the active and queued trackers in every
+                                       cycle
+Line lists                      2,944  The owners of up to seven slots are read in one
+                                       cycle (four grants, a refusal, two arrivals)
+Tenant queue links              1,536  Read at the fetched head of each of the four
+                                       channels in one cycle, and a list can be
+                                       fetched again in the next cycle
+Admission counts                1,024  Up to six changes in one cycle (a link and
+                                       five granted or refused lines), and every
+                                       count is compared with zero in every cycle
+AR list links                   896    Read in the cycle its tenant is chosen, to
+                                       address the RAM in that cycle
+=============================== ====== ================================================
+
 5 Bursts
 ========
 
@@ -353,8 +385,11 @@ A read transaction may start when it is fully split, all its lines have
 been admitted or refused, its first line has landed and no older
 transaction of its ID remains, other than the transaction that is active or
 queued to start next. The transactions that may start are taken round robin
-over the trackers, and the one taken is queued to start next. One transaction
-is active at a time and sends one beat per cycle while its lines are in the
+over the trackers, and the one taken is queued to start next. The queued
+transaction keeps only its tracker index, and its ID, beat count and first
+line are read from the tracker when it becomes active. The successor of the
+active and queued transactions is found by comparing each tracker's
+predecessor index with theirs. One transaction is active at a time and sends one beat per cycle while its lines are in the
 response buffer. When the next line of the active transaction has not landed,
 R waits for it, because beats of one transaction are never interleaved with
 another's. That line is already in its channel queue, so R waits on the
@@ -673,56 +708,115 @@ channel selects above WIN_LOG2, and checks that they share no line.
 12 Synthesis
 ============
 
-``stk_port_axi`` is synthesized for ASAP7 with the shared synthesis set-up at a
-clock period of 2.78 ns (360 MHz). Input and output ports each keep 30 % of the
-period for the neighbouring units, and slack is taken at the slow (WC) corner
-before placement.
+Both ports are synthesized alone for ASAP7 with the shared synthesis set-up at
+a clock period of 2.78 ns (360 MHz), with their hierarchy kept. Input and
+output ports each keep 30 % of the period for the neighbouring units, and slack
+is taken at the slow (WC) corner before placement. Every ``stk_ram_1r1w``
+above 4,096 bits is built from register-file macros by ``stk_ram_tiles``, and
+the macros' timing views are part of the run. A macro counts as one cell with
+its full area. The results are listed below.
 
-The RAMs of the port are larger than the flow accepts without macros, and
-``stk_ram_1r1w`` does not yet map to them. For this run the wrapper was replaced
-by a stand-in that registers every input and drives ``rd_data_o`` from a flop,
-so paths into and out of each RAM are timed against a flop while the arrays
-are left out. The stand-in is not part of the design. Its file list differs
-from ``rtl/port/stk_port_axi.f`` only in that file. The results are listed
+================================ ================================ ================================
+Quantity                         ``stk_port_axi``                 ``stk_port_nat``
+================================ ================================ ================================
+Cells                            232,328                          110,836
+Area                             37,865.6 um2                     21,471.3 um2
+Register-file macros             30                               26
+Flops                            31,635                           17,041
+Worst setup slack, WC            +128.1 ps                        +711.2 ps
+Worst path                       ``qos_cfg_i.rd_slot_cap``        ``map_cfg_i`` to the per-tenant
+                                 through the tenant room check    map registers of ``stk_amap``,
+                                 and the AR list choice to the    24 cells
+                                 read splitter, 38 cells
+Worst register-to-register slack +320.9 ps                        +773.9 ps
+Its path                         Free-slot vector of the response Tenant queue head stage through
+                                 buffer through the slot search   the write choice and the write
+                                 and the AR list choice to the    buffer release to the write
+                                 read splitter, 52 cells          credit counts, 38 cells
+Worst hold slack, BC             +15.1 ps                         -1.9 ps
+================================ ================================ ================================
+
+The AXI column is measured by ``make synth SYN_TOP=stk_port_axi
+SYN_F=rtl/port/stk_port_axi.f SYNTH_HIERARCHICAL=1`` and the native column by
+``make synth SYN_TOP=stk_port_nat SYN_F=rtl/port/stk_port_nat.f
+SYNTH_HIERARCHICAL=1``. The worst AXI path starts at a QoS register input,
+which the constraints give 30 % of the period although it comes from the
+committed register set of ``stk_regs``. Hold slack is reported with an ideal
+clock and is not enforced before placement, so the native port's -1.9 ps is
+left to clock tree synthesis and hold repair after placement. Timing after
+placement and routing has not been run.
+
+12.1 Cells by submodule
+-----------------------
+
+The cells and area of the AXI port by submodule, from the hierarchical report
+of the run above, are listed below. Each row includes the modules below it,
+and the read release (113,628 cells) is split into its own logic and its
+submodules.
+
+=================================================== ======= ============ ======
+Submodule                                           Cells   Area (um2)   Macros
+=================================================== ======= ============ ======
+Release, own logic (``stk_port_release``)           59,641  7,760.5      0
+Release, admission counts (``stk_port_admit``)      20,288  2,334.8      0
+Release, read tracker and its ID order              20,129  2,959.2      0
+Release, R output queue (``stk_fifo``)              10,865  1,523.5      0
+Release, pick (``stk_rr_arb``)                      2,705   282.1        0
+``stk_port_tq``                                     45,087  8,133.4      8
+``stk_port_txq`` (AR lists)                         24,012  3,207.7      2
+``stk_port_bresp`` with the write tracker           16,253  2,286.5      0
+``stk_amap``                                        13,458  1,705.1      0
+``stk_port_wmerge``                                 6,312   878.4        0
+``stk_port_rbuf``                                   2,539   2,812.5      9
+Both ``stk_port_split``                             1,474   184.4        0
+``stk_port_axi`` glue, AW queue and write buffer    9,565   3,797.7      11
+Whole port                                          232,328 37,865.6     30
+=================================================== ======= ============ ======
+
+Nearly half of the cells are the read release. Its own logic holds
+per-tracker state that is used in every cycle: the turn count of each latency
+tag, the first-line and admission flags that make a tracker eligible, and the
+successor compares against the active and queued trackers. It also holds the
+128-way reads that load the queued tracker's fields and follow the line list.
+The admission counts compare the owners of up to five granted or refused lines
+with all 128 trackers in every cycle, and the read tracker compares every
+entry's ID at acceptance. Most of the R output queue is its four 523-bit
+beats. In the tenant queues, the 32 three-entry head stages and their outputs
+to admission are the largest part. The 30 macros hold most of the storage bits
+and take 7,751.1 um2, a fifth of the area.
+
+Until this revision every one of the 32 tenant queue lists read its own link
+from ``next_q``, although only the list fetched by its channel uses it. The
+link is now read once per channel. The port had 311,496 cells and
+45,069.2 um2 before the change, with the same worst paths at +171.6 ps and
++373.2 ps, by the same make target, and ``stk_port_tq`` fell from 124,398 to
+45,087 cells. ``test-port`` and ``test-port-nat`` give the same counts and
+cycle figures as before.
+
+The native port's cells and area by submodule, from its own run, are listed
 below.
 
-================================ ==============================================
-Quantity                         Result
-================================ ==============================================
-Cells                            121,342 (about 2,700 are stand-in flops)
-Area                             16,981.6 um2, RAM arrays excluded
-Worst setup slack, WC            +670.0 ps
-Worst path                       ``map_cfg_i`` to the per-tenant map registers
-                                 of ``stk_amap``, 28 cells
-Worst register-to-register slack +1,438.4 ps, VOQ output stage to the write
-                                 tracker line counts, 31 cells
-Read pick path                   +1,527.0 ps, active tracker to the queued
-                                 tracker index, 26 cells
-================================ ==============================================
+=================================================== ======= ============ ======
+Submodule                                           Cells   Area (um2)   Macros
+=================================================== ======= ============ ======
+``stk_port_tq``                                     45,632  8,117.2      8
+Read description RAM (``stk_ram_1r1w``, flops)      18,973  2,607.2      0
+Refused queue RAM (``stk_ram_1r1w``, flops)         9,641   1,314.8      0
+Arrived and written queues                          8,437   1,169.3      0
+``stk_port_rbuf``                                   2,616   2,817.7      9
+``stk_port_nat_rsp``, own logic                     3,048   390.9        0
+``stk_amap``                                        13,654  1,724.3      0
+``stk_port_wbuf``                                   4,539   2,675.8      9
+Both ``stk_port_nat_credit``                        2,203   285.5        0
+``stk_port_nat`` and ``stk_port_nat_front`` glue    2,093   368.6        0
+Whole port                                          110,836 21,471.3     26
+=================================================== ======= ============ ======
 
-These results were taken before the tenant queues, the tenant caps, the
-latency samples, the per-tenant read split order, the one-tenant-per-ID
-check and the admission counts of the read release were added and have not
-been measured again.
-
-The figures were measured by ``make synth SYN_TOP=stk_port_axi
-SYN_F=<list with the stand-in>``. The synthesis step passed, but the timing
-script of the set-up failed at that time, so the timing was taken from the
-same netlist with the set-up's earlier timing script. The register-to-register
-and read pick rows come from extra ``report_checks`` calls on that netlist.
-Timing after placement and routing has not been run, and the RAM macros'
-access and setup times are not included.
-
-The read release was changed for timing before this run. The queued
-transaction holds only its tracker index, and its ID, beat count and first
-line are read from the tracker when it becomes active. The successor of the
-active and queued transactions is found by comparing each tracker's
-predecessor index (kept by ``stk_port_id_order``) with their tracker indices,
-rather than by decoding a next pointer read through a 128-way mux. This
-removes the tracker field mux and the next-pointer mux from the 128-way pick
-path. Latency and order at the ports are unchanged, and ``test-port`` gives
-the same cycle counts as before. The release path before the change was not
-synthesized to completion, so its slack is not known.
+The tenant queues are the largest part, as in the AXI port. The read
+description RAM (3,456 bits) and the refused queue (1,728 bits) are below the
+4,096 bits at which ``stk_ram_1r1w`` uses macros, so they are built from flops
+with a 128-way and a 192-way read mux and take 28,614 cells and 3,922.0 um2.
+One 128x64 macro has an area of 275.2 um2.
 
 13 Native port
 ==============
@@ -815,7 +909,9 @@ queue (192 entries, tag for a write and slot for a read) are RAM FIFOs, each
 deep enough for every request that can wait in it. A round-robin pick takes one
 non-empty queue per cycle while the response-credit count is not zero. A read's
 tag, tenant and acceptance stamp sit in a 128-entry description RAM read in
-parallel with the response buffer. The slot is freed when it is picked.
+parallel with the response buffer. The slot is freed when it is picked. The
+description RAM (3,456 bits) and the queues (1,728 bits at most) are below
+4,096 bits, so ``stk_ram_1r1w`` builds them from flops.
 
 The stamp is 16 bits. Each slot also counts, up to three, the turns of the
 stamp's top bit since acceptance. With one turn or none the difference of the
