@@ -791,7 +791,8 @@ link is now read once per channel. The port had 311,496 cells and
 45,069.2 um2 before the change, with the same worst paths at +171.6 ps and
 +373.2 ps, by the same make target, and ``stk_port_tq`` fell from 124,398 to
 45,087 cells. ``test-port`` and ``test-port-nat`` give the same counts and
-cycle figures as before.
+cycle figures as before, and ``test-top`` and ``test-top-nat`` pass with the
+same latency, utilization and share figures.
 
 The native port's cells and area by submodule, from its own run, are listed
 below.
