@@ -12,10 +12,38 @@ PYTHON     ?= python3
 BUILD      := build
 export TMPDIR ?= /tmp
 
+# ---- C++ builds --------------------------------------------------------------
+# Every C++ compile of a Verilator model goes through ccache when it is
+# installed. The cache sits in the build folder, so an empty HOME works, and
+# paths below the tree are hashed relative to it, so the mutant copies under
+# the build folder and clones at other paths hit the same objects.
+
+ifeq ($(origin OBJCACHE),undefined)
+OBJCACHE := $(if $(shell command -v ccache 2>/dev/null),ccache)
+endif
+export OBJCACHE
+export CCACHE_DIR     ?= $(abspath $(BUILD))/ccache
+export CCACHE_BASEDIR ?= $(CURDIR)
+export CCACHE_MAXSIZE ?= 20G
+
+# Unit models compile every C++ file of Verilator on its own instead of in
+# groups. A mutant then changes a few files, and ccache supplies the rest.
+UNIT_VFLAGS := --output-groups 0
+
 SHIPPED_BUILDS := $(patsubst rtl/%.f,%,$(filter rtl/stk_axi.f rtl/stk_nat.f,$(wildcard rtl/*.f)))
 
 # SYNCASYNCNET: assertions sample the asynchronous reset in disable iff.
 LINT_WAIVERS := -Wno-SYNCASYNCNET
+
+# ---- Parallel jobs -------------------------------------------------------------
+# Job counts follow the cores of the machine, so that CI fits on two cores
+# as on eight. Each one can still be set on the command line.
+
+CORES        := $(shell nproc 2>/dev/null || echo 2)
+JOBS_ALL     := $(shell echo $$(( $(CORES) > 2 ? $(CORES) : 2 )))
+JOBS_HALF    := $(shell echo $$(( $(CORES) / 2 > 1 ? $(CORES) / 2 : 1 )))
+JOBS_HALF_MIN2 := $(shell echo $$(( $(CORES) / 2 > 2 ? $(CORES) / 2 : 2 )))
+JOBS_QUARTER := $(shell echo $$(( $(CORES) / 4 > 1 ? $(CORES) / 4 : 1 )))
 
 UNIT_TESTS     :=
 LONG_TESTS     :=
@@ -72,7 +100,22 @@ formal: $(FORMAL_TARGETS)
 	@test -n "$(FORMAL_TARGETS)" || { echo "FAIL: no formal targets"; exit 1; }
 	@echo "PASS: formal"
 
-ci: lint elab test
+# ---- CI ------------------------------------------------------------------------
+# The whole CI set in one make, so every model is built once. The two
+# top-level models, their runs and the mutant rows take longest, so they
+# are started first.
+
+CI_JOBS ?= $(JOBS_ALL)
+
+.PHONY: ci-targets
+ci:
+	@echo "ci: $(CORES) cores, make -j$(CI_JOBS), TOP_JOBS=$(TOP_JOBS) TOP_NAT_JOBS=$(TOP_NAT_JOBS)" \
+	  "TOP_BUILD_JOBS=$(TOP_BUILD_JOBS) MUTANT_JOBS=$(MUTANT_JOBS), object cache: $(or $(OBJCACHE),none)"
+	@$(MAKE) --no-print-directory -j$(CI_JOBS) ci-targets
+
+ci-targets: $(TOP_SIM) $(TOP_NAT_SIM) mutants-rows test-top test-top-nat mutants \
+    formal lint elab test coverage
+	@echo "PASS: ci"
 
 clean:
 	rm -rf $(BUILD)

@@ -467,7 +467,9 @@ variant of ``r3_conflict``, the per-bank and eight-period variants of
 than two minutes. ``make test-top-pending`` runs ``TOP_PENDING_RUNS``, which
 holds ``poison_record``, whose whole scrub pass takes about 8.4 million
 cycles. A run prints ``PASS`` or ``FAIL`` as its last line and exits non-zero on
-failure. Logs are written to ``build/top/TEST.SEED.log``.
+failure. Logs are written to ``build/top/TEST.SEED.log``. The model carries
+the coverage points of section 8, and each run writes its coverage data to
+``build/top/TEST.SEED.dat``.
 
 Every run ends by reading the tenant line counters and latency histograms
 over APB and comparing them with the scoreboard's own counts. The scoreboard
@@ -740,16 +742,19 @@ saturation of the tenant counts, and training failure with native ports.
 8.1 Measurement
 ---------------
 
-``make coverage`` builds both testbenches again with Verilator's
-``--coverage-line`` and ``--coverage-user`` into ``BUILD/cov/top`` and
-``BUILD/cov/top_nat``, through their own build rules with the coverage flags
-added. It runs the CI list of each top (``TOP_CI_RUNS`` without ``selftest``,
-which holds no design, and ``TOP_NAT_CI_RUNS``) and every run of
-``TOP_KNOWN_FAIL`` and ``TOP_NAT_KNOWN_FAIL``, on the seeds of the lists.
+Both top-level testbenches are built with Verilator's ``--coverage-line``
+and ``--coverage-user`` and with the cover points of section 8.4, so every
+run of ``make test-top`` and ``make test-top-nat`` writes coverage data.
 ``dv/top/run_top.sh`` gives each run, under ``TOP_COVERAGE=1``, its own data
-file ``TEST.SEED.dat``. The files are merged with ``verilator_coverage`` into
-``BUILD/cov/merged.dat``, and ``dv/cov/cov_report.py`` writes the figures to
-``BUILD/cov/coverage.txt`` and to the console.
+file ``TEST.SEED.dat`` next to its log. ``make coverage`` depends on both
+targets and merges the data of the CI list of each top (``TOP_CI_RUNS``
+without ``selftest``, which holds no design, and ``TOP_NAT_CI_RUNS``) and of
+every run of ``TOP_KNOWN_FAIL`` and ``TOP_NAT_KNOWN_FAIL``, on the seeds of
+the lists. A known-failure run that is not in a CI list is run by
+``make coverage`` itself. The files are merged with ``verilator_coverage``
+into ``BUILD/cov/merged.dat``, and ``dv/cov/cov_report.py`` writes the
+figures to ``BUILD/cov/coverage.txt`` and to the console. A data file that is
+missing, empty or older than its model fails the target.
 
 A run that stops on ``$fatal`` or a failed assertion would exit before its
 data is written. ``dv/cov/stk_cov_keep.cpp`` registers an exit callback that
@@ -759,10 +764,11 @@ stopped by its time-out writes no data, and the target then fails.
 Only points in files under ``rtl/`` count. The points of every instance of a
 module and of both tops are merged, so a line or arm counts as hit when any
 instance reached it in any run. ``COV_RTL_ROOT`` names the folder whose
-``rtl/`` tree is built and measured (the working tree by default), and
-``COV_TOP_JOBS`` and ``COV_NAT_JOBS`` the runs in parallel (2 each). The two
-builds run at the same time with two compile jobs each. The report also lists
-every line and branch that was not reached.
+``rtl/`` tree is built and measured (the working tree by default). For any
+other folder both tops are built and run again into ``BUILD/cov/top`` and
+``BUILD/cov/top_nat``. ``TOP_JOBS`` and ``TOP_NAT_JOBS`` set the runs in
+parallel (section 10). The report also lists every line and branch that was
+not reached.
 
 8.2 Lines and branches
 ----------------------
@@ -1666,3 +1672,88 @@ fewer than 1,000 codewords.
 The merged data itself is not checked by these harnesses. It is checked
 against the old line and the strobes by the write path test of
 ``make test-chan`` (section 8 of the data path datasheet).
+
+10 Continuous integration
+=========================
+
+``.ci/run`` installs the Python packages, checks that every tool is present
+and runs ``make ci``. ``make ci`` runs ``lint``, ``elab``, ``test``,
+``formal``, ``mutants`` and ``coverage`` in one make, so every model is built
+once. The top-level runs are run once, on the models that carry the coverage
+points (section 8.1). The two top-level models and the mutants take longest,
+so they are started first, and the longest ``stk_axi`` runs (``TOP_FIRST`` in
+dv/top/unit.mk) start ahead of the other runs. Each run list and its order
+of report are unchanged.
+
+10.1 Job counts
+---------------
+
+The job counts follow the number of cores reported by ``nproc``, so the same
+command fits a machine of two cores and one of eight. Each count can be set
+on the make command line. The counts are listed below.
+
+================== ==================================== ====================================
+Setting            Value                                Sets
+================== ==================================== ====================================
+``CI_JOBS``        Half the cores, at least 2           Jobs of ``make ci``
+``TOP_BUILD_JOBS`` Half the cores, at least 2           C++ jobs of each top-level model
+``TOP_JOBS``       Half the cores, at least 2           ``stk_axi`` runs in parallel
+``TOP_NAT_JOBS``   A quarter of the cores, at least 1   ``stk_nat`` runs in parallel
+``MUTANT_JOBS``    Half the cores, at least 2           Mutant copies in parallel
+================== ==================================== ====================================
+
+Every other Verilator build uses two C++ jobs. Verilator groups the split
+C++ files of a model into as many files as it has build jobs, so
+``TOP_BUILD_JOBS`` also sets how many files each top-level model compiles.
+The mutant rows start in order of the cost of their test, the scheduler's
+first, and are reported in the order of dv/mutants/mutants.tsv.
+
+10.2 Build reuse
+----------------
+
+Every C++ compile of a Verilator model is run through ``dv/objcache.py``
+(``OBJCACHE``), which keeps the object in ``BUILD/objcache``. An object is
+reused only when the compiler, its arguments and the preprocessed source are
+exactly the same, so a mutant copy recompiles only the files that its change
+touches, and the runtime files of Verilator are compiled once for each set of
+flags. Links and precompiled headers are always built anew. The mutant copies and
+``make coverage`` with another ``COV_RTL_ROOT`` use the cache of the working
+tree through ``OBJCACHE_DIR``. ``make clean`` removes it.
+
+The models that hold the decoder (both tops, ``test-chan`` and ``test-ecc``)
+are split into files of at most 20,000 statements, and their fast path is
+compiled at -O1 and the rest at -O0.
+
+10.3 Measured times
+-------------------
+
+The whole of ``.ci/run`` has not been timed since these changes. It was run
+on a shared machine of 8 cores whose load average stood between 8 and 25
+from other work, so each target that changed was timed alone, with
+``TOP_JOBS=2``, ``TOP_NAT_JOBS=2`` and two C++ jobs for every build. The
+times are listed below as processor time (user and system), with the elapsed
+time in parentheses. The run before the changes took 50 minutes on 8 cores.
+No time has been measured on two cores.
+
+=================================== ========================= ===============================
+Step                                Before                    After
+=================================== ========================= ===============================
+``stk_axi`` model build             700 s (7.2 min)           698 s (11.6 min), with coverage
+``stk_nat`` model build             Not measured              705 s (11.8 min), with coverage
+``make test-top`` without coverage  714 s (6.2 min)           Not run, replaced by the runs
+                                                              with coverage
+``make coverage``, 61 runs          Both tops built again and 1,947 s (17.1 min), no build
+                                    every run repeated
+``make test-top-nat`` alone         Not measured              306 s (2.9 min)
+``test-ecc`` model build            67 s (38 s)               47 s (35 s)
+Scheduler mutant row (m04)          269 s (2.9 min)           97 s (1.1 min)
+First ``test-sched`` build          279 s (3.0 min)           329 s (3.3 min)
+=================================== ========================= ===============================
+
+Coverage makes a top-level run two to three times slower (``lc_isolation``
+took 117 s without it and 212 s with it), so the single set of runs with
+coverage costs less than the two sets before. The ``make coverage`` above
+passed with 98.8 % of lines, 97.3 % of branches and all 66 cover points.
+In every mutant row the lint of the whole ``stk_axi`` build that tells a
+failed build from a kill takes about 89 s of processor time, which is now
+the largest part of ``make mutants`` and was left as it is.

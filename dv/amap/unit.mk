@@ -12,7 +12,7 @@ AMAP_BIN   := $(AMAP_BUILD)/obj/Vtb_amap
 .PHONY: test-amap test-amap-rule-rows
 $(AMAP_BIN): $(AMAP_SRCS)
 	@mkdir -p $(AMAP_BUILD)
-	@$(VERILATOR) --binary --timing --assert --x-assign unique --x-initial unique -CFLAGS -O1 $(LINT_WAIVERS) \
+	@$(VERILATOR) $(UNIT_VFLAGS) --binary --timing --assert --x-assign unique --x-initial unique -CFLAGS -O1 $(LINT_WAIVERS) \
 	  --build-jobs 2 -Mdir $(AMAP_BUILD)/obj --top-module tb_amap $(AMAP_SRCS) \
 	  > $(AMAP_BUILD)/build.log 2>&1 || { echo "FAIL: amap build (see $(AMAP_BUILD)/build.log)"; exit 1; }
 

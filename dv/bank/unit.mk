@@ -31,7 +31,7 @@ BANK_VFLAGS  := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 
 $(BANK_TB): $(BANK_SOURCES) dv/bank/unit.mk
 	@mkdir -p $(BANK_BUILD)
-	@$(VERILATOR) $(BANK_VFLAGS) -Mdir $(BANK_BUILD)/obj --top-module stk_bank_tb_top \
+	@$(VERILATOR) $(UNIT_VFLAGS) $(BANK_VFLAGS) -Mdir $(BANK_BUILD)/obj --top-module stk_bank_tb_top \
 	  -o stk_bank_tb $(BANK_SOURCES) > $(BANK_BUILD)/build.log 2>&1 || \
 	  { tail -30 $(BANK_BUILD)/build.log; echo "FAIL: test-bank (build)"; exit 1; }
 

@@ -17,12 +17,14 @@ CHAN_RUNS := rsp:1 rsp:2 rmw:1 rmw:2 chan:1 chan:2 xbar:1 xbar_nat:1
 
 .PHONY: test-chan
 
-# The slow (init) code is compiled without optimization to save build time
+# The slow (init) code is compiled without optimization to save build time,
+# and the decoders are split into files that build in parallel.
 $(CHAN_SIM): $(CHAN_RTL) $(CHAN_TB) rtl/stk_axi.f dv/chan/unit.mk
 	@mkdir -p $(CHAN_BUILD)
 	@test -n "$(CHAN_RTL)" || { echo "FAIL: test-chan (no rtl/stk_axi.f)"; exit 1; }
-	@$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style $(LINT_WAIVERS) \
+	@$(VERILATOR) $(UNIT_VFLAGS) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style $(LINT_WAIVERS) \
 	  --build-jobs 2 -MAKEFLAGS "OPT_SLOW=-O0 OPT_FAST=-O1 OPT_GLOBAL=-O0" \
+	  --output-split-cfuncs 2000 --output-split 20000 \
 	  --top-module tb_chan_top -Mdir $(CHAN_BUILD)/obj -o ../Vtb_chan_top \
 	  $(CHAN_RTL) $(CHAN_TB) > $(CHAN_BUILD)/build.log 2>&1 \
 	  || { tail -30 $(CHAN_BUILD)/build.log; echo "FAIL: test-chan (build, see $(CHAN_BUILD)/build.log)"; exit 1; }
@@ -84,7 +86,7 @@ endef
 $(CHAN_BUILD)/fv_rsp/Vtb_chan_rsp_fv: $(CHAN_RSP_RTL) $(CHAN_RSP_FV) \
     $(CHAN_FV_DIR)/tb_chan_rsp_fv.sv dv/chan/unit.mk
 	@mkdir -p $(CHAN_BUILD)/fv_rsp
-	$(VERILATOR) $(CHAN_FV_VFLAGS) --top-module tb_chan_rsp_fv -Mdir $(CHAN_BUILD)/fv_rsp/obj \
+	$(VERILATOR) $(UNIT_VFLAGS) $(CHAN_FV_VFLAGS) --top-module tb_chan_rsp_fv -Mdir $(CHAN_BUILD)/fv_rsp/obj \
 	  -o ../Vtb_chan_rsp_fv $(CHAN_RSP_RTL) $(CHAN_RSP_FV) $(CHAN_FV_DIR)/tb_chan_rsp_fv.sv \
 	  > $(CHAN_BUILD)/fv_rsp/build.log 2>&1 \
 	  || { tail -40 $(CHAN_BUILD)/fv_rsp/build.log; echo "FAIL: formal-chan-rsp (build)"; exit 1; }
@@ -108,7 +110,7 @@ RMW_FV_RUNS := 1:4 2:31 3:0
 
 $(CHAN_BUILD)/fv_rmw/Vtb_rmw_fv: $(RMW_FV_RTL) $(RMW_FV) $(CHAN_FV_DIR)/tb_rmw_fv.sv dv/chan/unit.mk
 	@mkdir -p $(CHAN_BUILD)/fv_rmw
-	$(VERILATOR) $(CHAN_FV_VFLAGS) --top-module tb_rmw_fv -Mdir $(CHAN_BUILD)/fv_rmw/obj \
+	$(VERILATOR) $(UNIT_VFLAGS) $(CHAN_FV_VFLAGS) --top-module tb_rmw_fv -Mdir $(CHAN_BUILD)/fv_rmw/obj \
 	  -o ../Vtb_rmw_fv $(RMW_FV_RTL) $(RMW_FV) $(CHAN_FV_DIR)/tb_rmw_fv.sv \
 	  > $(CHAN_BUILD)/fv_rmw/build.log 2>&1 \
 	  || { tail -40 $(CHAN_BUILD)/fv_rmw/build.log; echo "FAIL: formal-rmw (build)"; exit 1; }

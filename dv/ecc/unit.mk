@@ -21,9 +21,14 @@ ECC_PY_ENV := NUMBA_CACHE_DIR=$(abspath $(ECC_BUILD))/numba PYTHONDONTWRITEBYTEC
 
 .PHONY: test-ecc test-ecc-long ecc-tables
 
-$(ECC_BIN): $(ECC_RTL) $(ECC_TB)
+# The decoder makes a large model. Split C++ files build in parallel, and
+# the fast path at -O1 costs little run time.
+ECC_CFLAGS := --output-split-cfuncs 2000 --output-split 20000 \
+  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+
+$(ECC_BIN): $(ECC_RTL) $(ECC_TB) dv/ecc/unit.mk
 	@mkdir -p $(ECC_BUILD)
-	@$(VERILATOR) --binary --timing --assert $(LINT_WAIVERS) --build-jobs 2 \
+	@$(VERILATOR) $(UNIT_VFLAGS) --binary --timing --assert $(LINT_WAIVERS) --build-jobs 2 $(ECC_CFLAGS) \
 	  -Mdir $(ECC_BUILD)/obj --top-module stk_ecc_tb $(ECC_RTL) $(ECC_TB) \
 	  > $(ECC_BUILD)/build.log 2>&1 || { echo "FAIL: ecc build (see $(ECC_BUILD)/build.log)"; exit 1; }
 

@@ -7,7 +7,15 @@
 # to a copy of the tree under $(BUILD)/mutants/ and never to the product.
 
 MUTANT_UNITS ?=
-MUTANT_JOBS  ?= 4
+MUTANT_JOBS  ?= $(JOBS_HALF)
+
+# Wall-clock limit of one row's test, build included. A row past it is no
+# kill and fails the run. It allows for a two-core machine under load.
+MUTANT_TIMEOUT ?= 1200
+
+# The tests that the rows run must pass on the unchanged tree first. Their
+# models then fill the object cache that the mutant copies build from.
+MUTANT_TESTS := $(sort $(shell cut -f 8 dv/mutants/mutants.tsv 2>/dev/null | tail -n +2))
 
 # Rows that survive their test at this revision. Each is a known issue in
 # doc/known_issues.rst until a new test kills it or a proof shows it
@@ -18,10 +26,14 @@ MUTANT_KNOWN_SURVIVORS :=
 # by dv/mutants/equiv/<id>.eqy or <id>.sby
 MUTANT_EQUIVALENT := m03 m37 m44
 
-.PHONY: mutants mutants-equiv mutants-draw
+.PHONY: mutants mutants-rows mutants-equiv mutants-draw
 
-mutants: mutants-equiv
-	$(PYTHON) dv/mutants/run.py --jobs $(MUTANT_JOBS) --work $(BUILD)/mutants \
+# The rows and the equivalence proofs are independent and run in parallel
+# under make -j
+mutants: mutants-equiv mutants-rows
+
+mutants-rows: $(MUTANT_TESTS)
+	$(PYTHON) dv/mutants/run.py --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT) --work $(BUILD)/mutants \
 	  $(if $(MUTANT_UNITS),--units $(MUTANT_UNITS)) \
 	  --known-survivors $(MUTANT_KNOWN_SURVIVORS) --equivalent $(MUTANT_EQUIVALENT)
 

@@ -10,6 +10,7 @@ not a kill and is reported as such, and the run fails.
 """
 
 import argparse
+import os
 import shutil
 import subprocess
 import sys
@@ -20,6 +21,18 @@ ROOT = Path(__file__).resolve().parents[2]
 TABLE = Path(__file__).resolve().parent / "mutants.tsv"
 WORK = ROOT / "build" / "mutants"
 LINT_WAIVERS = ["-Wno-SYNCASYNCNET", "-Wno-fatal", "-Wno-lint", "-Wno-style"]
+
+# Rough build and run cost of each test, in models built. The costly rows
+# start first so that the pool does not end on one long row, and the report
+# keeps the order of the table. A test not listed counts as one.
+TEST_COST = {
+    "test-sched": 6,
+    "test-chan": 4,
+    "test-ecc": 4,
+    "test-regs": 2,
+    "test-qos": 2,
+    "test-bank": 2,
+}
 
 
 def load_rows(units, idents=()):
@@ -67,9 +80,14 @@ def run_one(row, timeout, work):
                           text=True)
     if lint.returncode != 0:
         return row["id"], "no-build", lint.stderr[-2000:]
+    # The copy compiles through the ccache of the working tree, so only the
+    # C++ files that the mutant changes are compiled again
+    env = dict(os.environ)
+    env.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
+    env.setdefault("CCACHE_BASEDIR", str(ROOT))
     try:
         test = subprocess.run(["make", row["test"]], cwd=target, capture_output=True,
-                              text=True, timeout=timeout)
+                              text=True, timeout=timeout, env=env)
     except subprocess.TimeoutExpired:
         return row["id"], "timeout", ""
     if test.returncode != 0:
@@ -95,8 +113,11 @@ def main():
         sys.exit("FAIL: no mutant rows selected")
     work = args.work.resolve()
     work.mkdir(parents=True, exist_ok=True)
+    order = sorted(rows, key=lambda row: -TEST_COST.get(row["test"], 1))
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        results = list(pool.map(lambda row: run_one(row, args.timeout, work), rows))
+        done = list(pool.map(lambda row: run_one(row, args.timeout, work), order))
+    by_id = {result[0]: result for result in done}
+    results = [by_id[row["id"]] for row in rows]
 
     failed = False
     for (ident, outcome, detail), row in zip(results, rows):

@@ -20,7 +20,7 @@ PORT_KNOWN_FAIL := write_isolation
 # Verilator reports as a loop although no element depends on itself.
 $(PORT_BIN): $(PORT_SRCS)
 	@mkdir -p $(PORT_BUILD)
-	@$(VERILATOR) --binary --timing --assert --x-assign unique --x-initial unique -CFLAGS -O1 $(LINT_WAIVERS) -Wno-UNOPTFLAT \
+	@$(VERILATOR) $(UNIT_VFLAGS) --binary --timing --assert --x-assign unique --x-initial unique -CFLAGS -O1 $(LINT_WAIVERS) -Wno-UNOPTFLAT \
 	  --build-jobs 2 -Mdir $(PORT_BUILD)/obj --top-module tb_port $(PORT_SRCS) \
 	  > $(PORT_BUILD)/build.log 2>&1 || { echo "FAIL: port build (see $(PORT_BUILD)/build.log)"; exit 1; }
 
@@ -48,7 +48,7 @@ PORT_FV_SEEDS := 1 2 3
 
 $(PORT_FV_BIN): $(PORT_FV_RTL) $(PORT_FV_TB) dv/port/unit.mk
 	@mkdir -p $(PORT_FV_BUILD)
-	@$(VERILATOR) --binary --timing --assert -O2 --x-assign unique --x-initial unique \
+	@$(VERILATOR) $(UNIT_VFLAGS) --binary --timing --assert -O2 --x-assign unique --x-initial unique \
 	  --build-jobs 2 $(LINT_WAIVERS) --top-module tb_port_release_fv \
 	  -Mdir $(PORT_FV_BUILD)/obj -o ../Vtb_port_release_fv $(PORT_FV_RTL) $(PORT_FV_TB) \
 	  > $(PORT_FV_BUILD)/build.log 2>&1 \

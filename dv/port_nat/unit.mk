@@ -18,7 +18,7 @@ PORT_NAT_BIN   := $(PORT_NAT_BUILD)/obj/Vtb_port_nat
 
 $(PORT_NAT_BIN): $(PORT_NAT_SRCS)
 	@mkdir -p $(PORT_NAT_BUILD)
-	@$(VERILATOR) --binary --timing --assert --x-assign unique --x-initial unique -CFLAGS -O1 $(LINT_WAIVERS) \
+	@$(VERILATOR) $(UNIT_VFLAGS) --binary --timing --assert --x-assign unique --x-initial unique -CFLAGS -O1 $(LINT_WAIVERS) \
 	  --build-jobs 2 -Mdir $(PORT_NAT_BUILD)/obj --top-module tb_port_nat $(PORT_NAT_SRCS) \
 	  > $(PORT_NAT_BUILD)/build.log 2>&1 || { echo "FAIL: port-nat build (see $(PORT_NAT_BUILD)/build.log)"; exit 1; }
 

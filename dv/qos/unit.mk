@@ -22,7 +22,7 @@ QOS_PORTS := 4 8
 
 $(QOS_BUILD)/p%/Vtb_qos: $(QOS_RTL) $(QOS_TB) dv/qos/unit.mk
 	@mkdir -p $(QOS_BUILD)/p$*
-	$(VERILATOR) --binary --timing --assert -j 2 --build-jobs 2 \
+	$(VERILATOR) $(UNIT_VFLAGS) --binary --timing --assert -j 2 --build-jobs 2 \
 	  -Wno-fatal -Wno-lint -Wno-style $(LINT_WAIVERS) \
 	  --x-assign unique --x-initial unique -CFLAGS -O1 +define+TB_QOS_PORTS=$* \
 	  -Mdir $(QOS_BUILD)/p$* --top-module tb_qos \

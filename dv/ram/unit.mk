@@ -14,7 +14,7 @@ RAM_SRC   := rtl/common/stk_ram_1r1w.sv rtl/common/stk_ram_tiles.sv \
 
 $(RAM_BUILD)/Vtb_ram: $(RAM_SRC) dv/ram/unit.mk
 	@mkdir -p $(RAM_BUILD)
-	@$(VERILATOR) --binary --timing --assert -O1 -Wno-fatal -Wno-lint -Wno-style \
+	@$(VERILATOR) $(UNIT_VFLAGS) --binary --timing --assert -O1 -Wno-fatal -Wno-lint -Wno-style \
 	  +define+STK_RAM_MACROS --top-module tb_ram -Mdir $(RAM_BUILD)/obj -o ../Vtb_ram \
 	  $(RAM_SRC) > $(RAM_BUILD)/build.log 2>&1 \
 	  || { tail -30 $(RAM_BUILD)/build.log; echo "FAIL: test-ram (build)"; exit 1; }

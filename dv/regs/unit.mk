@@ -33,7 +33,7 @@ REGS_DEFINE_nat := +define+TB_NAT
 
 $(REGS_BUILD)/%/obj/Vtb_regs: $(REGS_RTL) $(REGS_TB) rtl/regs/stk_hbmc_regs.h dv/regs/unit.mk
 	@mkdir -p $(REGS_BUILD)/$*
-	$(VERILATOR) --binary --timing --assert -j 2 --build-jobs 2 \
+	$(VERILATOR) $(UNIT_VFLAGS) --binary --timing --assert -j 2 --build-jobs 2 \
 	  -Wno-fatal -Wno-lint -Wno-style $(LINT_WAIVERS) $(REGS_DEFINE_$*) \
 	  --x-assign unique --x-initial unique \
 	  -CFLAGS "-O1 -I$(CURDIR)/rtl/regs" \

@@ -17,7 +17,7 @@ FORMAL_TARGETS += formal-sched
 
 $(SCHED_BUILD)/Vtb_sched: $(SCHED_RTL) $(SCHED_TB) rtl/sched/stk_sched.f dv/sched/unit.mk
 	@mkdir -p $(SCHED_BUILD)
-	$(VERILATOR) --binary --timing --assert -O2 --x-assign unique --x-initial unique \
+	$(VERILATOR) $(UNIT_VFLAGS) --binary --timing --assert -O2 --x-assign unique --x-initial unique \
 	  --build-jobs 2 -Wno-SYNCASYNCNET --top-module tb_sched \
 	  -Mdir $(SCHED_BUILD)/obj -o ../Vtb_sched $(SCHED_RTL) $(SCHED_TB) > $(SCHED_BUILD)/build.log 2>&1 \
 	  || { tail -40 $(SCHED_BUILD)/build.log; echo "FAIL: test-sched (build)"; exit 1; }
@@ -66,7 +66,7 @@ SCHED_LIVE_VFLAGS := --binary --timing --assert -O2 --x-assign unique --x-initia
 $(SCHED_BUILD)/live%/Vtb_sched_live: $(SCHED_RTL) $(SCHED_LIVE_FV) $(SCHED_LIVE_ENV) \
     dv/sched/formal/tb_sched_live.sv rtl/sched/stk_sched.f dv/sched/unit.mk
 	@mkdir -p $(SCHED_BUILD)/live$*
-	$(VERILATOR) $(SCHED_LIVE_VFLAGS) --top-module tb_sched_live -GQUEUE_DEPTH=$* -GRMW_SLOTS=1 \
+	$(VERILATOR) $(UNIT_VFLAGS) $(SCHED_LIVE_VFLAGS) --top-module tb_sched_live -GQUEUE_DEPTH=$* -GRMW_SLOTS=1 \
 	  -GRSP_CREDITS=1 -Mdir $(SCHED_BUILD)/live$*/obj -o ../Vtb_sched_live $(SCHED_RTL) \
 	  $(SCHED_LIVE_FV) dv/sched/formal/tb_sched_live.sv > $(SCHED_BUILD)/live$*/build.log 2>&1 \
 	  || { tail -40 $(SCHED_BUILD)/live$*/build.log; echo "FAIL: test-sched-live (build)"; exit 1; }
@@ -74,7 +74,7 @@ $(SCHED_BUILD)/live%/Vtb_sched_live: $(SCHED_RTL) $(SCHED_LIVE_FV) $(SCHED_LIVE_
 $(SCHED_BUILD)/livelock/Vtb_sched_slot_livelock: $(SCHED_RTL) $(SCHED_LIVE_FV) $(SCHED_LIVE_ENV) \
     dv/sched/formal/tb_sched_slot_livelock.sv rtl/sched/stk_sched.f dv/sched/unit.mk
 	@mkdir -p $(SCHED_BUILD)/livelock
-	$(VERILATOR) $(SCHED_LIVE_VFLAGS) --top-module tb_sched_slot_livelock \
+	$(VERILATOR) $(UNIT_VFLAGS) $(SCHED_LIVE_VFLAGS) --top-module tb_sched_slot_livelock \
 	  -Mdir $(SCHED_BUILD)/livelock/obj -o ../Vtb_sched_slot_livelock $(SCHED_RTL) \
 	  $(SCHED_LIVE_FV) dv/sched/formal/tb_sched_slot_livelock.sv \
 	  > $(SCHED_BUILD)/livelock/build.log 2>&1 \
@@ -83,7 +83,7 @@ $(SCHED_BUILD)/livelock/Vtb_sched_slot_livelock: $(SCHED_RTL) $(SCHED_LIVE_FV) $
 $(SCHED_BUILD)/resv/Vtb_sched_resv_service: $(SCHED_RTL) $(SCHED_LIVE_FV) $(SCHED_LIVE_ENV) \
     dv/sched/formal/tb_sched_resv_service.sv rtl/sched/stk_sched.f dv/sched/unit.mk
 	@mkdir -p $(SCHED_BUILD)/resv
-	$(VERILATOR) $(SCHED_LIVE_VFLAGS) --top-module tb_sched_resv_service \
+	$(VERILATOR) $(UNIT_VFLAGS) $(SCHED_LIVE_VFLAGS) --top-module tb_sched_resv_service \
 	  -Mdir $(SCHED_BUILD)/resv/obj -o ../Vtb_sched_resv_service $(SCHED_RTL) \
 	  $(SCHED_LIVE_FV) dv/sched/formal/tb_sched_resv_service.sv \
 	  > $(SCHED_BUILD)/resv/build.log 2>&1 \

@@ -20,7 +20,7 @@ SCRUB_RUNS := elog:1 elog:2 record:1 record:2 walk:1 walk:2 complete:1
 
 $(SCRUB_SIM): $(SCRUB_RTL) $(SCRUB_TB) dv/scrub/unit.mk
 	@mkdir -p $(SCRUB_BUILD)
-	@$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style $(LINT_WAIVERS) \
+	@$(VERILATOR) $(UNIT_VFLAGS) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style $(LINT_WAIVERS) \
 	  --build-jobs 2 --top-module tb_scrub_top -Mdir $(SCRUB_BUILD)/obj -o ../Vtb_scrub_top \
 	  $(SCRUB_RTL) $(SCRUB_TB) > $(SCRUB_BUILD)/build.log 2>&1 \
 	  || { tail -30 $(SCRUB_BUILD)/build.log; echo "FAIL: test-scrub (build, see $(SCRUB_BUILD)/build.log)"; exit 1; }

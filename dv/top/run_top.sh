@@ -7,6 +7,8 @@
 # The stk_nat testbench uses this script too, with TOP_BENCH=stk_nat_tb_top,
 # TOP_LABEL=top_nat and its own TOP_INIT_TXNS and TOP_TIMEOUT. With
 # TOP_COVERAGE=1 every run writes its coverage data to TEST.SEED.dat.
+# The runs named in TOP_FIRST start ahead of the others, and the summary
+# keeps the order given.
 set -u
 build=$1
 shift
@@ -47,7 +49,7 @@ run_one() {
   if [ "${TOP_COUNTER_CHECK:-1}" = 0 ] && [ "$test" != selftest ]; then
     args+=(+no_counter_check)
   fi
-  if [ "${TOP_COVERAGE:-0}" = 1 ]; then
+  if [ "${TOP_COVERAGE:-0}" = 1 ] && [ "$test" != selftest ]; then
     rm -f "$build/$test.$seed.dat"
     args+=(+verilator+coverage+file+$build/$test.$seed.dat)
   fi
@@ -65,7 +67,19 @@ for run in "$@"; do
   rm -f "$build/${run%%:*}.${run##*:}.log.result"
 done
 
+# ---- Start order -------------------------------------------------------------
+
+first=" ${TOP_FIRST:-} "
+given=" $* "
+order=()
+for run in ${TOP_FIRST:-}; do
+  case $given in *" $run "*) order+=("$run") ;; esac
+done
 for run in "$@"; do
+  case $first in *" $run "*) ;; *) order+=("$run") ;; esac
+done
+
+for run in "${order[@]}"; do
   while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
   run_one "$run" &
 done

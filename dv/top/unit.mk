@@ -8,15 +8,21 @@ LONG_TESTS += test-top-long
 
 TOP_BUILD := $(BUILD)/top
 TOP_RTL   := $(shell cat rtl/stk_axi.f 2>/dev/null)
-TOP_TB    := dv/top/stk_tb_pkg.sv dv/top/stk_tb_top.sv
+TOP_TB    := dv/top/stk_tb_pkg.sv dv/top/stk_tb_top.sv $(COV_TOP_FILES)
 TOP_INC   := $(wildcard dv/top/*.svh)
 TOP_SIM   := $(TOP_BUILD)/Vstk_tb_top
 TOP_SELF  := $(TOP_BUILD)/Vstk_tb_selftest
 
-# The decoders make a large model. Splitting its functions and building the
-# fast path at -O1 keeps the C++ build near four minutes with fast runs.
-TOP_CFLAGS := --output-split-cfuncs 2000 --output-split 20000 \
-  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+# The decoders make a large model. Its functions are split and its files
+# grouped into TOP_GROUPS files that compile in parallel, with the fast path
+# at -O1. The model carries the coverage points of make coverage, so each CI
+# run is run once and writes the data that make coverage merges.
+TOP_GROUPS ?= 8
+TOP_CFLAGS := --output-split-cfuncs 2000 --output-split 20000 --output-groups $(TOP_GROUPS) \
+  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0" $(COV_VFLAGS)
+
+# The tests wait on the two top-level builds, so each gets half the cores
+TOP_BUILD_JOBS ?= $(JOBS_HALF_MIN2)
 
 # Each entry is test:seed. The binary is built with random initial values,
 # and +verilator+rand+reset+2 turns them on for a run.
@@ -48,7 +54,15 @@ TOP_PENDING_RUNS := poison_record:1
 TOP_COUNTER_CHECK ?= 1
 
 # Runs in parallel, each one single-threaded
-TOP_JOBS ?= 4
+TOP_JOBS ?= $(JOBS_HALF)
+
+# The longest runs start first, so that no long run is left alone at the
+# end. Only the order of starting changes, and a run not in the list that
+# is run is ignored here.
+TOP_FIRST := lc_isolation:1 refresh_overrun:1 qos_commit:1 r6_refresh_limit:1 \
+  random_util:1 pwr_self:1 m2_scrub_race:2 p4_pre_after_rda:1 m2_scrub_race:1 \
+  m2_scrub_race:3 tenant_r_isolation:1 r10_stream:1 tenant_w_isolation:1 \
+  p1_release_compare:1
 
 TOP_LONG_RUNS := $(TOP_CI_RUNS) \
   random:4 random:5 random:6 random:7 random_hot:2 random_hot:3 \
@@ -62,10 +76,10 @@ TOP_LONG_RUNS := $(TOP_CI_RUNS) \
 
 .PHONY: test-top test-top-long test-top-pending
 
-$(TOP_SIM): $(TOP_RTL) $(TOP_TB) $(TOP_INC) rtl/stk_axi.f dv/top/unit.mk
+$(TOP_SIM): $(TOP_RTL) $(TOP_TB) $(TOP_INC) rtl/stk_axi.f dv/top/unit.mk dv/cov/unit.mk
 	@mkdir -p $(TOP_BUILD)
 	@$(VERILATOR) --binary --timing --assert -O2 --x-assign unique --x-initial unique \
-	  -Wno-fatal -Wno-lint -Wno-style $(LINT_WAIVERS) --build-jobs 2 $(TOP_CFLAGS) \
+	  -Wno-fatal -Wno-lint -Wno-style $(LINT_WAIVERS) --build-jobs $(TOP_BUILD_JOBS) $(TOP_CFLAGS) \
 	  -Idv/top --top-module stk_tb_top -Mdir $(TOP_BUILD)/obj -o ../Vstk_tb_top \
 	  $(TOP_RTL) $(TOP_TB) > $(TOP_BUILD)/build.log 2>&1 \
 	  || { tail -30 $(TOP_BUILD)/build.log; echo "FAIL: test-top (build, see $(TOP_BUILD)/build.log)"; exit 1; }
@@ -79,7 +93,7 @@ $(TOP_SELF): rtl/common/stk_pkg.sv dv/top/stk_tb_pkg.sv dv/top/stk_tb_selftest.s
 	  || { tail -30 $(TOP_BUILD)/self.log; echo "FAIL: test-top (selftest build)"; exit 1; }
 
 TOP_RUN := TOP_KNOWN_FAIL="$(TOP_KNOWN_FAIL)" TOP_COUNTER_CHECK=$(TOP_COUNTER_CHECK) \
-  TOP_JOBS=$(TOP_JOBS) dv/top/run_top.sh
+  TOP_JOBS=$(TOP_JOBS) TOP_COVERAGE=1 TOP_FIRST="$(TOP_FIRST)" dv/top/run_top.sh
 
 test-top: $(TOP_SIM) $(TOP_SELF)
 	@$(TOP_RUN) $(TOP_BUILD) $(TOP_CI_RUNS)
@@ -88,5 +102,6 @@ test-top-long: $(TOP_SIM) $(TOP_SELF)
 	@$(TOP_RUN) $(TOP_BUILD) $(TOP_LONG_RUNS)
 
 test-top-pending: $(TOP_SIM) $(TOP_SELF)
-	@TOP_KNOWN_FAIL="" TOP_COUNTER_CHECK=1 TOP_JOBS=$(TOP_JOBS) dv/top/run_top.sh $(TOP_BUILD) \
+	@TOP_KNOWN_FAIL="" TOP_COUNTER_CHECK=1 TOP_JOBS=$(TOP_JOBS) TOP_COVERAGE=1 \
+	  dv/top/run_top.sh $(TOP_BUILD) \
 	  $(TOP_PENDING_RUNS)

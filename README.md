@@ -67,7 +67,9 @@ every missed target.
 
 ## Use
 
-The test command is `make lint elab test formal mutants` followed by `make coverage`. The tools are Verilator 5.052,
+The test command is `make ci`, which runs lint, elab, test, formal, mutants and
+coverage in one make, with job counts taken from the number of cores. The
+tools are Verilator 5.052, ccache,
 Yosys with read_slang, slang, Python 3 with galois and reedsolo, and for
 `make model` rumur, for `make formal` SymbiYosys, for `make synth` and
 `make pnr` the OpenROAD flow with ASAP7 in `$FLOW_HOME`, and for `make gate`
@@ -82,7 +84,8 @@ Icarus Verilog.
 | `make test-top-pending` | Top-level runs that wait on a listed issue, with the tenant counter check |
 | `make formal` | SymbiYosys proofs without a depth bound: scheduler order, the scheduler's bounded wait at two entries, the AXI port's read release (per-ID order, one line per slot, start rule), the channel response buffer and crossbar, and stk_rmw's old-data slots and poison (the bounded wait by abc pdr runs alone by `make formal-sched-live`) |
 | `make mutants` | The deliberate one-line faults of dv/mutants/mutants.tsv, each against its test, and the equivalence proofs of `make mutants-equiv` |
-| `make coverage` | Line, branch and cover-point coverage of both top-level testbenches |
+| `make coverage` | Line, branch and cover-point coverage of both top-level testbenches, merged from the runs of `make test-top` and `make test-top-nat` |
+| `make ci` | All of the above from `make lint` to `make coverage`, as `.ci/run` calls it |
 | `make model` | Murphi models of the ordering protocol, outside CI |
 | `make synth SYN_TOP=<module> SYN_F=<list>` | ASAP7 synthesis and pre-placement timing of one unit |
 | `make -j2 synth-block SYN_TOP=stk_axi` (or `stk_nat`) | The whole block: one stk_chan netlist linked four times into the rest, timed together; `make synth-block-report` times the two netlists again |

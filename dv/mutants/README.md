@@ -57,8 +57,9 @@ once with the row applied as `gate`, copies the row's proof files beside them
 and runs the proof there. A `<id>.eqy` file is run by eqy and a `<id>.sby` file
 by SymbiYosys. The row counts as proved only when the tool ends with PASS.
 FAIL, UNKNOWN, a time-out, a tool error, a missing proof file or a line that is
-gone fail the target. `make mutants` runs `mutants-equiv` first and still runs
-the test of every proved row. A test that fails on a proved row fails the run,
+gone fail the target. `make mutants` runs `mutants-equiv` and the rows
+(`make mutants-rows`), in parallel under `make -j`, and still runs the test of
+every proved row. A test that fails on a proved row fails the run,
 because the test and the proof then disagree.
 
 The proofs are listed below.
