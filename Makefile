@@ -41,8 +41,7 @@ LINT_WAIVERS := -Wno-SYNCASYNCNET
 
 CORES        := $(shell nproc 2>/dev/null || echo 2)
 JOBS_ALL     := $(shell echo $$(( $(CORES) > 2 ? $(CORES) : 2 )))
-JOBS_HALF    := $(shell echo $$(( $(CORES) / 2 > 1 ? $(CORES) / 2 : 1 )))
-JOBS_HALF_MIN2 := $(shell echo $$(( $(CORES) / 2 > 2 ? $(CORES) / 2 : 2 )))
+JOBS_HALF    := $(shell echo $$(( $(CORES) / 2 > 2 ? $(CORES) / 2 : 2 )))
 JOBS_QUARTER := $(shell echo $$(( $(CORES) / 4 > 1 ? $(CORES) / 4 : 1 )))
 
 UNIT_TESTS     :=

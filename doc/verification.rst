@@ -747,11 +747,14 @@ and ``--coverage-user`` and with the cover points of section 8.4, so every
 run of ``make test-top`` and ``make test-top-nat`` writes coverage data.
 ``dv/top/run_top.sh`` gives each run, under ``TOP_COVERAGE=1``, its own data
 file ``TEST.SEED.dat`` next to its log. ``make coverage`` depends on both
-targets and merges the data of the CI list of each top (``TOP_CI_RUNS``
-without ``selftest``, which holds no design, and ``TOP_NAT_CI_RUNS``) and of
-every run of ``TOP_KNOWN_FAIL`` and ``TOP_NAT_KNOWN_FAIL``, on the seeds of
-the lists. A known-failure run that is not in a CI list is run by
-``make coverage`` itself. The files are merged with ``verilator_coverage``
+targets, so run alone it builds both models and runs both lists, and in
+``make ci`` it takes the data of the runs made there. It merges the data of
+the CI list of each top (``TOP_CI_RUNS`` without ``selftest``, which holds no
+design, and ``TOP_NAT_CI_RUNS``) and of every run of ``TOP_KNOWN_FAIL`` and
+``TOP_NAT_KNOWN_FAIL``, on the seeds of the lists. These are the runs that
+were measured when ``make coverage`` built and ran its own models. A
+known-failure run that is not in a CI list is run by ``make coverage``
+itself. The files are merged with ``verilator_coverage``
 into ``BUILD/cov/merged.dat``, and ``dv/cov/cov_report.py`` writes the
 figures to ``BUILD/cov/coverage.txt`` and to the console. A data file that is
 missing, empty or older than its model fails the target.

@@ -22,7 +22,7 @@ TOP_CFLAGS := --output-split-cfuncs 2000 --output-split 20000 --output-groups $(
   -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0" $(COV_VFLAGS)
 
 # The tests wait on the two top-level builds, so each gets half the cores
-TOP_BUILD_JOBS ?= $(JOBS_HALF_MIN2)
+TOP_BUILD_JOBS ?= $(JOBS_HALF)
 
 # Each entry is test:seed. The binary is built with random initial values,
 # and +verilator+rand+reset+2 turns them on for a run.

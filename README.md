@@ -67,9 +67,7 @@ every missed target.
 
 ## Use
 
-The test command is `make ci`, which runs lint, elab, test, formal, mutants and
-coverage in one make, with job counts taken from the number of cores. The
-tools are Verilator 5.052, ccache,
+The test command is `make ci`, which runs lint, elab, test, formal, mutants and coverage in one make with job counts taken from the number of cores. The tools are Verilator 5.052, ccache,
 Yosys with read_slang, slang, Python 3 with galois and reedsolo, and for
 `make model` rumur, for `make formal` SymbiYosys, for `make synth` and
 `make pnr` the OpenROAD flow with ASAP7 in `$FLOW_HOME`, and for `make gate`
