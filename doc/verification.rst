@@ -747,14 +747,11 @@ and ``--coverage-user`` and with the cover points of section 8.4, so every
 run of ``make test-top`` and ``make test-top-nat`` writes coverage data.
 ``dv/top/run_top.sh`` gives each run, under ``TOP_COVERAGE=1``, its own data
 file ``TEST.SEED.dat`` next to its log. ``make coverage`` depends on both
-targets, so run alone it builds both models and runs both lists, and in
-``make ci`` it takes the data of the runs made there. It merges the data of
-the CI list of each top (``TOP_CI_RUNS`` without ``selftest``, which holds no
-design, and ``TOP_NAT_CI_RUNS``) and of every run of ``TOP_KNOWN_FAIL`` and
-``TOP_NAT_KNOWN_FAIL``, on the seeds of the lists. These are the runs that
-were measured when ``make coverage`` built and ran its own models. A
-known-failure run that is not in a CI list is run by ``make coverage``
-itself. The files are merged with ``verilator_coverage``
+targets and merges the data of the CI list of each top (``TOP_CI_RUNS``
+without ``selftest``, which holds no design, and ``TOP_NAT_CI_RUNS``) and of
+every run of ``TOP_KNOWN_FAIL`` and ``TOP_NAT_KNOWN_FAIL``, on the seeds of
+the lists. A known-failure run that is not in a CI list is run by
+``make coverage`` itself. The files are merged with ``verilator_coverage``
 into ``BUILD/cov/merged.dat``, and ``dv/cov/cov_report.py`` writes the
 figures to ``BUILD/cov/coverage.txt`` and to the console. A data file that is
 missing, empty or older than its model fails the target.
@@ -1679,84 +1676,113 @@ against the old line and the strobes by the write path test of
 10 Continuous integration
 =========================
 
-``.ci/run`` installs the Python packages, checks that every tool is present
-and runs ``make ci``. ``make ci`` runs ``lint``, ``elab``, ``test``,
-``formal``, ``mutants`` and ``coverage`` in one make, so every model is built
-once. The top-level runs are run once, on the models that carry the coverage
-points (section 8.1). The two top-level models and the mutants take longest,
-so they are started first, and the longest ``stk_axi`` runs (``TOP_FIRST`` in
-dv/top/unit.mk) start ahead of the other runs. Each run list and its order
-of report are unchanged.
+``.ci/run`` installs the Python packages, installs ccache when it is absent
+(``apt-get``, through ``sudo`` when not run as root), checks that every tool is
+present and runs ``make ci``, the test command of the README. A missing tool
+fails the run. ``make ci`` runs ``lint``, ``elab``, ``test``, ``formal``,
+``mutants`` and ``coverage`` in one make, so every model is built once. The
+runs of ``make test-top`` and ``make test-top-nat`` are run once, on the
+models that carry the coverage points, and ``make coverage`` merges their
+data (section 8.1). Every run list, seed and check is the one of the
+targets run alone.
+
+The two top-level models are started first. The longest top-level runs
+(``TOP_FIRST`` in dv/top/unit.mk and ``TOP_NAT_FIRST`` in dv/top_nat/unit.mk)
+start ahead of the others, and the report keeps the order of the list. The
+mutant rows (``make mutants-rows``) wait for the tests that they use
+(``MUTANT_TESTS``, read from dv/mutants/mutants.tsv) to pass on the unchanged
+tree, because a kill means nothing when the test fails without the mutant.
+The rows then run beside the equivalence proofs, the rows of the costliest
+tests first, and are reported in the order of the table.
 
 10.1 Job counts
 ---------------
 
 The job counts follow the number of cores reported by ``nproc``, so the same
-command fits a machine of two cores and one of eight. Each count can be set
-on the make command line. The counts are listed below.
+command runs on two cores and on eight. Each count can be set on the make
+command line. The counts are listed below.
 
-================== ==================================== ====================================
-Setting            Value                                Sets
-================== ==================================== ====================================
-``CI_JOBS``        Half the cores, at least 2           Jobs of ``make ci``
-``TOP_BUILD_JOBS`` Half the cores, at least 2           C++ jobs of each top-level model
-``TOP_JOBS``       Half the cores, at least 2           ``stk_axi`` runs in parallel
-``TOP_NAT_JOBS``   A quarter of the cores, at least 1   ``stk_nat`` runs in parallel
-``MUTANT_JOBS``    Half the cores, at least 2           Mutant copies in parallel
-================== ==================================== ====================================
+=================== ================================== =================================
+Setting             Value                              Sets
+=================== ================================== =================================
+``CI_JOBS``         The cores, at least 2              Jobs of ``make ci``
+``TOP_BUILD_JOBS``  Half the cores, at least 2         C++ jobs of each top-level model
+``TOP_JOBS``        Half the cores, at least 2         ``stk_axi`` runs in parallel
+``TOP_NAT_JOBS``    A quarter of the cores, at least 1 ``stk_nat`` runs in parallel
+``MUTANT_JOBS``     Half the cores, at least 2         Mutant rows in parallel
+``MUTANT_TIMEOUT``  1,200 s                            Wall-clock limit of a row's test
+=================== ================================== =================================
 
-Every other Verilator build uses two C++ jobs. Verilator groups the split
-C++ files of a model into as many files as it has build jobs, so
-``TOP_BUILD_JOBS`` also sets how many files each top-level model compiles.
-The mutant rows start in order of the cost of their test, the scheduler's
-first, and are reported in the order of dv/mutants/mutants.tsv.
+Every other Verilator model builds with two C++ jobs. ``make coverage`` runs
+its own runs, when it has any, with ``TOP_JOBS`` and ``TOP_NAT_JOBS``, which
+take the place of ``COV_TOP_JOBS`` and ``COV_NAT_JOBS``. The time-out of a
+mutant row covers the build of its models in the copy, so it was raised from
+600 s to allow for two cores shared with other work. A row past it is still
+no kill and fails the run.
 
 10.2 Build reuse
 ----------------
 
-Every C++ compile of a Verilator model is run through ``dv/objcache.py``
-(``OBJCACHE``), which keeps the object in ``BUILD/objcache``. An object is
-reused only when the compiler, its arguments and the preprocessed source are
-exactly the same, so a mutant copy recompiles only the files that its change
-touches, and the runtime files of Verilator are compiled once for each set of
-flags. Links and precompiled headers are always built anew. The mutant copies and
-``make coverage`` with another ``COV_RTL_ROOT`` use the cache of the working
-tree through ``OBJCACHE_DIR``. ``make clean`` removes it.
+Every C++ compile of a Verilator model runs through ccache (Verilator's
+``OBJCACHE``) when ccache is installed. The cache is ``BUILD/ccache``
+(``CCACHE_DIR``), so an empty HOME works, and ``CCACHE_BASEDIR`` is the top of
+the tree, so paths below it are hashed relative to it. The mutant copies
+under ``BUILD/mutants`` and clones at other paths that are given the same
+``CCACHE_DIR`` therefore hit the same objects. ccache reuses an object only
+when the compiler, its arguments and the preprocessed source are the same.
+``make clean`` removes the cache. Without ccache the models build uncached,
+and ``.ci/run`` fails instead.
+
+The unit models compile each C++ file of Verilator on its own
+(``--output-groups 0``), so a mutant copy compiles again only the files that
+its change reaches.
 
 The models that hold the decoder (both tops, ``test-chan`` and ``test-ecc``)
-are split into files of at most 20,000 statements, and their fast path is
-compiled at -O1 and the rest at -O0.
+split their functions and files (``--output-split-cfuncs 2000
+--output-split 20000``) and compile the fast path at -O1 and the rest at
+-O0. The top-level models group their files into ``TOP_GROUPS`` (8) C++
+files, so that they compile in parallel with a count that does not depend on
+the machine, and ccache hits on any machine. ``test-scrub`` holds no decoder.
 
 10.3 Measured times
 -------------------
 
-The whole of ``.ci/run`` has not been timed since these changes. It was run
-on a shared machine of 8 cores whose load average stood between 8 and 25
-from other work, so each target that changed was timed alone, with
-``TOP_JOBS=2``, ``TOP_NAT_JOBS=2`` and two C++ jobs for every build. The
-times are listed below as processor time (user and system), with the elapsed
-time in parentheses. The run before the changes took 50 minutes on 8 cores.
-No time has been measured on two cores.
+The targets were timed alone on the shared machine of 8 cores, with two C++
+jobs per build, while two block syntheses, a layout run and other work held
+a load average of 10 to 20. Processor time (user and system) is given, with
+the elapsed time in parentheses. The times are listed below.
 
-=================================== ========================= ===============================
-Step                                Before                    After
-=================================== ========================= ===============================
-``stk_axi`` model build             700 s (7.2 min)           698 s (11.6 min), with coverage
-``stk_nat`` model build             Not measured              705 s (11.8 min), with coverage
-``make test-top`` without coverage  714 s (6.2 min)           Not run, replaced by the runs
-                                                              with coverage
-``make coverage``, 61 runs          Both tops built again and 1,947 s (17.1 min), no build
-                                    every run repeated
-``make test-top-nat`` alone         Not measured              306 s (2.9 min)
-``test-ecc`` model build            67 s (38 s)               47 s (35 s)
-Scheduler mutant row (m04)          269 s (2.9 min)           97 s (1.1 min)
-First ``test-sched`` build          279 s (3.0 min)           329 s (3.3 min)
-=================================== ========================= ===============================
+=================================== ============================= ===============================
+Step                                Before                        After
+=================================== ============================= ===============================
+``stk_axi`` top-level model         Built twice, without and with Built once, with coverage,
+                                    coverage (``make coverage``)  708 s (16.2 min), empty cache
+``stk_nat`` top-level model         Built twice, as above         Built once, with coverage
+Top-level runs                      Run twice, 1,391 s and        Run once, with coverage
+                                    1,638 s summed, ``stk_axi``
+``test-chan`` model                 255 s (4.5 min)               About 248 s (5.2 min), empty
+                                                                  cache
+``test-chan`` runs                  19 s (52 s)                   18 s (34 s)
+``test-ecc`` model                  56 s (33 s)                   65 s (2.2 min), empty cache
+``test-ecc`` decoder run            1.6 s                         2.1 s
+Mutant row m12 (``test-ecc``)       Not measured                  131 s (6.1 min), 45 of 53
+                                                                  compiles from the cache
+=================================== ============================= ===============================
 
-Coverage makes a top-level run two to three times slower (``lc_isolation``
-took 117 s without it and 212 s with it), so the single set of runs with
-coverage costs less than the two sets before. The ``make coverage`` above
-passed with 98.8 % of lines, 97.3 % of branches and all 66 cover points.
-In every mutant row the lint of the whole ``stk_axi`` build that tells a
-failed build from a kill takes about 89 s of processor time, which is now
-the largest part of ``make mutants`` and was left as it is.
+The summed top-level run times are the elapsed times that the runs
+reported in two earlier CI runs at four runs in parallel, without and with
+coverage. Both included the time lost to the load, so they show only that a
+run with coverage is not much slower. The ``test-chan`` model was also built
+with its fast path at -O0. Its build then fell to about 149 s, but its runs
+took 133 s instead of 19 s, and each of its two mutant rows runs them again,
+so the fast path stays at -O1. The decoder runs of ``test-ecc`` take a few
+seconds at any level, and most of that target is the Python vector
+generation, so the level of the ``test-ecc`` model matters little. Of the
+131 s of the mutant row m12, about 89 s are the Verilator lint of the whole
+``stk_axi`` build that tells a build error from a kill. It runs in every
+row, about 54 minutes of processor time over the 37 rows, and it was left as
+it is.
+
+The whole of ``.ci/run`` was started on a clean clone with an empty HOME,
+restricted to two of the eight cores by ``taskset``, and had not ended when
+this was written. No time has been measured on eight cores.
