@@ -1785,4 +1785,4 @@ it is.
 
 The whole of ``.ci/run`` was started on a clean clone with an empty HOME,
 restricted to two of the eight cores by ``taskset``, and had not ended when
-this was written. No time has been measured on eight cores.
+this was written. The time on eight cores is to be measured.
