@@ -1765,8 +1765,10 @@ Top-level runs                      Run twice, 1,391 s and        Run once, with
 ``test-chan`` runs                  19 s (52 s)                   18 s (34 s)
 ``test-ecc`` model                  56 s (33 s)                   65 s (2.2 min), empty cache
 ``test-ecc`` decoder run            1.6 s                         2.1 s
-Mutant row m12 (``test-ecc``)       Not measured                  131 s (6.1 min), 45 of 53
+Mutant row m12 (``test-ecc``)       161 s (4.4 min)               131 s (6.1 min), 45 of 53
                                                                   compiles from the cache
+Mutant row m04 (``test-sched``)     More than 323 s, stopped by   194 s (8.9 min), 79 of 88
+                                    the 600 s time-out (14.6 min) compiles from the cache, killed
 =================================== ============================= ===============================
 
 The summed top-level run times are the elapsed times that the runs
@@ -1783,6 +1785,20 @@ generation, so the level of the ``test-ecc`` model matters little. Of the
 row, about 54 minutes of processor time over the 37 rows, and it was left as
 it is.
 
+The row m04 of the unchanged tree ran past the 600 s time-out of that
+revision on the loaded machine, which would fail ``make mutants`` as a row
+that is no kill, and the time-out is now 1,200 s (section 10.1).
+
 The whole of ``.ci/run`` was started on a clean clone with an empty HOME,
-restricted to two of the eight cores by ``taskset``, and had not ended when
-this was written. The time on eight cores is to be measured.
+restricted to two of the eight cores by ``taskset``, on the machine shared
+with two block syntheses, a layout run and other work (load average 15 to
+21, free memory at times below 1 GB). After 74 minutes it had passed
+``lint``, ``elab``, ``mutants-equiv``, ``formal-sched``, ``formal-port``,
+``formal-chan-rsp``, ``formal-rmw``, ``test-amap``, ``test-amap-rule-rows``,
+``test-bank``, ``test-chan``, ``test-ecc``, ``test-port-nat``, ``test-regs``,
+``test-scrub`` and ``test-top-nat`` (15 runs), and ``test-top``,
+``test-port``, ``test-sched``, ``test-qos``, ``test-ram``, the mutant rows
+and ``coverage`` had not ended. A run of ``lc_isolation`` took 464 s there
+against 155 s in an earlier CI run on eight cores. Its time is to be
+recorded here when it ends. The time on
+eight cores is to be measured.
