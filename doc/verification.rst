@@ -1799,6 +1799,6 @@ with two block syntheses, a layout run and other work (load average 15 to
 ``test-scrub`` and ``test-top-nat`` (15 runs), and ``test-top``,
 ``test-port``, ``test-sched``, ``test-qos``, ``test-ram``, the mutant rows
 and ``coverage`` had not ended. A run of ``lc_isolation`` took 464 s there
-against 155 s in an earlier CI run on eight cores. Its time is to be
-recorded here when it ends. The time on
-eight cores is to be measured.
+against 155 s in an earlier CI run on eight cores. The elapsed time of the
+whole run is to be recorded here when it ends. The time on eight cores is to
+be measured.
