@@ -467,7 +467,9 @@ variant of ``r3_conflict``, the per-bank and eight-period variants of
 than two minutes. ``make test-top-pending`` runs ``TOP_PENDING_RUNS``, which
 holds ``poison_record``, whose whole scrub pass takes about 8.4 million
 cycles. A run prints ``PASS`` or ``FAIL`` as its last line and exits non-zero on
-failure. Logs are written to ``build/top/TEST.SEED.log``.
+failure. Logs are written to ``build/top/TEST.SEED.log``. The model carries
+the coverage points of section 8, and each run writes its coverage data to
+``build/top/TEST.SEED.dat``.
 
 Every run ends by reading the tenant line counters and latency histograms
 over APB and comparing them with the scoreboard's own counts. The scoreboard
@@ -740,16 +742,19 @@ saturation of the tenant counts, and training failure with native ports.
 8.1 Measurement
 ---------------
 
-``make coverage`` builds both testbenches again with Verilator's
-``--coverage-line`` and ``--coverage-user`` into ``BUILD/cov/top`` and
-``BUILD/cov/top_nat``, through their own build rules with the coverage flags
-added. It runs the CI list of each top (``TOP_CI_RUNS`` without ``selftest``,
-which holds no design, and ``TOP_NAT_CI_RUNS``) and every run of
-``TOP_KNOWN_FAIL`` and ``TOP_NAT_KNOWN_FAIL``, on the seeds of the lists.
+Both top-level testbenches are built with Verilator's ``--coverage-line``
+and ``--coverage-user`` and with the cover points of section 8.4, so every
+run of ``make test-top`` and ``make test-top-nat`` writes coverage data.
 ``dv/top/run_top.sh`` gives each run, under ``TOP_COVERAGE=1``, its own data
-file ``TEST.SEED.dat``. The files are merged with ``verilator_coverage`` into
-``BUILD/cov/merged.dat``, and ``dv/cov/cov_report.py`` writes the figures to
-``BUILD/cov/coverage.txt`` and to the console.
+file ``TEST.SEED.dat`` next to its log. ``make coverage`` depends on both
+targets and merges the data of the CI list of each top (``TOP_CI_RUNS``
+without ``selftest``, which holds no design, and ``TOP_NAT_CI_RUNS``) and of
+every run of ``TOP_KNOWN_FAIL`` and ``TOP_NAT_KNOWN_FAIL``, on the seeds of
+the lists. A known-failure run that is not in a CI list is run by
+``make coverage`` itself. The files are merged with ``verilator_coverage``
+into ``BUILD/cov/merged.dat``, and ``dv/cov/cov_report.py`` writes the
+figures to ``BUILD/cov/coverage.txt`` and to the console. A data file that is
+missing, empty or older than its model fails the target.
 
 A run that stops on ``$fatal`` or a failed assertion would exit before its
 data is written. ``dv/cov/stk_cov_keep.cpp`` registers an exit callback that
@@ -759,10 +764,11 @@ stopped by its time-out writes no data, and the target then fails.
 Only points in files under ``rtl/`` count. The points of every instance of a
 module and of both tops are merged, so a line or arm counts as hit when any
 instance reached it in any run. ``COV_RTL_ROOT`` names the folder whose
-``rtl/`` tree is built and measured (the working tree by default), and
-``COV_TOP_JOBS`` and ``COV_NAT_JOBS`` the runs in parallel (2 each). The two
-builds run at the same time with two compile jobs each. The report also lists
-every line and branch that was not reached.
+``rtl/`` tree is built and measured (the working tree by default). For any
+other folder both tops are built and run again into ``BUILD/cov/top`` and
+``BUILD/cov/top_nat``. ``TOP_JOBS`` and ``TOP_NAT_JOBS`` set the runs in
+parallel (section 11). The report also lists every line and branch that was
+not reached.
 
 8.2 Lines and branches
 ----------------------
@@ -1776,3 +1782,133 @@ under 300,000 cells. A hierarchical synthesis (``make gate-top
 SYNTH_HIERARCHICAL=1``) runs the coarse passes module by module. The rest of
 the full block without its channels synthesized that way here with a peak of
 2.9 GB. It has not been tried for this configuration.
+
+11 Continuous integration
+=========================
+
+``.ci/run`` installs the Python packages, installs ccache when it is absent
+(``apt-get``, through ``sudo`` when not run as root), checks that every tool is
+present and runs ``make ci``, the test command of the README. A missing tool
+fails the run. ``make ci`` runs ``lint``, ``elab``, ``test``, ``formal``,
+``mutants`` and ``coverage`` in one make, so every model is built once. The
+runs of ``make test-top`` and ``make test-top-nat`` are run once, on the
+models that carry the coverage points, and ``make coverage`` merges their
+data (section 8.1). Every run list, seed and check is the one of the
+targets run alone.
+
+The two top-level models are started first. The longest top-level runs
+(``TOP_FIRST`` in dv/top/unit.mk and ``TOP_NAT_FIRST`` in dv/top_nat/unit.mk)
+start ahead of the others, and the report keeps the order of the list. The
+mutant rows (``make mutants-rows``) wait for the tests that they use
+(``MUTANT_TESTS``, read from dv/mutants/mutants.tsv) to pass on the unchanged
+tree, because a kill means nothing when the test fails without the mutant.
+The rows then run beside the equivalence proofs, the rows of the costliest
+tests first, and are reported in the order of the table.
+
+11.1 Job counts
+---------------
+
+The job counts follow the number of cores reported by ``nproc``, so the same
+command runs on two cores and on eight. Each count can be set on the make
+command line. The counts are listed below.
+
+=================== ================================== =================================
+Setting             Value                              Sets
+=================== ================================== =================================
+``CI_JOBS``         The cores, at least 2              Jobs of ``make ci``
+``TOP_BUILD_JOBS``  Half the cores, at least 2         C++ jobs of each top-level model
+``TOP_JOBS``        Half the cores, at least 2         ``stk_axi`` runs in parallel
+``TOP_NAT_JOBS``    A quarter of the cores, at least 1 ``stk_nat`` runs in parallel
+``MUTANT_JOBS``     Half the cores, at least 2         Mutant rows in parallel
+``MUTANT_TIMEOUT``  1,200 s                            Wall-clock limit of a row's test
+=================== ================================== =================================
+
+Every other Verilator model builds with two C++ jobs. ``make coverage`` runs
+its own runs, when it has any, with ``TOP_JOBS`` and ``TOP_NAT_JOBS``, which
+take the place of ``COV_TOP_JOBS`` and ``COV_NAT_JOBS``. The time-out of a
+mutant row covers the build of its models in the copy, so it was raised from
+600 s to allow for two cores shared with other work. A row past it is still
+no kill and fails the run.
+
+11.2 Build reuse
+----------------
+
+Every C++ compile of a Verilator model runs through ccache (Verilator's
+``OBJCACHE``) when ccache is installed. The cache is ``BUILD/ccache``
+(``CCACHE_DIR``), so an empty HOME works, and ``CCACHE_BASEDIR`` is the top of
+the tree, so paths below it are hashed relative to it. The mutant copies
+under ``BUILD/mutants`` and clones at other paths that are given the same
+``CCACHE_DIR`` therefore hit the same objects. ccache reuses an object only
+when the compiler, its arguments and the preprocessed source are the same.
+``make clean`` removes the cache. Without ccache the models build uncached,
+and ``.ci/run`` fails instead.
+
+The unit models compile each C++ file of Verilator on its own
+(``--output-groups 0``), so a mutant copy compiles again only the files that
+its change reaches.
+
+The models that hold the decoder (both tops, ``test-chan`` and ``test-ecc``)
+split their functions and files (``--output-split-cfuncs 2000
+--output-split 20000``) and compile the fast path at -O1 and the rest at
+-O0. The top-level models group their files into ``TOP_GROUPS`` (8) C++
+files, so that they compile in parallel with a count that does not depend on
+the machine, and ccache hits on any machine. ``test-scrub`` holds no decoder.
+
+11.3 Measured times
+-------------------
+
+The targets were timed alone on the shared machine of 8 cores, with two C++
+jobs per build, while two block syntheses, a layout run and other work held
+a load average of 10 to 20. Processor time (user and system) is given, with
+the elapsed time in parentheses. The times are listed below.
+
+=================================== ============================= ===============================
+Step                                Before                        After
+=================================== ============================= ===============================
+``stk_axi`` top-level model         Built twice, without and with Built once, with coverage,
+                                    coverage (``make coverage``)  708 s (16.2 min), empty cache
+``stk_nat`` top-level model         Built twice, as above         Built once, with coverage
+Top-level runs                      Run twice, 1,391 s and        Run once, with coverage
+                                    1,638 s summed, ``stk_axi``
+``test-chan`` model                 255 s (4.5 min)               About 248 s (5.2 min), empty
+                                                                  cache
+``test-chan`` runs                  19 s (52 s)                   18 s (34 s)
+``test-ecc`` model                  56 s (33 s)                   65 s (2.2 min), empty cache
+``test-ecc`` decoder run            1.6 s                         2.1 s
+Mutant row m12 (``test-ecc``)       161 s (4.4 min)               131 s (6.1 min), 45 of 53
+                                                                  compiles from the cache
+Mutant row m04 (``test-sched``)     More than 323 s, stopped by   194 s (8.9 min), 79 of 88
+                                    the 600 s time-out (14.6 min) compiles from the cache, killed
+=================================== ============================= ===============================
+
+The summed top-level run times are the elapsed times that the runs
+reported in two earlier CI runs at four runs in parallel, without and with
+coverage. Both included the time lost to the load, so they show only that a
+run with coverage is not much slower. The ``test-chan`` model was also built
+with its fast path at -O0. Its build then fell to about 149 s, but its runs
+took 133 s instead of 19 s, and each of its two mutant rows runs them again,
+so the fast path stays at -O1. The decoder runs of ``test-ecc`` take a few
+seconds at any level, and most of that target is the Python vector
+generation, so the level of the ``test-ecc`` model matters little. Of the
+131 s of the mutant row m12, about 89 s are the Verilator lint of the whole
+``stk_axi`` build that tells a build error from a kill. It runs in every
+row, about 54 minutes of processor time over the 37 rows, and it was left as
+it is.
+
+The row m04 of the unchanged tree ran past the 600 s time-out of that
+revision on the loaded machine, which would fail ``make mutants`` as a row
+that is no kill, and the time-out is now 1,200 s (section 11.1).
+
+The whole of ``.ci/run`` was started on a clean clone with an empty HOME,
+restricted to two of the eight cores by ``taskset``, on the machine shared
+with two block syntheses, a layout run and other work (load average 15 to
+21, free memory at times below 1 GB). After 74 minutes it had passed
+``lint``, ``elab``, ``mutants-equiv``, ``formal-sched``, ``formal-port``,
+``formal-chan-rsp``, ``formal-rmw``, ``test-amap``, ``test-amap-rule-rows``,
+``test-bank``, ``test-chan``, ``test-ecc``, ``test-port-nat``, ``test-regs``,
+``test-scrub`` and ``test-top-nat`` (15 runs), and ``test-top``,
+``test-port``, ``test-sched``, ``test-qos``, ``test-ram``, the mutant rows
+and ``coverage`` had not ended. A run of ``lc_isolation`` took 464 s there
+against 155 s in an earlier CI run on eight cores. The elapsed time of the
+whole run is to be recorded here when it ends. The time on eight cores is to
+be measured.
