@@ -805,36 +805,57 @@ interval.
 One interval must therefore hold the refresh and every wait it can meet. A row
 opened just before the request turned urgent is closed within the close time
 C = T_RAS + T_RD2PRE + T_WR2PRE + T_RP, and the command pipeline from the
-urgent request to the PHY takes up to 16 DRAM clocks per refresh. The timing
-set must meet the refresh rule below in the programmed REFRESH.MODE, in DRAM
-clocks.
+urgent request to the PHY takes up to 16 DRAM clocks per refresh. In
+power-down the channel holds no open row, and an urgent refresh waits instead
+for PDX, which can wait T_CKE after PDE, and then for T_XP.
 
-================ ===================================================
+Three waits start from a channel that owes no refresh. The restart after a
+timing commit (section 8.4) holds a refresh for up to S, the largest of
+T_RFC_AB, T_RFC_PB, T_RREFD, T_XS, T_XP and T_MOD of the new set, and a row left
+open across the commit then closes within C. The exit from self-refresh holds
+every command for T_XS, and the interval starts again at SRX. When init
+completes, refresh can start inside the restart of a commit made before init or
+inside the T_MOD of the last MRS. At the start of each of these waits the owed
+count is zero or below, so the first refresh issues before a third credit lands
+and the count stays at or below REF_POSTPONE_MAX + 1 even at the smallest limit
+of 1, as long as the wait with its close time and pipeline fits in two credit
+periods. The rule is therefore written for that limit and does not depend on
+REF_POSTPONE_MAX, so a REFRESH write is judged on its MODE alone.
+
+The timing set must meet both conditions of the refresh rule below in the
+programmed REFRESH.MODE, in DRAM clocks.
+
+================ ====================================================================
 Mode             Refresh rule
-================ ===================================================
-All-bank (0)     T_REFI >= C + T_RFC_AB + 16
-Per-bank (1)     T_REFI >= 16 x (C + T_RREFD + 16) + T_RFC_PB
-================ ===================================================
+================ ====================================================================
+All-bank (0)     T_REFI >= max(C, T_CKE + T_XP) + T_RFC_AB + 16, and
+                 2 x T_REFI >= S + C + 16
+Per-bank (1)     T_REFI >= 16 x (max(C + T_RREFD, T_RFC_PB, T_CKE + T_XP) + 16), and
+                 T_REFI >= 8 x (S + C + 16)
+================ ====================================================================
 
-The rule adds the close time and the refresh together, and takes the three
-spacings of C as a sum, so it is deliberately conservative. Some sets that it
-refuses would keep their refresh interval. In per-bank mode one interval holds
-16 REFPBs. Each can wait for its bank to
-close and for T_RREFD after the REFPB before it, and the first REFPB of a round
-can go to the bank refreshed last in the previous one, which waits T_RFC_PB.
-The reference set needs 623 DRAM clocks in all-bank and 2,326 in per-bank
-mode, against its T_REFI of 5,616. A COMMIT.TIMING whose shadow set breaks the
-rule in the current mode, and a REFRESH write whose MODE the committed set does
-not meet, are refused with PSLVERR and change nothing (section 12.1).
+The rule adds the close time and the refresh together, takes the three
+spacings of C as a sum and takes S as a whole wait before the close, so it is
+deliberately conservative. Some sets that it refuses would keep their refresh
+interval. In per-bank mode one interval holds 16 REFPBs, and a credit is
+earned every T_REFI / 16. Each REFPB can wait for its bank to close and for
+T_RREFD after the REFPB before it. The first REFPB of a round can go to the
+bank refreshed last in the previous one and wait T_RFC_PB, and its bank is
+then closed, because T_RFC_PB also holds the ACT. The reference set needs 623
+DRAM clocks in all-bank and 5,104 in per-bank mode (the restart condition,
+with S = T_XS = 519), against its T_REFI of 5,616. A COMMIT.TIMING whose shadow
+set breaks the rule in the current mode, and a REFRESH write whose MODE the
+committed set does not meet, are refused with PSLVERR and change nothing
+(section 12.1).
 
 Under the rule an urgent refresh issues faster than credit is earned, so the
 owed count falls back below REF_POSTPONE_MAX and the blocked banks are
 released. REFRESH_OVERRUN (IRQ bit 7) stays as a backstop. It is raised once
-when the owed count passes REF_POSTPONE_MAX + 1, which a set that meets the
-rule can still reach through a one-off wait that the rule does not cover. Such
-waits are the restart after a timing commit (section 8.4), in which no command
-issues for up to the largest of T_RFC_AB, T_XS and T_XP, and the exit from
-power-down. The count then falls back as above.
+when the owed count passes REF_POSTPONE_MAX + 1. The rule covers every wait
+named in this section, and a set that meets it is not expected to raise it.
+The rule counts waits in DRAM clocks, while credit and commands move in
+controller cycles of four clocks, and the 16 clocks of pipeline per refresh
+are the only margin for that rounding.
 
 In per-bank mode a round refreshes each of the 16 banks exactly once with REFPB,
 and the next round starts after the sixteenth. Owed, the postponement limit and
@@ -869,13 +890,32 @@ refreshes done ahead while the channel is idle.
 
 Writes to timing registers go to shadow copies. A write of 1 to COMMIT.TIMING
 requests a commit, and STATUS.TIMING_PENDING stays set until every channel has
-applied it. A channel applies the commit at its next safe point: the pickers
-stop, every timer runs out, the shadow is copied in one cycle, and then every
-timer restarts from its new value as if every command had just been issued to
-every bank, at slot 0 of the cycle after the copy. So the first command of each kind after a commit waits the full new
-spacing, which holds for a lengthened timing as well as a shortened one. Refresh
-credit keeps counting through the drain. RL, WL and the mode-register table are
-static and can be written only before init starts.
+applied it. A channel applies the commit at its next safe point. The pickers
+stop and the channel drains under the old set in the steps below, each on the
+row lane as soon as its timing allows.
+
+1. PDX, if the channel is in power-down (section 8.5).
+2. While a refresh is owed, PREA if any bank is open, and then every refresh
+   owed (REFAB, or REFPB to the bank chosen by section 8.3), until the owed
+   count is zero or below.
+3. The shadow is copied in one cycle, once every timer has run out, no command
+   issued in that cycle or the one before, and the owed count is zero or below.
+   A credit that lands before the copy is refreshed first as in step 2.
+
+Every timer then restarts from its new value as if every command had just been
+issued to every bank, at slot 0 of the cycle after the copy. So the first
+command of each kind after a commit waits the full new spacing, which holds for
+a lengthened timing as well as a shortened one. The restart holds a refresh
+for up to S of section 8.3 after the copy, and the refresh rule holds that
+wait. A channel that owes no refresh during its drain, and is not entering a
+power state, keeps its open rows and issues no command in the drain. Refresh
+credit keeps counting through the drain. A channel in self-refresh applies the
+commit without leaving it, and its SRX waits for the restart.
+
+A commit made before init (section 11) is applied in the same way, and the
+MRS commands of init wait until every channel has finished the restart. RL,
+WL and the mode-register table are static and can be written only before init
+starts.
 
 8.5 Power-down and self-refresh
 -------------------------------
@@ -907,6 +947,9 @@ as its timing allows.
    max(RL, WL) + 1 cycles, so the data of every earlier command has passed the
    PHY interface.
 
+While a timing commit is pending, steps 1 and 2 go on as part of its drain,
+and PDE or SRE waits until the commit is applied and its restart allows.
+
 A request admitted during entry, before PDE or SRE issues, ends the entry, and
 the scheduler resumes in the next cycle. This does not apply to an entry by
 SR_REQ, which is ended only by clearing SR_REQ. Clearing PD_EN ends a power-down
@@ -919,8 +962,8 @@ T_CKESR for SRX) after the entry command allows.
 State             Left when
 ================= ==========================================================
 Power-down        A request is admitted, refresh turns urgent, PD_EN is
-                  cleared, SR_REQ is set, or the self-refresh idle count is
-                  reached
+                  cleared, SR_REQ is set, the self-refresh idle count is
+                  reached, or a timing commit is pending (section 8.4)
 Self-refresh      SR_REQ is clear and either the entry was made by SR_REQ or a
                   request has been admitted since entry
 ================= ==========================================================
@@ -1224,7 +1267,9 @@ Init runs as follows:
 2. Software writes CTRL.INIT_START. STATUS.INIT_BUSY is set.
 3. ``phy_init_req_o`` is raised and training runs (section 2.5).
 4. The mode-register table is played on the row lane of every channel. Each
-   entry sends one MRS and then waits WAIT cycles.
+   entry sends one MRS and then waits WAIT cycles. The first MRS waits until
+   every channel has applied any timing commit made before INIT_START and its
+   restart (section 8.4) allows an MRS at slot 0.
 5. STATUS.INIT_DONE is set, the channels start refresh and the ports open.
 
 The host ports accept requests from the first cycle in which STATUS.INIT_DONE is
@@ -1252,11 +1297,13 @@ A COMMIT write is refused whole when any channel it names has a mask of more
 than 8 lanes, when any channel it names has a mask of exactly 8 lanes while
 that channel's POISON_STATUS.RECORD_COMPLETE is clear, when it sets TIMING
 while STATUS.INIT_BUSY is set, or when it sets TIMING and the shadow timing set
-breaks the refresh rule of section 8.3 in the mode held in REFRESH.MODE. A
-write of REFRESH is illegal when the committed timing set (the set captured at
-the last accepted COMMIT.TIMING, whether or not the channels have copied it
-yet) breaks the refresh rule in the written MODE. Both are refused like a write of zero to a timing
-register, with PSLVERR and nothing changed. A write to CTRL.INIT_START while
+breaks either condition of the refresh rule of section 8.3 in the mode held in
+REFRESH.MODE. A write of REFRESH is illegal when the committed timing set (the
+set captured at the last accepted COMMIT.TIMING, whether or not the channels
+have copied it yet) breaks the refresh rule in the written MODE. The rule does
+not depend on POSTPONE_MAX, so that field is judged on its range alone. Both
+are refused like a write of zero to a timing register, with PSLVERR and
+nothing changed. A write to CTRL.INIT_START while
 INIT_BUSY or INIT_DONE is set is accepted and does nothing. A counter written in
 the cycle of an event is cleared and then counts the event.
 
@@ -1343,6 +1390,10 @@ Offset  Name         Bits  Reference Spacing
 0x158   T_CKESR      8     11        SRE to SRX minimum
 0x15C   T_MOD        8     22        MRS to any non-MRS command
 ======= ============ ===== ========= ======================================================
+
+T_REFI is judged against the refresh rule of section 8.3, which also takes
+T_RAS, T_RD2PRE, T_WR2PRE, T_RP, T_RREFD, T_RFC_AB, T_RFC_PB, T_XP, T_CKE, T_XS
+and T_MOD, so a change to any of them can make a COMMIT.TIMING refused.
 
 The reference set is the team's own for an HBM-class device at a 1440 MHz DRAM
 clock (0.694 ns). It gives a row cycle of 45 ns, activate-to-read of 13.9 ns,
