@@ -862,14 +862,38 @@ package tb_regs_pkg;
     localparam addr_t T_RFC_AB = 16'h140;
     localparam addr_t T_RFC_PB = 16'h144;
     localparam addr_t T_REFI = 16'h148;
+    localparam addr_t T_XP = 16'h14C;
+    localparam addr_t T_CKE = 16'h150;
+    localparam addr_t T_XS = 16'h154;
+    localparam addr_t T_MOD = 16'h15C;
     localparam addr_t REFRESH = 16'h184;
     localparam data_t REFRESH_RESET = 32'h880;
 
+    static function int unsigned max2(int unsigned a, int unsigned b);
+      return (a > b) ? a : b;
+    endfunction
+
+    // Smallest T_REFI that meets both conditions of the rule
     static function int unsigned refresh_need(stk_timing_t timing, bit per_bank);
       int unsigned close;
-      close = int'(timing.t_ras) + int'(timing.t_rd2pre) + int'(timing.t_wr2pre) + int'(timing.t_rp);
-      if (per_bank) return 16 * (close + int'(timing.t_rrefd) + 16) + int'(timing.t_rfc_pb);
-      return close + int'(timing.t_rfc_ab) + 16;
+      int unsigned exit_down;
+      int unsigned restart;
+      int unsigned interval;
+      int unsigned twice;
+      close     = int'(timing.t_ras) + int'(timing.t_rd2pre) + int'(timing.t_wr2pre) +
+          int'(timing.t_rp);
+      exit_down = int'(timing.t_cke) + int'(timing.t_xp);
+      restart   = max2(max2(max2(timing.t_rfc_ab, timing.t_rfc_pb), max2(timing.t_rrefd,
+                                                                          timing.t_xs)),
+                       max2(timing.t_xp, timing.t_mod));
+      if (per_bank) begin
+        interval = 16 * (max2(max2(close + int'(timing.t_rrefd), timing.t_rfc_pb), exit_down) + 16);
+        twice    = 16 * (restart + close + 16);
+      end else begin
+        interval = max2(close, exit_down) + int'(timing.t_rfc_ab) + 16;
+        twice    = restart + close + 16;
+      end
+      return max2(interval, (twice + 1) / 2);
     endfunction
 
     stk_timing_t rule_active;
@@ -890,6 +914,10 @@ package tb_regs_pkg;
       write_ok(T_RREFD, data_t'(timing.t_rrefd));
       write_ok(T_RFC_AB, data_t'(timing.t_rfc_ab));
       write_ok(T_RFC_PB, data_t'(timing.t_rfc_pb));
+      write_ok(T_XP, data_t'(timing.t_xp));
+      write_ok(T_CKE, data_t'(timing.t_cke));
+      write_ok(T_XS, data_t'(timing.t_xs));
+      write_ok(T_MOD, data_t'(timing.t_mod));
       write_ok(T_REFI, data_t'(timing.t_refi));
       rule_shadow = timing;
     endtask
@@ -963,10 +991,11 @@ package tb_regs_pkg;
       rule_edges    = '{0, 0};
       rule_mode_switches = 0;
       rule_mode_refusals = 0;
-      check(refresh_need(rule_active, 0) == 623 && refresh_need(rule_active, 1) == 2326,
+      check(refresh_need(rule_active, 0) == 623 && refresh_need(rule_active, 1) == 5104,
             "needs of the reference set differ from the figures of the specification");
 
-      // All-bank edge, with the pair of writes back to back
+      // All-bank edge of the interval condition, with the pair of writes back
+      // to back
       timing = rule_active;
       timing.t_refi = 16'd623;
       rule_write_set(timing);
@@ -978,29 +1007,119 @@ package tb_regs_pkg;
       rule_write_set(timing);
       rule_commit("all-bank, T_RFC_AB one above the rule");
 
-      // A mode write is judged on the active set, not the shadow
-      rule_shadow.t_refi = 16'd5616;
-      write_ok(T_REFI, 32'd5616);
-      rule_mode(1, "per-bank mode over an active T_REFI of 623");
-      rule_shadow.t_refi = 16'd2327;
-      rule_commit("all-bank commit of the per-bank edge", 1);
-      rule_mode(1, "per-bank mode over an active T_REFI of 2327");
+      // All-bank, power-down exit longer than the close time (920)
+      timing = rule_active;
+      timing.t_cke = 8'd200;
+      timing.t_xp = 8'd200;
+      timing.t_refi = 16'd920;
+      rule_write_set(timing);
+      rule_commit("all-bank at the rule of T_CKE + T_XP", 1);
+      rule_shadow.t_refi = 16'd919;
+      rule_commit("all-bank one below the rule of T_CKE + T_XP", 1);
 
-      // Per-bank edge
-      rule_shadow.t_refi = 16'd2326;
+      // All-bank restart condition, S = T_XS. An odd S + C + 16 (4,213) checks
+      // that the interval is rounded up.
+      timing = rule_active;
+      timing.t_xs = 12'd4094;
+      timing.t_refi = 16'd2107;
+      rule_write_set(timing);
+      rule_commit("all-bank at the restart rule", 1);
+      rule_shadow.t_refi = 16'd2106;
+      rule_commit("all-bank one below the restart rule", 1);
+      timing.t_xs = 12'd4095;
+      timing.t_refi = 16'd2107;
+      rule_write_set(timing);
+      rule_commit("all-bank at the restart rule with T_XS 4095", 1);
+      rule_shadow.t_refi = 16'd2106;
+      rule_commit("all-bank one below the restart rule with T_XS 4095", 1);
+
+      // All-bank restart condition, S = T_MOD (187)
+      timing = stk_pkg::STK_TIMING_REF;
+      timing.t_rfc_ab = 12'd50;
+      timing.t_rfc_pb = 12'd50;
+      timing.t_xs = 12'd50;
+      timing.t_mod = 8'd255;
+      timing.t_refi = 16'd187;
+      rule_write_set(timing);
+      rule_commit("all-bank at the restart rule of T_MOD", 1);
+      rule_shadow.t_refi = 16'd186;
+      rule_commit("all-bank one below the restart rule of T_MOD", 1);
+
+      // A mode write is judged on the active set, not the shadow
+      timing = rule_active;
+      timing.t_refi = 16'd5616;
+      rule_write_set(timing);
+      rule_mode(1, "per-bank mode over an active T_REFI of 187");
+      timing.t_refi = 16'd5104;
+      rule_write_set(timing);
+      rule_commit("all-bank commit of the per-bank edge", 1);
+      rule_mode(1, "per-bank mode over an active T_REFI of 5104");
+
+      // Per-bank restart condition of the reference set (5,104)
+      timing = stk_pkg::STK_TIMING_REF;
+      timing.t_refi = 16'd5104;
+      rule_write_set(timing);
+      rule_commit("per-bank at the restart rule", 1);
+      rule_shadow.t_refi = 16'd5103;
+      rule_commit("per-bank one below the restart rule", 1);
+
+      // Per-bank interval condition, T_RFC_PB charged in every REFPB (8,256)
+      timing = rule_active;
+      timing.t_rfc_pb = 12'd500;
+      timing.t_refi = 16'd8256;
+      rule_write_set(timing);
+      rule_commit("per-bank at the rule of T_RFC_PB", 1);
+      rule_shadow.t_refi = 16'd8255;
+      rule_commit("per-bank one below the rule of T_RFC_PB", 1);
+      rule_shadow.t_refi = 16'd2600;
+      rule_commit("per-bank, T_RFC_PB 500 under the old rule", 1);
+
+      // Per-bank interval condition, close and T_RREFD (2,096), with a short
+      // restart
+      timing = rule_active;
+      timing.t_rfc_ab = 12'd50;
+      timing.t_rfc_pb = 12'd100;
+      timing.t_xs = 12'd50;
+      timing.t_refi = 16'd2096;
+      rule_write_set(timing);
       rule_commit("per-bank at the rule", 1);
-      rule_shadow.t_refi = 16'd2325;
+      rule_shadow.t_refi = 16'd2095;
       rule_commit("per-bank one below the rule", 1);
       timing = rule_active;
       timing.t_rrefd = 8'd13;
       rule_write_set(timing);
       rule_commit("per-bank, T_RREFD one above the rule");
-      rule_shadow.t_refi = 16'd2342;
+      rule_shadow.t_refi = 16'd2112;
       rule_commit("per-bank at the rule with T_RREFD 13", 1);
 
+      // Per-bank interval condition, power-down exit (8,416)
+      timing = rule_active;
+      timing.t_cke = 8'd255;
+      timing.t_xp = 8'd255;
+      timing.t_refi = 16'd8416;
+      rule_write_set(timing);
+      rule_commit("per-bank at the rule of T_CKE + T_XP", 1);
+      rule_shadow.t_refi = 16'd8415;
+      rule_commit("per-bank one below the rule of T_CKE + T_XP", 1);
+
+      // Per-bank restart condition, S = T_RFC_AB (16,952)
+      timing = rule_active;
+      timing.t_cke = 8'd8;
+      timing.t_xp = 8'd11;
+      timing.t_rfc_ab = 12'd2000;
+      timing.t_refi = 16'd16952;
+      rule_write_set(timing);
+      rule_commit("per-bank at the restart rule of T_RFC_AB", 1);
+      rule_shadow.t_refi = 16'd16951;
+      rule_commit("per-bank one below the restart rule of T_RFC_AB", 1);
+      timing.t_rfc_ab = 12'd50;
+      timing.t_refi = 16'd2112;
+      rule_write_set(timing);
+      rule_commit("per-bank set with T_RREFD 13 again", 1);
+
       // A refused commit that also names QOS leaves the QoS set unchanged
-      rule_shadow.t_refi = 16'd2341;
-      write_ok(T_REFI, 32'd2341);
+      rule_shadow.t_refi = 16'd2111;
+      write_ok(T_REFI, 32'd2111);
       starve = data_t'(vif.qos_cfg.starve_cap);
       write_ok(16'h780, starve + 32'd1);
       rule_commit("per-bank commit with QOS below the rule", 0, 1);
@@ -1032,7 +1151,12 @@ package tb_regs_pkg;
           timing.t_wr2pre = 8'($urandom_range(255, 1));
           timing.t_rrefd  = 8'($urandom_range(255, 1));
           timing.t_rfc_ab = 12'($urandom_range(4095, 1));
-          timing.t_rfc_pb = 12'($urandom_range(4095, 1));
+          timing.t_rfc_pb = 12'($urandom_range(4000, 1));
+          timing.t_xp     = 8'($urandom_range(255, 1));
+          timing.t_cke    = 8'($urandom_range(255, 1));
+          timing.t_mod    = 8'($urandom_range(255, 1));
+          timing.t_xs     = ($urandom_range(1, 0) == 0) ? 12'($urandom_range(4095, 1)) :
+              12'($urandom_range(600, 1));
           need            = int'(refresh_need(timing, rule_per_bank));
           case ($urandom_range(
               3, 0

@@ -153,30 +153,56 @@ package stk_regs_pkg;
 
   // ---- Refresh rule ----------------------------------------------------------
   // T_REFI must hold an urgent refresh and every wait it can meet: closing a
-  // row opened just before the request turned urgent, the refresh itself and
-  // REF_PIPE_CLOCKS of command pipeline per refresh. Per-bank mode holds one
-  // REFPB per bank in each interval, plus one T_RFC_PB for a bank refreshed
-  // last in one round and first in the next.
+  // row opened just before the request turned urgent, or leaving power-down,
+  // the refresh itself and REF_PIPE_CLOCKS of command pipeline per refresh.
+  // Per-bank mode holds one REFPB per bank in each interval, and the first of
+  // a round can wait T_RFC_PB for the bank refreshed last in the one before.
+  // The restart after a commit and the exit from self-refresh start with no
+  // refresh owed, so they may take two credit periods at any postpone limit.
 
   localparam int unsigned REF_PIPE_CLOCKS = 16;
   localparam int unsigned REF_CLOSE_W = 10;
+  localparam int unsigned REF_WAIT_W = 13;
   localparam int unsigned REF_NEED_W = 17;
+
+  function automatic logic [REF_WAIT_W-1:0] ref_max(input logic [REF_WAIT_W-1:0] a,
+                                                     input logic [REF_WAIT_W-1:0] b);
+    return (a > b) ? a : b;
+  endfunction
 
   // Only the terms of the rule are read from the whole set
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic refresh_rule_met(input stk_timing_t timing, input stk_ref_mode_e mode);
     logic [REF_CLOSE_W-1:0] close;
-    logic [ REF_NEED_W-1:0] per_refresh;
+    logic [ REF_WAIT_W-1:0] exit_down;
+    logic [ REF_WAIT_W-1:0] restart;
+    logic [ REF_WAIT_W-1:0] per_refresh;
     logic [ REF_NEED_W-1:0] need;
+    logic [ REF_NEED_W-1:0] restart_need;
+    logic [ REF_NEED_W-1:0] refi;
     close = REF_CLOSE_W'(timing.t_ras) + REF_CLOSE_W'(timing.t_rd2pre) +
         REF_CLOSE_W'(timing.t_wr2pre) + REF_CLOSE_W'(timing.t_rp);
+    exit_down = REF_WAIT_W'(timing.t_cke) + REF_WAIT_W'(timing.t_xp);
+
+    // Longest hold of a refresh after the restart
+    restart = ref_max(REF_WAIT_W'(timing.t_rfc_ab), REF_WAIT_W'(timing.t_rfc_pb));
+    restart = ref_max(restart, REF_WAIT_W'(timing.t_rrefd));
+    restart = ref_max(restart, REF_WAIT_W'(timing.t_xs));
+    restart = ref_max(restart, REF_WAIT_W'(timing.t_xp));
+    restart = ref_max(restart, REF_WAIT_W'(timing.t_mod));
+    restart_need = REF_NEED_W'(restart) + REF_NEED_W'(close) + REF_NEED_W'(REF_PIPE_CLOCKS);
+
+    refi = REF_NEED_W'(timing.t_refi);
     if (mode == REF_PER_BANK) begin
-      per_refresh = REF_NEED_W'(close) + REF_NEED_W'(timing.t_rrefd) + REF_NEED_W'(REF_PIPE_CLOCKS);
-      need = (per_refresh << $clog2(NUM_BANKS)) + REF_NEED_W'(timing.t_rfc_pb);
-    end else begin
-      need = REF_NEED_W'(close) + REF_NEED_W'(timing.t_rfc_ab) + REF_NEED_W'(REF_PIPE_CLOCKS);
+      per_refresh = ref_max(REF_WAIT_W'(close) + REF_WAIT_W'(timing.t_rrefd),
+                            REF_WAIT_W'(timing.t_rfc_pb));
+      per_refresh = ref_max(per_refresh, exit_down);
+      need = (REF_NEED_W'(per_refresh) + REF_NEED_W'(REF_PIPE_CLOCKS)) << $clog2(NUM_BANKS);
+      return (refi >= need) && (refi >= (restart_need << ($clog2(NUM_BANKS) - 1)));
     end
-    return REF_NEED_W'(timing.t_refi) >= need;
+    need = REF_NEED_W'(ref_max(REF_WAIT_W'(close), exit_down)) + REF_NEED_W'(timing.t_rfc_ab) +
+        REF_NEED_W'(REF_PIPE_CLOCKS);
+    return (refi >= need) && ((refi << 1) >= restart_need);
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
