@@ -15,6 +15,7 @@ module stk_bank_tb
   logic            rst_n;
   stk_timing_t     shadow;
   logic            commit_req;
+  logic            commit_allow;
   logic            commit_pending;
   logic            hold;
   stk_timing_t     timing;
@@ -33,6 +34,7 @@ module stk_bank_tb
       .rst_ni          (rst_n),
       .timing_shadow_i (shadow),
       .commit_req_i    (commit_req),
+      .commit_allow_i  (commit_allow),
       .commit_pending_o(commit_pending),
       .hold_o          (hold),
       .timing_o        (timing),
@@ -163,6 +165,8 @@ module stk_bank_tb
     cmd_t        last_col;
     int          col_pairs    [3];
     int          col_slot0;
+    int          drain_issued;
+    int          refused_copies;
 
     model        = new();
     gen          = new();
@@ -186,6 +190,9 @@ module stk_bank_tb
     last_col.valid = 0;
     foreach (col_pairs[r]) col_pairs[r] = 0;
     col_slot0  = 0;
+    drain_issued = 0;
+    refused_copies = 0;
+    commit_allow = 1;
 
     rst_n      = 0;
     shadow     = timing_set::reference();
@@ -218,6 +225,10 @@ module stk_bank_tb
         last_issue = cycle;
       end
 
+      // The channel withholds the copy at times, as it does while a refresh
+      // is owed
+      if ($urandom_range(63, 0) == 0) commit_allow = ($urandom_range(3, 0) != 0);
+
       dut_view = sample ();
       model.compare(cycle, dut_view);
       if (hold !== model.pending || commit_pending !== model.pending) begin
@@ -235,6 +246,13 @@ module stk_bank_tb
       end
 
       gen.pick(dut_view, open_now, row_pick, col_pick);
+
+      // While a commit drains, the commands of its refresh drain are ready.
+      // Most cycles issue none of them, so that the copy can follow.
+      if (model.pending && row_pick.valid) begin
+        if ($urandom_range(7, 0) == 0) drain_issued++;
+        else row_pick.valid = 0;
+      end
 
       if (inject && cycle >= 3000) begin
         cmd_t early;
@@ -292,7 +310,8 @@ module stk_bank_tb
         commit_req = 1;
         recommits++;
       end
-      model.end_cycle(cycle, commit_req, row_pick.valid || col_pick.valid, shadow);
+      if (model.pending && !commit_allow && !row_pick.valid && !col_pick.valid) refused_copies++;
+      model.end_cycle(cycle, commit_req, row_pick.valid || col_pick.valid, shadow, commit_allow);
 
       @(negedge clk_i);
       cycle++;
@@ -332,7 +351,10 @@ module stk_bank_tb
         model.fail("too few back-to-back column commands");
       if (model.auto_pre == 0) model.fail("no auto-precharge issued");
       if (model.faw_bound == 0) model.fail("no ACT held back by the four-activate window");
+      $display("stk_bank: %0d drain commands while a commit was pending, %0d held cycles without the copy allowed",
+               drain_issued, refused_copies);
       if (model.copies < 6 || lengthened == 0 || shortened == 0) model.fail("too few commits");
+      if (drain_issued == 0 || refused_copies == 0) model.fail("no drain command or withheld copy");
       if (resets == 0) model.fail("no reset under traffic");
 
       errors_o = model.violations;

@@ -353,8 +353,10 @@ package stk_bank_tb_pkg;
       return 1;
     endfunction
 
+    // While a commit is pending only the commands of its refresh drain, and
+    // PDX before it, are legal
     function bit state_ok(kind_e dst, int b);
-      if (pending) return 0;
+      if (pending && !(dst inside {K_PREA, K_REFAB, K_REFPB, K_PDX})) return 0;
       case (dst)
         K_ACT, K_REFPB: return power == POWER_ACTIVE && !open[b];
         K_PRE, K_RD, K_WR: return power == POWER_ACTIVE && open[b];
@@ -596,12 +598,13 @@ package stk_bank_tb_pkg;
     endfunction
 
     // End of a cycle. The shadow is taken in the first held cycle in which
-    // every spacing has ended by the next cycle and nothing is issued in it
-    // or in the cycle before (nor a copy made there), and every command is
-    // then taken as issued at slot 0 of the next cycle.
-    function void end_cycle(longint cycle, bit commit_req, bit any_issued, stk_timing_t shadow);
+    // the channel allows it, every spacing has ended by the next cycle and
+    // nothing is issued in it or in the cycle before (nor a copy made there),
+    // and every command is then taken as issued at slot 0 of the next cycle.
+    function void end_cycle(longint cycle, bit commit_req, bit any_issued, stk_timing_t shadow,
+                            bit allow = 1);
       bit copy;
-      copy = pending && !any_issued && !blocks_copy && (drain_bound() <= 4 * (cycle + 1));
+      copy = pending && allow && !any_issued && !blocks_copy && (drain_bound() <= 4 * (cycle + 1));
       blocks_copy = any_issued || copy;
       if (copy) begin
         longint phantom;

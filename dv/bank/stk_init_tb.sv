@@ -28,6 +28,7 @@ module stk_init_tb
   logic                   phy_req;
   logic                   phy_done;
   logic                   phy_error;
+  logic                   mrs_ready;
   stk_row_cmd_t           cmd;
   logic                   busy;
   logic                   done;
@@ -45,6 +46,7 @@ module stk_init_tb
       .phy_init_req_o  (phy_req),
       .phy_init_done_i (phy_done),
       .phy_init_error_i(phy_error),
+      .mrs_ready_i     (mrs_ready),
       .cmd_o           (cmd),
       .busy_o          (busy),
       .done_o          (done),
@@ -56,11 +58,18 @@ module stk_init_tb
   // ---- One init run ------------------------------------------------------------
   // Start is pulsed in cycle 0, so the request is expected from cycle 1. The
   // PHY answers in cycle 1 + answer_delay. Entry i sends its MRS and the next
-  // one follows 1 + WAIT cycles later. Extra start pulses are sent while busy
-  // and after the end, and must change nothing.
+  // one follows 1 + WAIT cycles later, each in the first cycle from then on
+  // in which the channels allow an MRS. They do not before held_until, as
+  // after a commit made before init, and with stall set they withhold it in
+  // one cycle of four at random. Extra start pulses are sent while busy and
+  // after the end, and must change nothing.
+
+  localparam int MAX_CYCLES = 4096;
 
   task automatic run(string scenario, int entries, int wait_max, int answer_delay,
-                     phy_answer_e answer, int train_timeout);
+                     phy_answer_e answer, int train_timeout, int held_until = 0,
+                     bit stall = 0);
+    bit ready[MAX_CYCLES];
     int waits[DEPTH];
     int mrs_cycle[DEPTH];
     int req_last;
@@ -80,6 +89,10 @@ module stk_init_tb
       table_entries[i].mr_data     = 8'($urandom_range(255, 0));
       table_entries[i].wait_cycles = 16'(waits[i]);
     end
+    for (int c = 0; c < MAX_CYCLES; c++) begin
+      ready[c] = (c >= held_until) && !(stall && $urandom_range(3, 0) == 0);
+    end
+    mrs_ready = 0;
     repeat (2) @(negedge clk_i);
     rst_n  = 1;
 
@@ -94,6 +107,7 @@ module stk_init_tb
     end
     if (passes) begin
       for (int i = 0; i < entries; i++) begin
+        while (!ready[end_cycle]) end_cycle++;
         mrs_cycle[i] = end_cycle;
         end_cycle += 1 + waits[i];
       end
@@ -107,6 +121,8 @@ module stk_init_tb
       int index;
 
       start     = (cycle == 0) || ($urandom_range(7, 0) == 0);
+      mrs_ready = ready[cycle];
+      #1;
       phy_done  = (cycle == 1 + answer_delay) && (answer == PHY_DONE || answer == PHY_BOTH);
       phy_error = (cycle == 1 + answer_delay) && (answer == PHY_ERROR || answer == PHY_BOTH);
 
@@ -176,6 +192,9 @@ module stk_init_tb
     run("time-out", 4, 5, 0, PHY_NONE, 6);
     run("done in last cycle", 3, 5, 5, PHY_DONE, 6);
     run("done one cycle late", 3, 5, 6, PHY_DONE, 6);
+    run("MRS held past training", 5, 6, 3, PHY_DONE, 0, 300);
+    run("MRS held at random", 8, 4, 2, PHY_DONE, 0, 40, 1);
+    run("MRS held, no wait", 6, 0, 1, PHY_DONE, 0, 20, 1);
     $display("stk_init: %0d errors", errors);
     errors_o = errors;
     done_o   = 1;

@@ -36,7 +36,10 @@ module stk_power_tb
   logic             [          4:0] owed;
   logic                             overrun;
   logic                             bank_hold;
+  logic                             commit_req;
+  logic                             commit_allow;
   logic                             commit_pending;
+  stk_timing_t                      shadow;
   logic             [NUM_BANKS-1:0] bank_open;
 
   localparam int QUIET = 9;
@@ -52,8 +55,9 @@ module stk_power_tb
   ) u_bank (
       .clk_i           (clk_i),
       .rst_ni          (rst_n),
-      .timing_shadow_i (STK_TIMING_REF),
-      .commit_req_i    (1'b0),
+      .timing_shadow_i (shadow),
+      .commit_req_i    (commit_req),
+      .commit_allow_i  (commit_allow),
       .commit_pending_o(commit_pending),
       .hold_o          (bank_hold),
       .timing_o        (timing),
@@ -89,6 +93,7 @@ module stk_power_tb
       .clk_i         (clk_i),
       .rst_ni        (rst_n),
       .enable_i      (enable),
+      .commit_i      (commit_pending),
       .cfg_i         (cfg),
       .quiet_cycles_i(6'(QUIET)),
       .enq_valid_i   (enq_valid),
@@ -105,6 +110,10 @@ module stk_power_tb
       .cmd_o         (power_cmd),
       .state_o       (state)
   );
+
+  // As in the channel, a commit is copied with no refresh owed and outside
+  // power-down
+  assign commit_allow = ($signed(owed) <= 5'sd0) && (state != POWER_DOWN);
 
   // ---- Conversion --------------------------------------------------------------
 
@@ -163,6 +172,15 @@ module stk_power_tb
   int        worst_wake;
   int        self_cycles;
   bit        target_self;
+  int        commit_period;
+  stk_timing_t commit_set;
+  int        commits;
+  int        commit_wait;
+  int        worst_commit;
+  int        drain_refreshes;
+  int        drain_preas;
+  int        commit_exits;
+  longint    commit_start;
 
   function automatic void fail(string message);
     errors++;
@@ -176,7 +194,7 @@ module stk_power_tb
     tb_row   = '0;
     col_cmd  = '0;
     any_open = (bank_open != '0);
-    if (hold) return;
+    if (hold || commit_pending) return;
     if (ref_req.valid && (ref_req.urgent || work == 0)) begin
       if (!ref_req.per_bank && any_open && chan_now.prea.ok) begin
         tb_row.valid = 1;
@@ -232,8 +250,15 @@ module stk_power_tb
     cmd_t row;
     cmd_t col;
 
-    enq_valid = request;
-    idle      = (work == 0);
+    enq_valid  = request;
+    idle       = (work == 0);
+    commit_req = 0;
+    if (commit_period != 0 && !commit_pending && $urandom_range(commit_period - 1, 0) == 0) begin
+      shadow       = ($urandom_range(1, 0) == 0) ? STK_TIMING_REF : commit_set;
+      commit_req   = 1;
+      commit_start = cycle;
+      commits++;
+    end
     #1;
     schedule();
     #1;
@@ -249,12 +274,29 @@ module stk_power_tb
     if ((state == POWER_SELF) != self_at_start || (state == POWER_DOWN) != (model.power == POWER_DOWN))
       fail("power state differs from the model");
     if (overrun) fail("refresh overrun");
+    if (commit_pending !== model.pending) fail("commit pending differs from the model");
     was_enter = hold && state == POWER_ACTIVE;
 
     // Commands on both lanes
     row = from_row(row_cmd);
     col = from_col(col_cmd);
     if (power_cmd.valid && (tb_row.valid || col_cmd.valid)) fail("power command beside another");
+
+    // The drain of a commit issues only refresh work, and only while a
+    // refresh is owed, unless an entry is under way
+    if (commit_pending && (row.valid || col.valid)) begin
+      if (col.valid || !(row.kind inside {K_PREA, K_REFAB, K_REFPB, K_PDX}))
+        fail($sformatf("%s while a commit is pending", kind_name(row.kind)));
+      if (!hold && int'($signed(owed)) <= 0) fail("drain command with no refresh owed");
+      if (!hold && row.kind inside {K_REFAB, K_REFPB}) drain_refreshes++;
+      if (!hold && row.kind == K_PREA) drain_preas++;
+      if (row.kind == K_PDX) commit_exits++;
+    end
+    if (commit_pending) begin
+      commit_wait = int'(cycle - commit_start);
+      if (commit_wait > worst_commit) worst_commit = commit_wait;
+      if (commit_wait > 4000) fail("commit not applied in 4000 cycles");
+    end
     if (power_cmd.valid) begin
       case (row.kind)
         K_PDE, K_SRE: begin
@@ -316,7 +358,7 @@ module stk_power_tb
     end
 
     @(posedge clk_i);
-    model.end_cycle(cycle, 0, row.valid || col.valid, STK_TIMING_REF);
+    model.end_cycle(cycle, commit_req, row.valid || col.valid, shadow, commit_allow);
     @(negedge clk_i);
     cycle++;
     enq_valid = 0;
@@ -350,6 +392,16 @@ module stk_power_tb
     worst_wake            = 0;
     self_cycles           = 0;
     target_self           = 0;
+    commit_period         = 0;
+    commit_set            = STK_TIMING_REF;
+    commits               = 0;
+    worst_commit          = 0;
+    drain_refreshes       = 0;
+    drain_preas           = 0;
+    commit_exits          = 0;
+    commit_start          = 0;
+    commit_req            = 0;
+    shadow                = STK_TIMING_REF;
     rst_n                 = 0;
     enable                = 0;
     enq_valid             = 0;
@@ -413,6 +465,42 @@ module stk_power_tb
     // that follows issues the owed refreshes itself
     run(3000, 0);
 
+    // Timing commits at random under traffic and power states, at the
+    // smallest postponement limit. Every other commit takes the longest T_XS
+    // that the refresh rule accepts with the reference T_REFI, 583 in
+    // per-bank mode (8 x (583 + 103 + 16) = 5,616) and 4,095 in all-bank
+    // mode. No refresh overrun may follow.
+    for (int mode = 0; mode < 2; mode++) begin
+      rst_n = 0;
+      repeat (2) @(negedge clk_i);
+      model.reset();
+      work                  = 0;
+      pd_count              = 0;
+      sr_count              = 0;
+      expect_hold           = 0;
+      since_col             = 1000;
+      ctrl.ref_mode         = (mode == 0) ? REF_PER_BANK : REF_ALL_BANK;
+      ctrl.ref_postpone_max = 4'd1;
+      commit_set            = STK_TIMING_REF;
+      commit_set.t_xs       = (mode == 0) ? 12'd583 : 12'd4095;
+      shadow                = STK_TIMING_REF;
+      rst_n                 = 1;
+      cfg.pd_enable         = 1;
+      cfg.pd_idle           = 16'd60;
+      cfg.sr_enable         = 0;
+      commit_period         = 300;
+      run(9000, 30);
+      run(3000, 3);
+      cfg.pd_enable = 0;
+      run(6000, 150);
+      cfg.sr_enable = 1;
+      cfg.sr_idle   = 24'd150;
+      run(4000, 4);
+      cfg.sr_enable = 0;
+      commit_period = 0;
+      run(1500, 0);
+    end
+
     $display(
         "stk_power: %0d PDE, %0d PDX, %0d SRE, %0d SRX, %0d entries left on a request, %0d requests in the exit window, %0d refreshes before entry, longest wake %0d cycles",
         entries_pd, exits_pd, entries_sr, exits_sr, aborts, wakes_in_exit, entry_refreshes,
@@ -422,6 +510,11 @@ module stk_power_tb
     if (aborts == 0) fail("no request during entry");
     if (wakes_in_exit == 0) fail("no request during exit");
     if (entry_refreshes == 0) fail("no refresh issued at entry");
+    $display(
+        "stk_power: %0d timing commits, %0d drain refreshes, %0d drain PREA, %0d PDX for a commit, longest commit %0d cycles",
+        commits, drain_refreshes, drain_preas, commit_exits, worst_commit);
+    if (commits < 50 || drain_refreshes == 0 || drain_preas == 0 || commit_exits == 0)
+      fail("too few commits, drain refreshes or exits for a commit");
     errors_o = errors + model.violations;
     $display("stk_power: %0d errors, %0d timing violations", errors, model.violations);
     rst_n  = 0;

@@ -13,6 +13,7 @@ module stk_bank
     input  logic                     rst_ni,
     input  stk_pkg::stk_timing_t     timing_shadow_i,
     input  logic                     commit_req_i,
+    input  logic                     commit_allow_i,
     output logic                     commit_pending_o,
     output logic                     hold_o,
     output stk_pkg::stk_timing_t     timing_o,
@@ -346,10 +347,11 @@ module stk_bank
 
   // ---- Commit drain ------------------------------------------------------------
   // The shadow is copied in a held cycle in which every timer has run out by
-  // its end, and in which and before which nothing was issued. The drain
-  // flag is registered, so that the wide reduction does not reach the copy
-  // select of every timer. Every timer then restarts as if every command had
-  // been issued to every bank at slot 0 of the following cycle.
+  // its end, in which and before which nothing was issued, and in which the
+  // channel allows it (no refresh owed). The drain flag is registered, so
+  // that the wide reduction does not reach the copy select of every timer.
+  // Every timer then restarts as if every command had been issued to every
+  // bank at slot 0 of the following cycle.
 
   // Kept as a net, so that synthesis does not fold the late command valids
   // into the wide reduction
@@ -357,8 +359,8 @@ module stk_bank
   logic drained_q;
 
   assign drained_d = (&bank_drained) && chan_drained;
-  assign copy      = pending_q && drained_q && !row_cmd_i.valid && !col_cmd_i.valid;
-  assign restart   = stk_spacing(timing_shadow_i);
+  assign copy = pending_q && drained_q && commit_allow_i && !row_cmd_i.valid && !col_cmd_i.valid;
+  assign restart = stk_spacing(timing_shadow_i);
 
   // A command issued in this cycle restarts its own timers, so the flag
   // waits for a cycle without one.
@@ -440,11 +442,15 @@ module stk_bank
 
   // ---- Readiness ---------------------------------------------------------------
 
+  logic awake;
   logic active;
   logic power_down;
   logic self_refresh;
 
-  assign active       = (power_q == PWR_ACTIVE) && !pending_q;
+  // The refresh drain of a commit issues PREA, REFAB, REFPB and PDX while
+  // the scheduler is held, so these follow the power state alone.
+  assign awake        = (power_q == PWR_ACTIVE);
+  assign active       = awake && !pending_q;
   assign power_down   = (power_q == PWR_DOWN);
   assign self_refresh = (power_q == PWR_SELF);
 
@@ -462,6 +468,7 @@ module stk_bank
       .col_spacing_i (col_spacing),
       .auto_wait_i   (auto_wait_d),
       .active_i      (active),
+      .awake_i       (awake),
       .power_down_i  (power_down),
       .self_refresh_i(self_refresh),
       .pending_i     (pending_q),
@@ -528,9 +535,10 @@ module stk_bank
   a_lane_same_bank :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (col_valid && (row_pre || row_refpb)) |-> (row_bank != col_bank));
-  a_no_issue_in_hold :
+  a_drain_only_in_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      hold_o |-> !row_cmd_i.valid && !col_cmd_i.valid);
+      hold_o |-> !col_cmd_i.valid &&
+      (!row_cmd_i.valid || (row_cmd_i.op inside {ROW_PREA, ROW_REFAB, ROW_REFPB, ROW_PDX})));
   a_hold_after_commit :
   assert property (@(posedge clk_i) disable iff (!rst_ni) commit_req_i |=> hold_o);
   a_timing_stable :

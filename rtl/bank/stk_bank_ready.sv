@@ -23,6 +23,7 @@ module stk_bank_ready
     input  stk_bank_pkg::stk_timer_t                       auto_wait_i,
     // state
     input  logic                                           active_i,
+    input  logic                                           awake_i,
     input  logic                                           power_down_i,
     input  logic                                           self_refresh_i,
     input  logic                                           pending_i,
@@ -321,13 +322,13 @@ module stk_bank_ready
       ready_now_o[b].pre    = stk_merge_list(pre_now, active_i && open_i[b]);
       ready_now_o[b].rd     = stk_merge_list(rd_now, active_i && open_i[b]);
       ready_now_o[b].wr     = stk_merge_list(wr_now, active_i && open_i[b]);
-      ready_now_o[b].refpb  = stk_merge_list(refpb_now, active_i && !open_i[b]);
+      ready_now_o[b].refpb  = stk_merge_list(refpb_now, awake_i && !open_i[b]);
 
       ready_next_o[b].act   = stk_merge_list(act_next, active_i && !open_i[b]);
       ready_next_o[b].pre   = stk_merge_list(pre_next, active_i && open_i[b]);
       ready_next_o[b].rd    = stk_merge_list(rd_next, active_i && open_i[b]);
       ready_next_o[b].wr    = stk_merge_list(wr_next, active_i && open_i[b]);
-      ready_next_o[b].refpb = stk_merge_list(refpb_next, active_i && !open_i[b]);
+      ready_next_o[b].refpb = stk_merge_list(refpb_next, awake_i && !open_i[b]);
     end
   end
 
@@ -388,20 +389,20 @@ module stk_bank_ready
     put(srx_now, srx_next, 4, chan_q.srx);
     put(srx_now, srx_next, 5, row_view_q.srx);
 
-    chan_now_o.prea   = stk_merge_list(prea_now, active_i);
-    chan_now_o.refab  = stk_merge_list(idle_now, active_i && all_closed);
+    chan_now_o.prea   = stk_merge_list(prea_now, awake_i);
+    chan_now_o.refab  = stk_merge_list(idle_now, awake_i && all_closed);
     chan_now_o.mrs    = stk_merge_list(mrs_now, active_i && all_closed);
     chan_now_o.pde    = stk_merge_list(idle_now, active_i && all_closed);
     chan_now_o.sre    = stk_merge_list(idle_now, active_i && all_closed);
-    chan_now_o.pdx    = stk_merge_list(pdx_now, power_down_i && !pending_i);
+    chan_now_o.pdx    = stk_merge_list(pdx_now, power_down_i);
     chan_now_o.srx    = stk_merge_list(srx_now, self_refresh_i && !pending_i);
 
-    chan_next_o.prea  = stk_merge_list(prea_next, active_i);
-    chan_next_o.refab = stk_merge_list(idle_next, active_i && all_closed);
+    chan_next_o.prea  = stk_merge_list(prea_next, awake_i);
+    chan_next_o.refab = stk_merge_list(idle_next, awake_i && all_closed);
     chan_next_o.mrs   = stk_merge_list(mrs_next, active_i && all_closed);
     chan_next_o.pde   = stk_merge_list(idle_next, active_i && all_closed);
     chan_next_o.sre   = stk_merge_list(idle_next, active_i && all_closed);
-    chan_next_o.pdx   = stk_merge_list(pdx_next, power_down_i && !pending_i);
+    chan_next_o.pdx   = stk_merge_list(pdx_next, power_down_i);
     chan_next_o.srx   = stk_merge_list(srx_next, self_refresh_i && !pending_i);
   end
 

@@ -17,6 +17,7 @@ module stk_chan #(
     input logic enable_i,
     input logic init_busy_i,
     input stk_pkg::stk_row_cmd_t init_cmd_i,
+    output logic mrs_ready_o,
     input stk_pkg::stk_timing_t timing_shadow_i,
     input logic timing_commit_i,
     output logic timing_pending_o,
@@ -102,12 +103,35 @@ module stk_chan #(
 
   assign timing_pending_o = timing_commit_q || bank_commit_pending;
 
+  // A commit is copied only once no refresh is owed and the channel has left
+  // power-down, so that its restart always starts from an empty owed count.
+  logic                   commit_allow;
+  logic             [4:0] ref_owed;
+  stk_power_state_e       power_state;
+
+  assign commit_allow = ($signed(ref_owed) <= 5'sd0) && (power_state != POWER_DOWN);
+
+  // MRS of init, registered for the init sequencer. An MRS legal at slot 0
+  // stays legal in the next cycle, because init issues nothing else, unless
+  // a commit arrives, which the flag anticipates.
+  logic mrs_ready_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mrs_ready_q <= 1'b0;
+    end else begin
+      mrs_ready_q <= chan_now.mrs.ok && (chan_now.mrs.slot == '0) && !timing_commit_q;
+    end
+  end
+
+  assign mrs_ready_o = mrs_ready_q;
+
   // The control, power and policy fields reach deep into the scheduler, the
   // refresh unit and the power-state machine, so they take one register here
   // and every change to them applies one cycle after it leaves stk_regs.
-  stk_chan_ctrl_t  chan_ctrl;
-  stk_power_cfg_t  power_cfg;
-  stk_sched_cfg_t  sched_cfg;
+  stk_chan_ctrl_t chan_ctrl;
+  stk_power_cfg_t power_cfg;
+  stk_sched_cfg_t sched_cfg;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -128,6 +152,7 @@ module stk_chan #(
       .rst_ni          (rst_ni),
       .timing_shadow_i (timing_shadow_q),
       .commit_req_i    (timing_commit_q),
+      .commit_allow_i  (commit_allow),
       .commit_pending_o(bank_commit_pending),
       .hold_o          (hold),
       .timing_o        (timing),
@@ -143,7 +168,6 @@ module stk_chan #(
   // ---- Refresh ---------------------------------------------------------------
 
   stk_ref_req_t                 ref_req;
-  logic         [          4:0] ref_owed;
   logic                         sched_busy;
   logic                         sched_idle;
   logic         [NUM_BANKS-1:0] bank_pending;
@@ -194,6 +218,7 @@ module stk_chan #(
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .enable_i      (enable_i),
+      .commit_i      (bank_commit_pending),
       .cfg_i         (power_cfg),
       .quiet_cycles_i(quiet_cycles),
       .enq_valid_i   (enq_valid_i),
@@ -208,8 +233,10 @@ module stk_chan #(
       .flush_o       (ref_flush),
       .self_refresh_o(self_refresh),
       .cmd_o         (power_cmd),
-      .state_o       (power_state_o)
+      .state_o       (power_state)
   );
+
+  assign power_state_o = power_state;
 
   // ---- Scheduler -------------------------------------------------------------
 

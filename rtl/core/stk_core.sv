@@ -131,7 +131,8 @@ module stk_core #(
 
   // ---- Init ------------------------------------------------------------------
 
-  stk_row_cmd_t init_cmd;
+  stk_row_cmd_t                    init_cmd;
+  logic         [NUM_CHANNELS-1:0] mrs_ready;
 
   stk_init #(
       .CFG(CFG)
@@ -145,6 +146,7 @@ module stk_core #(
       .phy_init_req_o  (phy_init_req_o),
       .phy_init_done_i (phy_init_done_i),
       .phy_init_error_i(phy_init_error_i),
+      .mrs_ready_i     (&mrs_ready),
       .cmd_o           (init_cmd),
       .busy_o          (init_busy),
       .done_o          (init_done),
@@ -300,6 +302,7 @@ module stk_core #(
         .enable_i         (init_done),
         .init_busy_i      (init_busy),
         .init_cmd_i       (init_cmd),
+        .mrs_ready_o      (mrs_ready[c]),
         .timing_shadow_i  (timing_shadow),
         .timing_commit_i  (timing_commit),
         .timing_pending_o (timing_pending[c]),

@@ -17,6 +17,7 @@ module stk_init
     output logic                            phy_init_req_o,
     input  logic                            phy_init_done_i,
     input  logic                            phy_init_error_i,
+    input  logic                            mrs_ready_i,
     output stk_pkg::stk_row_cmd_t           cmd_o,
     output logic                            busy_o,
     output logic                            done_o,
@@ -90,14 +91,18 @@ module stk_init
         end
       end
 
+      // Every channel must allow the MRS, which matters only while the
+      // restart of a commit made before init is running
       INIT_MRS: begin
-        wait_d = entry.wait_cycles;
-        if (entry.wait_cycles != '0) begin
-          state_d = INIT_WAIT;
-        end else if (last_entry) begin
-          state_d = INIT_DONE;
-        end else begin
-          index_d = index_q + 1'b1;
+        if (mrs_ready_i) begin
+          wait_d = entry.wait_cycles;
+          if (entry.wait_cycles != '0) begin
+            state_d = INIT_WAIT;
+          end else if (last_entry) begin
+            state_d = INIT_DONE;
+          end else begin
+            index_d = index_q + 1'b1;
+          end
         end
       end
 
@@ -139,7 +144,7 @@ module stk_init
 
   always_comb begin
     cmd_o            = '0;
-    cmd_o.valid      = (state_q == INIT_MRS);
+    cmd_o.valid      = (state_q == INIT_MRS) && mrs_ready_i;
     cmd_o.op         = ROW_MRS;
     cmd_o.addr       = {entry.mr_addr, entry.mr_data};
     cmd_o.slot       = '0;
@@ -169,6 +174,11 @@ module stk_init
   ));
   a_index_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(index_q) < DEPTH);
+  a_mrs_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ((state_q == INIT_MRS) && !mrs_ready_i) |=> (state_q == INIT_MRS) && $stable(
+      index_q
+  ));
 `endif
 
 endmodule

@@ -9,6 +9,7 @@ module stk_power
     input  logic                            clk_i,
     input  logic                            rst_ni,
     input  logic                            enable_i,
+    input  logic                            commit_i,
     input  stk_pkg::stk_power_cfg_t         cfg_i,
     input  logic                      [5:0] quiet_cycles_i,
     input  logic                            enq_valid_i,
@@ -93,13 +94,15 @@ module stk_power
 
   // ---- Entry and exit ----------------------------------------------------------
 
-  logic                 any_open;
-  logic                 owed_refresh;
-  logic [BANK_ID_W-1:0] ref_bank;
-  logic                 wake;
-  logic                 abort;
-  logic                 leave_down;
-  logic                 leave_self;
+  logic                         any_open;
+  logic                         owed_refresh;
+  logic         [BANK_ID_W-1:0] ref_bank;
+  stk_row_cmd_t                 drain_cmd;
+  logic                         drain;
+  logic                         wake;
+  logic                         abort;
+  logic                         leave_down;
+  logic                         leave_self;
 
   always_comb begin
     any_open = 1'b0;
@@ -111,10 +114,34 @@ module stk_power
   assign owed_refresh = ($signed(owed_i) > 5'sd0);
   assign ref_bank = ref_req_i.bank;
 
+  // Close every bank, then issue the refreshes owed. Entry runs this first,
+  // and so does the drain of a timing commit while a refresh is owed.
+  always_comb begin
+    drain_cmd = '0;
+    if (any_open) begin
+      drain_cmd.op    = ROW_PREA;
+      drain_cmd.valid = chan_now_i.prea.ok;
+      drain_cmd.slot  = chan_now_i.prea.slot;
+    end else if (owed_refresh && ref_req_i.per_bank) begin
+      drain_cmd.op         = ROW_REFPB;
+      drain_cmd.bank_group = ref_bank[BANK_ID_W-1:BA_W];
+      drain_cmd.bank       = ref_bank[BA_W-1:0];
+      drain_cmd.valid      = ready_now_i[ref_bank].refpb.ok && ref_req_i.valid;
+      drain_cmd.slot       = ready_now_i[ref_bank].refpb.slot;
+    end else if (owed_refresh) begin
+      drain_cmd.op    = ROW_REFAB;
+      drain_cmd.valid = chan_now_i.refab.ok && ref_req_i.valid;
+      drain_cmd.slot  = chan_now_i.refab.slot;
+    end
+  end
+
+  assign drain = enable_i && commit_i && owed_refresh;
+
   // A request wakes every state except a self-refresh held by software
   assign wake = enq_valid_i || wake_q;
   assign abort = to_self_q ? (by_request_q ? !sr_request : wake) : (wake || !cfg_i.pd_enable);
-  assign leave_down = wake || ref_req_i.urgent || sr_request || sr_auto_go || !cfg_i.pd_enable;
+  assign leave_down = wake || ref_req_i.urgent || sr_request || sr_auto_go || !cfg_i.pd_enable ||
+      commit_i;
   assign leave_self = !sr_request && (by_request_q || wake);
 
   always_comb begin
@@ -122,6 +149,9 @@ module stk_power
     cmd_o   = '0;
     unique case (state_q)
       ST_ACTIVE: begin
+        if (drain) begin
+          cmd_o = drain_cmd;
+        end
         if (sr_request || sr_auto_go || pd_go) begin
           state_d = ST_ENTER;
         end
@@ -131,20 +161,8 @@ module stk_power
       ST_ENTER: begin
         if (abort) begin
           state_d = ST_ACTIVE;
-        end else if (any_open) begin
-          cmd_o.op    = ROW_PREA;
-          cmd_o.valid = chan_now_i.prea.ok;
-          cmd_o.slot  = chan_now_i.prea.slot;
-        end else if (owed_refresh && ref_req_i.per_bank) begin
-          cmd_o.op         = ROW_REFPB;
-          cmd_o.bank_group = ref_bank[BANK_ID_W-1:BA_W];
-          cmd_o.bank       = ref_bank[BA_W-1:0];
-          cmd_o.valid      = ready_now_i[ref_bank].refpb.ok && ref_req_i.valid;
-          cmd_o.slot       = ready_now_i[ref_bank].refpb.slot;
-        end else if (owed_refresh) begin
-          cmd_o.op    = ROW_REFAB;
-          cmd_o.valid = chan_now_i.refab.ok && ref_req_i.valid;
-          cmd_o.slot  = chan_now_i.refab.slot;
+        end else if (any_open || owed_refresh) begin
+          cmd_o = drain_cmd;
         end else if (quiet && to_self_q) begin
           cmd_o.op    = ROW_SRE;
           cmd_o.valid = chan_now_i.sre.ok;
@@ -208,7 +226,7 @@ module stk_power
   // ---- Outputs -----------------------------------------------------------------
 
   assign hold_o         = (state_q != ST_ACTIVE);
-  assign flush_o        = (state_q == ST_ENTER);
+  assign flush_o        = (state_q == ST_ENTER) || (commit_i && (state_q == ST_ACTIVE));
   assign self_refresh_o = (state_q == ST_SELF);
 
   always_comb begin
@@ -226,7 +244,10 @@ module stk_power
   // ---- Assertions --------------------------------------------------------------
 `ifndef SYNTHESIS
   a_cmd_only_in_hold :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) cmd_o.valid |-> hold_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cmd_o.valid |-> hold_o || commit_i);
+  a_drain_refresh_only :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (cmd_o.valid && !hold_o) |-> (cmd_o.op inside {ROW_PREA, ROW_REFAB, ROW_REFPB}) && drain);
   a_enter_closed :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (cmd_o.valid && (cmd_o.op inside {ROW_PDE, ROW_SRE})) |-> !any_open && !owed_refresh && quiet);

@@ -84,6 +84,7 @@ module stk_sched_syn
       .rst_ni          (rst_ni),
       .timing_shadow_i (timing_shadow_i),
       .commit_req_i    (commit_req_i),
+      .commit_allow_i  (1'b1),
       .commit_pending_o(commit_pending_o),
       .hold_o          (hold),
       .timing_o        (timing),
