@@ -122,8 +122,9 @@ SRX                             self-refresh
 =============================== ==============================================
 
 Every command except PDX and SRX also needs the channel to be out of
-power-down and self-refresh. While a commit is pending (``hold_o`` high) no
-command is ready.
+power-down and self-refresh. While a commit is pending (``hold_o`` high) only
+the commands of its drain are ready: PREA, REFAB and REFPB outside the power
+states, and PDX in power-down. SRX waits until the commit is applied.
 
 2.4 Commands in one cycle
 -------------------------
@@ -148,6 +149,8 @@ Port                  Dir    Type                    Meaning
 ``timing_shadow_i``   in     ``stk_timing_t``        Shadow timing registers
 ``commit_req_i``      in     logic                   Pulse, apply the shadow at the next
                                                      safe point
+``commit_allow_i``    in     logic                   The channel allows the copy (no
+                                                     refresh owed, not in power-down)
 ``commit_pending_o``  out    logic                   A commit is waiting or draining
 ``hold_o``            out    logic                   Scheduler must issue nothing
 ``timing_o``          out    ``stk_timing_t``        Active timing registers
@@ -218,35 +221,43 @@ so the check that a column command hits the open row belongs to the scheduler.
 ===============
 
 A pulse on ``commit_req_i`` sets ``commit_pending_o`` and ``hold_o`` from the
-next cycle. While they are high, no command is ready. The shadow is copied into
-the active timing in the first cycle in which every timer reaches zero at its
-edge, no command is issued, and no command was issued in the cycle before. The
-timers include the four-activate window of the newest ACT and the hidden PRE of
-every auto-precharge. The condition is evaluated a cycle ahead and registered,
-which is why the cycle before must be free of commands as well. From the
-following cycle every timer restarts as if every command (ACT, PRE, PREA, RD, WR, REFPB, REFAB,
-MRS, PDE, PDX, SRE and SRX) had been issued to every bank at slot 0 of that
-cycle, with the new values. ``hold_o`` drops in the same cycle. The first
-command of each kind therefore waits its full new spacing, whether the timing
-was lengthened or shortened. The restart counts four ACTs for the window and
-no hidden PRE.
+next cycle. While they are high the scheduler issues nothing, and only the
+commands of the refresh drain are ready (section 2.3). ``stk_power`` issues
+them (section 5.4). The shadow is copied into the active timing in the first
+cycle in which ``commit_allow_i`` is high, every timer reaches zero at its
+edge, no command is issued, and no command was issued in the cycle before.
+The timers include the four-activate window of the newest ACT and the hidden
+PRE of every auto-precharge. The timer condition is evaluated a cycle ahead
+and registered, which is why the cycle before must be free of commands as
+well. ``stk_chan`` drives ``commit_allow_i`` high while the owed refresh count
+is zero or below and the channel is not in power-down, so every restart starts
+with no refresh owed. From the following cycle every timer restarts as if
+every command (ACT, PRE, PREA, RD, WR, REFPB, REFAB, MRS, PDE, PDX, SRE and
+SRX) had been issued to every bank at slot 0 of that cycle, with the new
+values. ``hold_o`` drops in the same cycle. The first command of each kind
+therefore waits its full new spacing, whether the timing was lengthened or
+shortened. The restart counts four ACTs for the window and no hidden PRE.
 
 The restart includes T_RFC_AB and T_XS, so no command is ready for about
 ``max(T_RFC_AB, T_XS, T_XP) / 4`` cycles after a commit (130 cycles at the
-reference set).
+reference set). A refresh can wait up to S of the refresh rule (interface
+specification, section 8.3), which the rule allows for.
 
 A commit request that arrives while a commit is pending is merged into it, and
 the copy takes the committed set as it is in the copy cycle. ``stk_regs``
 captures that set from the shadow registers at each accepted COMMIT.TIMING, so
 writes to the shadow registers after the COMMIT never reach the channels
 before the next COMMIT. A request in the copy
-cycle itself starts a new drain. ``ready_next`` is low while ``hold_o`` is high
-and does not anticipate a hold that starts in the next cycle.
+cycle itself starts a new drain. ``ready_next`` of the commands the scheduler
+issues is low while ``hold_o`` is high and does not anticipate a hold that
+starts in the next cycle.
 
-An MRS from ``stk_init`` is not held. A commit requested while init is busy is
-delayed by each MRS and would find ``hold_o`` high while the MRS issues, which
-``stk_bank`` flags by assertion. Timing commits must not be requested while
-init is busy.
+An MRS from ``stk_init`` needs ``hold_o`` low, like every command outside the
+drain. ``stk_chan`` registers each cycle whether an MRS is ready at slot 0 and
+no commit pulse is arriving (``mrs_ready_o``), and ``stk_init`` sends an MRS
+only while this flag is high in every channel. A commit made before init
+therefore delays the MRS sequence until its restart ends. Commits are refused
+while init is busy (interface specification, section 12.1).
 
 ``stk_chan`` registers the committed set and the commit pulse of ``stk_regs``
 before they reach ``stk_bank``, because the set fans out to every bank timer
@@ -351,10 +362,13 @@ round.
 =========== ========== ==========================================================
 State       ``hold_o`` Behaviour
 =========== ========== ==========================================================
-ACTIVE      0          Counts idle cycles and starts entry
+ACTIVE      0          Counts idle cycles and starts entry. While a commit is
+                       pending (``commit_i``) and a refresh is owed, issues
+                       PREA and then the owed refreshes (``flush_o`` high)
 ENTER       1          Issues PREA, the owed refreshes (``flush_o`` high), then
                        PDE or SRE. A wake ends it without a command
-DOWN        1          Issues PDX when an exit condition holds
+DOWN        1          Issues PDX when an exit condition holds, a pending
+                       commit among them
 SELF        1          Issues SRX when an exit condition holds, with
                        ``self_refresh_o`` high
 =========== ========== ==========================================================
@@ -385,9 +399,14 @@ or failed has no effect. A start in cycle 0 gives the following sequence.
    and no MRS is sent.
 3. Done starts the table in the next cycle. Entry ``i`` sends one MRS on
    ``cmd_o`` (slot 0, mode register in ``addr[15:8]``, value in ``addr[7:0]``)
-   and the next entry follows ``1 + WAIT`` cycles later.
+   in the first cycle in which ``mrs_ready_i`` is high, and the next entry
+   follows ``1 + WAIT`` cycles later, or later still while ``mrs_ready_i`` is
+   low.
 4. ``done_o`` is set ``1 + WAIT`` cycles after the last MRS, or in the cycle
    after training when INIT_LEN is 0, and stays set until reset.
+
+``mrs_ready_i`` is the AND of the ``mrs_ready_o`` flags of the channels
+(section 4).
 
 ``busy_o`` is high from cycle 1 until the cycle before ``done_o`` or
 ``fail_o``. An INIT_LEN above the table depth plays the whole table.
@@ -411,7 +430,9 @@ so the bypass of the previous cycle's column command is exercised at every
 bank relation and slot. Timing commits are requested under traffic with the
 reference set and random short, long and window-limited sets, some re-requested
 during the drain, and the copy cycle, hold and restart are checked against the
-model. One reset is applied in mid-traffic. A second run injects a command one
+model. The stand-in for the channel withholds ``commit_allow_i`` at random, and
+while it is withheld the drain commands that become ready are issued in one
+cycle of four, so the model checks them and the copy that follows them. One reset is applied in mid-traffic. A second run injects a command one
 clock early into the model and passes only if the model flags it.
 
 The ``stk_ref`` test checks the owed count, urgency, request and chosen bank in
@@ -441,37 +462,54 @@ issue only with every bank closed, nothing owed and the data bus quiet, that
 owed stays zero in self-refresh, that SR_REQ holds self-refresh against
 requests, and that the reported state matches the model. Requests arrive at
 random, also during entry and in the T_XP window after PDX. The runs cover
-all-bank and per-bank refresh.
+all-bank and per-bank refresh. A last phase in each mode requests timing
+commits at random under traffic, power-down and self-refresh, at
+REF_POSTPONE_MAX 1, with every other commit taking the longest T_XS that the
+refresh rule accepts at the reference T_REFI (583 in per-bank and 4,095 in
+all-bank mode). It checks that the commit hold matches the model, that only
+PDX and the drain commands issue while a commit is pending, that the drain
+issues only while a refresh is owed, that every commit is applied within
+4,000 cycles and that ``overrun_o`` never pulses.
 
-The ``stk_init`` test checks every output in every cycle of eight runs: a table
-with random waits, the full table, an empty table, a training error, error and
-done together, a time-out, done in the last cycle before the time-out and one
-cycle after it, with extra start pulses throughout.
+The ``stk_init`` test checks every output in every cycle of eleven runs: a
+table with random waits, the full table, an empty table, a training error,
+error and done together, a time-out, done in the last cycle before the
+time-out and one cycle after it, and three runs in which ``mrs_ready_i`` is low
+until well after training or drops at random, with extra start pulses
+throughout.
 
 The results of ``make test-bank`` (seed 1) are listed below.
 
 ================================================== ==========
 Result                                             Value
 ================================================== ==========
-Cycles of random traffic                           24,000
-Timing commits applied                             14
-ACTs held back by the four-activate window         702
-Auto-precharges                                    1,956
-Column commands in consecutive cycles, same group  2,198
-Column commands in consecutive cycles, other group 5,747
+Cycles of random traffic                           32,000
+Timing commits applied                             19
+Drain commands issued while a commit was pending   10
+Held cycles with the copy withheld                 50
+ACTs held back by the four-activate window         1,100
+Auto-precharges                                    1,759
+Column commands in consecutive cycles, same group  1,786
+Column commands in consecutive cycles, other group 4,974
 ``ready_now`` views later than legal               0
 ``ready_next`` views later than legal              0
 Rule violations                                    0
 Per-bank refresh rounds checked                    12
-Per-bank REFPB requested ahead of urgency, taken   93
-Power-down entries and exits                       90, 89
+Per-bank REFPB requested ahead of urgency, taken   94
+Power-down entries and exits                       107, 106
 Self-refresh entries and exits                     7, 7
-Entries ended by a request                         5
-Requests in the T_XP window after PDX              7
-Refreshes issued by the power unit at entry        30
+Entries ended by a request                         24
+Requests in the T_XP window after PDX              29
+Refreshes issued by the power unit at entry        125
+Timing commits in the ``stk_power`` test           85
+Drain refreshes and PREA in the ``stk_power`` test 69, 7
+PDX issued for a commit                            1
+Longest commit in the ``stk_power`` test, cycles   1,148
 ================================================== ==========
 
-Seeds 2, 3 and 4 (``BANK_SEED``) were also run and pass.
+Seeds 2, 3 and 4 (``BANK_SEED``) were also run and pass. The random traffic
+runs 32,000 cycles, because at 24,000 seed 2 fell short of the 1,000
+same-group column pairs that the test requires once commits took their drain.
 
 ``make test-bank`` does not check timing closure at 360 MHz. The synthesis of
 ``stk_bank`` alone (``make synth SYN_TOP=stk_bank SYN_F=rtl/bank/stk_bank.f``,

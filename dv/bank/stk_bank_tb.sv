@@ -183,7 +183,7 @@ module stk_bank_tb
     inject       = $test$plusargs("inject");
     injected     = 0;
     flagged      = 0;
-    if (!$value$plusargs("bank_cycles=%d", cycles)) cycles = 24000;
+    if (!$value$plusargs("bank_cycles=%d", cycles)) cycles = 32000;
     reset_cycle = cycles / 2 + 17;
     next_commit = 900;
     committed = timing_set::reference();
@@ -227,7 +227,7 @@ module stk_bank_tb
 
       // The channel withholds the copy at times, as it does while a refresh
       // is owed
-      if ($urandom_range(63, 0) == 0) commit_allow = ($urandom_range(3, 0) != 0);
+      if ($urandom_range(63, 0) == 0) commit_allow = ($urandom_range(7, 0) != 0);
 
       dut_view = sample ();
       model.compare(cycle, dut_view);
@@ -248,9 +248,10 @@ module stk_bank_tb
       gen.pick(dut_view, open_now, row_pick, col_pick);
 
       // While a commit drains, the commands of its refresh drain are ready.
-      // Most cycles issue none of them, so that the copy can follow.
+      // As in the channel, they are issued only while the copy is withheld,
+      // here in one such cycle of four.
       if (model.pending && row_pick.valid) begin
-        if ($urandom_range(7, 0) == 0) drain_issued++;
+        if (!commit_allow && $urandom_range(3, 0) == 0) drain_issued++;
         else row_pick.valid = 0;
       end
 
