@@ -1245,7 +1245,7 @@ Training failure or time-out               STATUS.INIT_FAIL, interrupt, ports st
 AXI exclusive access                       Normal access answered OKAY
 Unmapped APB address                       PSLVERR, read data 0
 Illegal register value                     PSLVERR, register unchanged
-T_REFI short of the refresh rule (8.3)     PSLVERR on the COMMIT or REFRESH write,
+Timing set short of the refresh rule (8.3) PSLVERR on the COMMIT or REFRESH write,
                                            active set and mode unchanged
 Static register written at the wrong time  PSLVERR, register unchanged
 ========================================== =================================================
