@@ -90,6 +90,7 @@ module stk_sched_fv
       .chan_now_i         (chan_now_i),
       .chan_next_i        (chan_next_i),
       .ref_req_i          (ref_req_i),
+      .close_i            ('0),
       .row_cmd_o          (row_cmd),
       .col_cmd_o          (col_cmd),
       .idle_close_i       (8'd0),

@@ -240,6 +240,10 @@ module stk_chan #(
 
   // ---- Scheduler -------------------------------------------------------------
 
+  logic [NUM_BANKS-1:0] power_close;
+
+  assign power_close = {NUM_BANKS{power_cmd.valid && (power_cmd.op == ROW_PREA)}};
+
   logic           [ENTRY_W-1:0] enq_entry;
   logic                         rsp_credit_return;
   stk_rmw_evt_t                 rmw_free;
@@ -268,6 +272,7 @@ module stk_chan #(
       .chan_now_i         (chan_now),
       .chan_next_i        (chan_next),
       .ref_req_i          (ref_req),
+      .close_i            (power_close),
       .row_cmd_o          (sched_row_cmd),
       .col_cmd_o          (col_cmd),
       .idle_close_i       (chan_ctrl.idle_close),

@@ -28,6 +28,7 @@ module stk_sched
     input  stk_pkg::stk_chan_ready_t                     chan_next_i,
     // refresh
     input  stk_pkg::stk_ref_req_t                        ref_req_i,
+    input  logic                     [    NUM_BANKS-1:0] close_i,
     // issued commands
     output stk_pkg::stk_row_cmd_t                        row_cmd_o,
     output stk_pkg::stk_col_cmd_t                        col_cmd_o,
@@ -120,6 +121,7 @@ module stk_sched
   bank_id_t                                act_bank;
   logic        [     ROW_W-1:0]            act_row;
   logic        [ NUM_BANKS-1:0]            row_close;
+  logic        [ NUM_BANKS-1:0]            bank_close;
   logic                                    row_pass_fire;
   logic                                    act_chosen;
   entry_vec_t                              col_grant;
@@ -160,6 +162,10 @@ module stk_sched
   // Entry state and enqueue
   // ==========================================================================
 
+  // The row-hit bits follow every close of a bank, including the PREA that
+  // the power unit issues while the scheduler is held.
+  assign bank_close = row_close | close_i;
+
   stk_sched_entry #(
       .DEPTH    (DEPTH),
       .RMW_DEPTH(RMW_DEPTH),
@@ -196,7 +202,7 @@ module stk_sched
       .act_fire       (act_fire),
       .act_bank       (act_bank),
       .act_row        (act_row),
-      .row_close      (row_close),
+      .row_close      (bank_close),
       .col_fire       (col_fire),
       .col_ap         (col_ap),
       .col_bank       (col_bank),

@@ -172,6 +172,7 @@ module stk_sched_live_fv
       .chan_now_i         (chan_ready),
       .chan_next_i        (chan_ready),
       .ref_req_i          (ref_req),
+      .close_i            ('0),
       .row_cmd_o          (row_cmd),
       .col_cmd_o          (col_cmd),
       .idle_close_i       (8'd0),

@@ -118,6 +118,7 @@ module stk_sched_syn
       .chan_now_i         (chan_now),
       .chan_next_i        (chan_next),
       .ref_req_i          (ref_req_i),
+      .close_i            ('0),
       .row_cmd_o          (row_cmd_o),
       .col_cmd_o          (col_cmd_o),
       .idle_close_i       (idle_close_i),
