@@ -21,25 +21,45 @@ task row_flood(int unsigned port, longint unsigned line, int unsigned depth = 4)
 endtask
 
 // ---- Refresh overrun -------------------------------------------------------------
-// A timing set must give an urgent refresh one whole interval: T_REFI at least
-// C + T_RFC_AB + 16 in all-bank mode and 16 (C + T_RREFD + 16) + T_RFC_PB in
-// per-bank mode, with C = T_RAS + T_RD2PRE + T_WR2PRE + T_RP. A COMMIT.TIMING
-// that breaks the rule in the current mode, and a REFRESH write whose mode the
-// committed set breaks, are refused. The committed set is not readable, so
-// the REFRESH check is what reads it back, before init.
+// A timing set must give an urgent refresh one whole interval, and the
+// restart after a commit two credit periods (interface specification,
+// section 8.3). With C = T_RAS + T_RD2PRE + T_WR2PRE + T_RP and S the largest
+// of T_RFC_AB, T_RFC_PB, T_RREFD, T_XS, T_XP and T_MOD, all-bank mode needs
+// T_REFI >= max(C, T_CKE + T_XP) + T_RFC_AB + 16 and 2 T_REFI >= S + C + 16,
+// and per-bank mode T_REFI >= 16 (max(C + T_RREFD, T_RFC_PB, T_CKE + T_XP) + 16)
+// and T_REFI >= 8 (S + C + 16). A COMMIT.TIMING that breaks the rule in the
+// current mode, and a REFRESH write whose mode the committed set breaks, are
+// refused. The committed set is not readable, so the REFRESH check is what
+// reads it back, before init.
 //
 // T_REFI 256 with all-bank refresh and POSTPONE_MAX 1 is refused. The set at
 // the rule's edge (T_REFI 623) is accepted and must hold the owed count at
-// POSTPONE_MAX + 1 under a row flood. The overrun is then reached with that
-// T_REFI by a commit whose T_XS stalls the restart for 4,095 DRAM clocks,
-// several intervals. REFRESH_OVERRUN and irq_o must be set once, the owed
-// count must fall back without a reset, and a reset must clear the interrupt.
+// POSTPONE_MAX + 1 under a row flood. The set with T_XS 4,095 that stalled the
+// restart past several intervals is now refused at that T_REFI, and the
+// longest T_XS the rule accepts there (1,127) is committed under the flood
+// instead, where REFRESH_OVERRUN must stay clear. No set that the rule
+// accepts is known to raise REFRESH_OVERRUN, so the interrupt itself is
+// checked by the stk_regs unit test.
 
 function int unsigned refresh_rule(stk_tb_timing_t timing, bit per_bank);
   int unsigned close;
+  int unsigned exit_down;
+  int unsigned restart;
+  int unsigned interval;
   close = timing[T_RAS] + timing[T_RD2PRE] + timing[T_WR2PRE] + timing[T_RP];
-  if (per_bank) return 16 * (close + timing[T_RREFD] + 16) + timing[T_RFC_PB];
-  return close + timing[T_RFC_AB] + 16;
+  exit_down = timing[T_CKE] + timing[T_XP];
+  restart = timing[T_RFC_AB];
+  foreach (timing[i])
+  if (i inside {T_RFC_PB, T_RREFD, T_XS, T_XP, T_MOD} && timing[i] > restart) restart = timing[i];
+  if (per_bank) begin
+    interval = close + timing[T_RREFD];
+    if (timing[T_RFC_PB] > interval) interval = timing[T_RFC_PB];
+    if (exit_down > interval) interval = exit_down;
+    interval = 16 * (interval + 16);
+    return (8 * (restart + close + 16) > interval) ? 8 * (restart + close + 16) : interval;
+  end
+  interval = ((close > exit_down) ? close : exit_down) + timing[T_RFC_AB] + 16;
+  return ((restart + close + 17) / 2 > interval) ? (restart + close + 17) / 2 : interval;
 endfunction
 
 task refused_commit(stk_tb_timing_t timing, string what);
@@ -59,9 +79,6 @@ task refresh_overrun();
   stk_tb_timing_t        stalled;
   longint                start;
   longint                seen;
-  longint                lowest;
-  longint                fell;
-  int unsigned           passed;
   int unsigned           all_bank_rule;
   int unsigned           per_bank_rule;
   longint                refab_before [4];
@@ -70,6 +87,8 @@ task refresh_overrun();
   per_bank_rule = refresh_rule(TIMING_REFERENCE, 1);
   stk_tb_log::info($sformatf("refresh_overrun: rule of the reference set %0d all-bank, %0d per-bank",
                              all_bank_rule, per_bank_rule));
+  if (all_bank_rule != 623 || per_bank_rule != 5104)
+    stk_tb_log::error("refresh_overrun: rule of the reference set differs from the specification");
 
   // Before init, after reset: the committed set is the reference set and
   // REFRESH holds all-bank mode
@@ -152,88 +171,45 @@ task refresh_overrun();
                                env.phy.chan[c].owed_peak));
   end
 
-  // Overrun reached by a commit that the rule accepts: the restart waits the
-  // new T_XS, 4,095 DRAM clocks, which the rule does not cover
+  // The set whose T_XS of 4,095 DRAM clocks stalled the restart past several
+  // intervals is refused at the all-bank edge. The restart condition needs
+  // T_REFI 2,107 for it.
   stalled = env.setup.timing;
   stalled[T_XS] = 4095;
-  if (refresh_rule(stalled, 0) > stalled[T_REFI])
-    stk_tb_log::error("refresh_overrun: the stalling set breaks the rule, test setup is wrong");
-  foreach (env.phy.chan[c]) env.phy.chan[c].overrun_expected = 1;
+  if (refresh_rule(stalled, 0) != 2107)
+    stk_tb_log::error("refresh_overrun: the stalling set does not need 2107, test setup is wrong");
+  refused_commit(stalled, "T_XS 4095 at the all-bank edge");
+
+  // The longest T_XS that the rule accepts at this T_REFI, committed while
+  // the flood keeps refresh at the limit. The drain issues the owed
+  // refreshes first, so the restart must keep the owed count within
+  // POSTPONE_MAX + 1, which the PHY model checks in every cycle.
+  stalled = env.setup.timing;
+  stalled[T_XS] = 1127;
+  if (refresh_rule(stalled, 0) != all_bank_rule)
+    stk_tb_log::error("refresh_overrun: T_XS 1127 changes the rule, test setup is wrong");
+  stalled[T_XS] = 1128;
+  if (refresh_rule(stalled, 0) <= stalled[T_REFI])
+    stk_tb_log::error("refresh_overrun: T_XS 1128 meets the rule, test setup is wrong");
+  refused_commit(stalled, "T_XS 1128 at the all-bank edge");
+  stalled[T_XS] = 1127;
+  foreach (env.phy.chan[c]) env.phy.chan[c].owed_peak = 0;
   start = env.clock.cycle;
-  commit_timing(stalled, "T_XS 4095 at the all-bank edge");
-  seen = -1;
-  while (env.clock.cycle - start < 4000) begin
-    env.apb.read_at(REG_IRQ_STATUS, value, seen);
-    if (value[IRQ_REFRESH_OVERRUN]) break;
-    seen = -1;
+  for (int round = 0; round < 4; round++) begin
+    commit_timing(stalled, $sformatf("T_XS 1127 at the all-bank edge, commit %0d", round));
+    env.clock.wait_cycles($urandom_range(700, 100));
   end
-  passed = 0;
+  env.clock.wait_cycles(2000);
   foreach (env.phy.chan[c]) begin
-    stk_tb_log::info($sformatf(
-                     "refresh_overrun ch%0d: PHY model owed up to %0d with POSTPONE_MAX %0d",
-                     c,
-                     env.phy.chan[c].owed_peak,
-                     env.setup.postpone_max
-                     ));
-    if (env.phy.chan[c].owed_peak > env.setup.postpone_max + 1) passed++;
+    stk_tb_log::info($sformatf("refresh_overrun ch%0d: owed up to %0d across the commits", c,
+                               env.phy.chan[c].owed_peak));
   end
-  if (passed == 0)
-    stk_tb_log::error("refresh_overrun: no owed count passed the limit, no overrun to report");
-  if (seen < 0) begin
-    stk_tb_log::error("refresh_overrun: IRQ_STATUS.REFRESH_OVERRUN not set within 4000 cycles of the commit");
-  end else begin
-    stk_tb_log::info($sformatf(
-                     "refresh_overrun: REFRESH_OVERRUN seen at cycle %0d, %0d cycles after the commit",
-                     seen,
-                     seen - start
-                     ));
-    env.clock.wait_cycles(2);
-    if (env.irq !== 1'b1) stk_tb_log::error("refresh_overrun: irq_o low with REFRESH_OVERRUN set");
+  env.apb.expect_read(REG_IRQ_STATUS, 0, 1 << IRQ_REFRESH_OVERRUN,
+                      "IRQ_STATUS.REFRESH_OVERRUN after commits of the longest accepted T_XS");
+  if (env.irq !== 1'b0) stk_tb_log::error("refresh_overrun: irq_o set after the commits");
+  seen = env.clock.cycle - start;
+  stk_tb_log::info($sformatf("refresh_overrun: four commits of T_XS 1127 over %0d cycles", seen));
 
-    // While every owed count stays above the limit a cleared bit stays clear
-    env.apb.write(REG_IRQ_STATUS, 1 << IRQ_REFRESH_OVERRUN);
-    foreach (env.phy.chan[c]) env.phy.chan[c].owed_floor = longint'(1) << 40;
-    env.clock.wait_cycles(300);
-    lowest = longint'(1) << 40;
-    foreach (env.phy.chan[c])
-    if (env.phy.chan[c].owed_floor < lowest) lowest = env.phy.chan[c].owed_floor;
-    env.apb.read(REG_IRQ_STATUS, value);
-    if (lowest > env.setup.postpone_max + 1 && value[IRQ_REFRESH_OVERRUN])
-      stk_tb_log::error($sformatf(
-                        "refresh_overrun: REFRESH_OVERRUN set again while every owed count stayed at %0d or more",
-                        lowest
-                        ));
-    else if (lowest <= env.setup.postpone_max + 1)
-      stk_tb_log::info($sformatf(
-                       "refresh_overrun: owed fell to %0d after the clear, the single-edge check is not made",
-                       lowest
-                       ));
-  end
-
-  // Refresh now issues faster than credit is earned, so every owed count
-  // must fall back below POSTPONE_MAX without a reset and then stay within
-  // POSTPONE_MAX + 1. On the way down it still passes the limit between two
-  // refreshes.
-  fell = -1;
-  for (int i = 0; i < 40000; i++) begin
-    bit settled;
-    settled = 1;
-    foreach (env.phy.chan[c])
-    if (env.phy.chan[c].owed_now(env.clock.cycle) >= env.setup.postpone_max) settled = 0;
-    if (settled) begin
-      fell = env.clock.cycle;
-      break;
-    end
-    @(env.clock.tick);
-  end
-  if (fell < 0) begin
-    stk_tb_log::error("refresh_overrun: owed count not below POSTPONE_MAX 40000 cycles after the overrun");
-  end else begin
-    stk_tb_log::info($sformatf("refresh_overrun: every owed count below POSTPONE_MAX %0d cycles after the commit",
-                               fell - start));
-    foreach (env.phy.chan[c]) env.phy.chan[c].overrun_expected = 0;
-    env.clock.wait_cycles(3000);
-  end
   env.start_traffic(2, 0);
   env.start_traffic(3, 0);
   flood_stop("refresh_overrun flood and traffic");
