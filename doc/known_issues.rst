@@ -162,49 +162,30 @@ targets, so they run and report without failing CI.
        credits are limited by the smallest room among all eight tenants, so
        one tightly capped tenant throttles the port. A lowered cap applies to
        credits granted after COMMIT.QOS.
-   * - REFRESH_OVERRUN after a timing commit
-     - A timing set must meet the refresh rule (interface specification,
-       section 8.3), which leaves room in one interval for an urgent refresh
-       and its waits. The restart after a commit is not in the rule. It holds
-       every command for up to the largest of T_RFC_AB, T_XS and T_XP, so a
-       commit made while the owed count is at POSTPONE_MAX, of a set with a
-       T_REFI near the rule and a long T_XS, can pass POSTPONE_MAX + 1 once
-       and raise REFRESH_OVERRUN, which holds the flooded banks for several
-       thousand cycles. The count falls back without a reset because the rule
-       lets refresh issue faster than credit is earned. ``refresh_overrun``
-       reaches it with T_REFI 623 and T_XS 4,095:
-       the owed count reaches 3, the interrupt is raised once, and the count
-       falls below POSTPONE_MAX about 4,800 cycles after the commit, without
-       a reset.
-       By reasoning from the specification, the same restart after a commit
-       made while refresh is urgent takes the reference set in per-bank mode
-       to about 793 DRAM clocks without a command (the drain of T_RFC_PB, the
-       restart of T_XS, the PRE of the urgent bank and the pipeline), in which
-       up to three per-bank credits of 351 clocks land, so the owed count can
-       reach POSTPONE_MAX + 3 and the refresh interval that the PHY model
-       checks is exceeded. COMMIT.TIMING written after every timing register
-       holds refresh for about 130 cycles each time. A drain that first
-       issues the owed refreshes, as power-state entry does, would close this
-       and is not built.
-   * - The per-bank refresh rule counts T_RFC_PB once per interval
-     - The per-bank rule (interface specification, section 8.3) charges
-       T_RFC_PB once per T_REFI, but an urgent REFPB to the bank refreshed
-       last in the previous round waits T_RFC_PB by itself. By reasoning,
-       with T_RFC_PB 500 and T_REFI 2,600 (accepted, the rule needs 2,596)
-       and one bank flooded until the end of a round, the first REFPB of the
-       next round waits about 516 DRAM clocks while a credit lands every
-       162.5, so the owed count can pass POSTPONE_MAX + 1. The reference set
-       (T_RFC_PB 230) stays within POSTPONE_MAX + 1. A rule of
-       T_REFI >= 16 x (max(C + T_RREFD, T_RFC_PB) + 16) would close it and is
-       not built. No test covers it.
-   * - A long T_XS committed before init trips the timing checker
-     - A COMMIT.TIMING before INIT_START restarts every timer with T_XS, but
-       the mode-register commands of ``stk_init`` are not held by that
-       restart. A probe that committed the reference set with T_XS 4095
-       before init stopped on the ``stk_bank`` assertion ``a_row_legal`` when
-       the first MRS issued inside the restart. The reference set's restart
-       is shorter than the init handshake, which hides it in every test. No
-       test in the suite covers it.
+   * - The refresh rule is derived by reasoning, not proved
+     - The refresh rule (interface specification, section 8.3) holds the
+       restart after a timing commit, the exit from power-down and
+       self-refresh and the first REFPB of a per-bank round. It is derived
+       by reasoning in DRAM clocks, with 16 clocks of pipeline per refresh as
+       the only margin for the rounding of credit and commands to controller
+       cycles, and no proof covers it. ``refresh_overrun`` (``make test-top``,
+       seed 1) commits the longest T_XS that the rule accepts at the all-bank
+       edge (T_REFI 623, T_XS 1,127) four times under a row flood at
+       POSTPONE_MAX 1, and the PHY model saw the owed count reach 2, the limit
+       of POSTPONE_MAX + 1, and not pass it. The ``stk_power`` test of
+       ``make test-bank`` commits the longest accepted T_XS at the reference
+       T_REFI in both modes (583 per-bank, 4,095 all-bank) at POSTPONE_MAX 1
+       on seeds 1 to 4 without an overrun. No set that
+       the rule accepts is known to raise REFRESH_OVERRUN, so the top-level
+       tests no longer reach it and its interrupt is checked only by
+       ``make test-regs``. A commit made while a refresh is owed now closes
+       every open row of the channel before its copy, and each commit still
+       holds every command for up to max(T_RFC_AB, T_XS, T_XP) / 4 cycles
+       (130 at the reference set). The MRS commands of init wait for the
+       restart of a commit made before init, which the ``stk_init`` unit test
+       checks with a held ready flag. No top-level test of this branch commits
+       a long T_XS before init, and none runs the per-bank example with
+       T_RFC_PB 500, whose refusal only ``make test-regs`` checks.
    * - A throttled tenant can hold every read tracker of a port
      - A read holds its tracker from the AR handshake, and AR is one
        in-order channel per port. A throttled tenant with 128 outstanding
