@@ -177,8 +177,9 @@ targets, so they run and report without failing CI.
        T_REFI in both modes (583 per-bank, 4,095 all-bank) at POSTPONE_MAX 1
        on seeds 1 to 4 without an overrun. No set that
        the rule accepts is known to raise REFRESH_OVERRUN, so the top-level
-       tests no longer reach it and its interrupt is checked only by
-       ``make test-regs``. A commit made while a refresh is owed now closes
+       tests no longer reach it. Its pulse in ``stk_ref`` is checked by
+       ``make test-bank`` with a stand-in that stops serving refresh, and its
+       interrupt bit by ``make test-regs``. A commit made while a refresh is owed now closes
        every open row of the channel before its copy, and each commit still
        holds every command for up to max(T_RFC_AB, T_XS, T_XP) / 4 cycles
        (130 at the reference set). The MRS commands of init wait for the

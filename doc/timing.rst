@@ -448,9 +448,11 @@ free row-lane cycles would. The model's request includes the per-bank rule of
 section 5.2, every such REFPB must go to a bank without queued work, and at
 least 16 must issue. A run with every bank busy checks that nothing is
 requested before ``P``. Flush and self-refresh runs check the request at entry and the
-owed count held at zero. ``overrun_o`` must stay low throughout, and the
-overrun pulse itself is not driven by any test, because its condition also
-fires the ``stk_ref`` assertion on the owed limit.
+owed count held at zero. ``overrun_o`` must stay low throughout, except in a
+last run in which the stand-in stops serving refresh twice. There
+``overrun_o`` must pulse exactly in the cycle in which owed first passes
+``P + 1``, stay low while owed stays above it, and pulse again after owed has
+fallen back and passes it a second time.
 
 The ``stk_power`` test connects ``stk_bank``, ``stk_ref`` and ``stk_power`` to a
 scheduler stand-in that serves one-bank jobs and refresh and is held by
@@ -485,26 +487,27 @@ Result                                             Value
 ================================================== ==========
 Cycles of random traffic                           32,000
 Timing commits applied                             19
-Drain commands issued while a commit was pending   10
-Held cycles with the copy withheld                 50
-ACTs held back by the four-activate window         1,100
-Auto-precharges                                    1,759
-Column commands in consecutive cycles, same group  1,786
-Column commands in consecutive cycles, other group 4,974
+Drain commands issued while a commit was pending   2
+Held cycles with the copy withheld                 48
+ACTs held back by the four-activate window         1,085
+Auto-precharges                                    1,864
+Column commands in consecutive cycles, same group  2,479
+Column commands in consecutive cycles, other group 6,196
 ``ready_now`` views later than legal               0
 ``ready_next`` views later than legal              0
 Rule violations                                    0
 Per-bank refresh rounds checked                    12
 Per-bank REFPB requested ahead of urgency, taken   94
-Power-down entries and exits                       107, 106
+Overrun pulses of ``stk_ref``, expected 2          2
+Power-down entries and exits                       99, 98
 Self-refresh entries and exits                     7, 7
-Entries ended by a request                         24
-Requests in the T_XP window after PDX              29
-Refreshes issued by the power unit at entry        125
+Entries ended by a request                         22
+Requests in the T_XP window after PDX              32
+Refreshes issued by the power unit at entry        93
 Timing commits in the ``stk_power`` test           85
-Drain refreshes and PREA in the ``stk_power`` test 69, 7
-PDX issued for a commit                            1
-Longest commit in the ``stk_power`` test, cycles   1,148
+Drain refreshes and PREA in the ``stk_power`` test 44, 10
+PDX issued for a commit                            2
+Longest commit in the ``stk_power`` test, cycles   1,146
 ================================================== ==========
 
 Seeds 2, 3 and 4 (``BANK_SEED``) were also run and pass. The random traffic

@@ -52,6 +52,9 @@ module stk_ref_tb
   longint enabled_cycles;
   int     issued;
   int     owed_max_seen;
+  bit     overrun_phase;
+  bit     over_seen;
+  int     overrun_pulses;
   int     owed_min_seen;
   bit     per_bank;
   int     postpone;
@@ -138,7 +141,7 @@ module stk_ref_tb
         (enable && per_bank && want > 0 && !pending_seen[model_bank]);
     if (got != want || ref_req.urgent !== want_urgent || ref_req.valid !== want_valid ||
         ref_req.per_bank !== per_bank || (per_bank && int'(ref_req.bank) != model_bank) ||
-        overrun !== 1'b0) begin
+        overrun !== (overrun_phase && (want > postpone + 1) && !over_seen)) begin
       errors++;
       if (errors <= 10)
         $display(
@@ -153,10 +156,12 @@ module stk_ref_tb
             ref_req.bank
         );
     end
-    if (want > postpone + 1) begin
+    if (want > postpone + 1 && !overrun_phase) begin
       errors++;
       $display("ERROR: stk_ref %s: owed %0d passes the postponement limit", scenario, want);
     end
+    if (overrun === 1'b1) overrun_pulses++;
+    over_seen = (want > postpone + 1);
     if (want > owed_max_seen) owed_max_seen = want;
     if (want < owed_min_seen) owed_min_seen = want;
   endfunction
@@ -276,6 +281,9 @@ module stk_ref_tb
 
   initial begin
     errors = 0;
+    overrun_phase  = 0;
+    over_seen      = 0;
+    overrun_pulses = 0;
     done_o = 0;
 
     // Busy all-bank channel: postponed to the limit, never past it plus one
@@ -439,6 +447,26 @@ module stk_ref_tb
     repeat (50) step("per-bank self-refresh", 0);
     self_refresh = 0;
     repeat (80) step("per-bank after self-refresh", 1);
+
+    // A stand-in that stops serving refresh: overrun_o pulses once when owed
+    // first passes the limit plus one, not again while it stays above, and
+    // again after owed has fallen back and passes it a second time
+    start(0, 2, 0, 40);
+    overrun_phase  = 1;
+    over_seen      = 0;
+    overrun_pulses = 0;
+    enable         = 1;
+    busy           = 1;
+    repeat (70) step("overrun withheld", 0);
+    repeat (30) step("overrun served", 1);
+    repeat (70) step("overrun withheld again", 0);
+    repeat (30) step("overrun served again", 1);
+    $display("stk_ref: %0d overrun pulses, owed up to %0d", overrun_pulses, owed_max_seen);
+    if (overrun_pulses != 2 || owed_max_seen < 5) begin
+      errors++;
+      $display("ERROR: stk_ref overrun: %0d pulses, expected 2", overrun_pulses);
+    end
+    overrun_phase = 0;
 
     // Held in reset while the other tests finish, so nothing keeps counting
     rst_n = 0;
