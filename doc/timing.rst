@@ -288,8 +288,14 @@ is exact. In per-bank mode (REFRESH.MODE = 1) the accumulator adds 64, so one
 REFPB credit is earned every T_REFI / 16 clocks on average.
 
 At most one credit is earned per cycle, so a T_REFI below 4 (below 64 in
-per-bank mode) gives one credit per cycle. When a commit shortens T_REFI, the
-phase is clipped to one interval.
+per-bank mode) gives one credit per cycle. The phase carries across a timing
+commit. When a commit shortens T_REFI to or below the phase already reached,
+one credit is earned in the first cycle of the new set and the phase restarts
+from zero, so the next credit is a whole new T_REFI later. Keeping the excess
+instead would bring that credit early, which the restart budget of the
+refresh rule (two whole intervals after the copy) does not hold. The
+``stk_ref`` test of ``make test-bank`` checks the credit times after a commit
+that shortens T_REFI from 5,616 to 3,000 at a phase of 5,000.
 
 5.2 Owed count and request
 --------------------------

@@ -448,6 +448,29 @@ module stk_ref_tb
     self_refresh = 0;
     repeat (80) step("per-bank after self-refresh", 1);
 
+    // A commit that shortens T_REFI below the phase reached (5,000 of 5,616
+    // clocks, then 3,000): one credit counts from the cycle after the change,
+    // and credit k of the new interval from 1 + ceil(k x 3,000 / 4) cycles
+    // after it
+    start(0, 8, 0, 5616);
+    enable = 1;
+    busy   = 1;
+    repeat (1250) @(negedge clk_i);
+    timing.t_refi = 16'd3000;
+    for (int cycle = 0; cycle <= 1600; cycle++) begin
+      int want;
+      #1;
+      want = (cycle >= 1) ? 1 : 0;
+      for (int k = 1; 1 + (k * 3000 + 3) / 4 <= cycle; k++) want++;
+      if (int'($signed(owed)) != want || overrun === 1'b1) begin
+        errors++;
+        if (errors <= 10)
+          $display("ERROR: stk_ref shortened T_REFI: owed %0d at cycle %0d, expected %0d",
+                   int'($signed(owed)), cycle, want);
+      end
+      @(negedge clk_i);
+    end
+
     // A stand-in that stops serving refresh: overrun_o pulses once when owed
     // first passes the limit plus one, not again while it stays above, and
     // again after owed has fallen back and passes it a second time

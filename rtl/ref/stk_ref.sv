@@ -61,16 +61,18 @@ module stk_ref
   assign refi     = PHASE_W'(timing_i.t_refi);
 
   // ---- Credit phase --------------------------------------------------------------
-  // The phase is clipped to one interval, so a T_REFI shortened by a commit
-  // gives at most one extra credit.
+  // A commit that shortens T_REFI below the phase already reached earns one
+  // credit at once and starts the interval again from zero. Carrying the
+  // excess instead would bring the next credit early, and the restart after
+  // the commit is only budgeted for two whole intervals.
+
+  logic phase_past;
 
   always_comb begin
-    phase_sum = phase_q + (per_bank ? STEP_PER_BANK : STEP_ALL_BANK);
-    credit    = (phase_sum >= refi);
-    phase_d   = credit ? phase_sum - refi : phase_sum;
-    if (phase_d > refi) begin
-      phase_d = refi;
-    end
+    phase_sum  = phase_q + (per_bank ? STEP_PER_BANK : STEP_ALL_BANK);
+    phase_past = (phase_q >= refi);
+    credit     = phase_past || (phase_sum >= refi);
+    phase_d    = phase_past ? '0 : (credit ? phase_sum - refi : phase_sum);
   end
 
   // ---- Owed count ----------------------------------------------------------------
@@ -244,6 +246,8 @@ module stk_ref
 
   // ---- Assertions ----------------------------------------------------------------
 `ifndef SYNTHESIS
+  a_phase_in_interval :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $stable(refi) |-> phase_q < refi);
   a_pullin_limit :
   assert property (@(posedge clk_i) disable iff (!rst_ni) owed_q >= pullin_floor);
   a_issue_requested :
