@@ -887,7 +887,8 @@ package tb_regs_pkg;
                                                                           timing.t_xs)),
                        max2(timing.t_xp, timing.t_mod));
       if (per_bank) begin
-        interval = 16 * (max2(max2(close + int'(timing.t_rrefd), timing.t_rfc_pb), exit_down) + 16);
+        interval = 16 * (max2(max2(close + int'(timing.t_rrefd), int'(timing.t_rfc_pb) + 8),
+                              exit_down) + 16);
         twice    = 16 * (restart + close + 16);
       end else begin
         interval = max2(close, exit_down) + int'(timing.t_rfc_ab) + 16;
@@ -1063,16 +1064,33 @@ package tb_regs_pkg;
       rule_shadow.t_refi = 16'd5103;
       rule_commit("per-bank one below the restart rule", 1);
 
-      // Per-bank interval condition, T_RFC_PB charged in every REFPB (8,256)
+      // Per-bank interval condition, T_RFC_PB and the copy window charged in
+      // every REFPB (16 x (500 + 8 + 16) = 8,384)
       timing = rule_active;
       timing.t_rfc_pb = 12'd500;
-      timing.t_refi = 16'd8256;
+      timing.t_refi = 16'd8384;
       rule_write_set(timing);
       rule_commit("per-bank at the rule of T_RFC_PB", 1);
-      rule_shadow.t_refi = 16'd8255;
+      rule_shadow.t_refi = 16'd8383;
       rule_commit("per-bank one below the rule of T_RFC_PB", 1);
+      rule_shadow.t_refi = 16'd8256;
+      rule_commit("per-bank, T_RFC_PB 500 without the copy window", 1);
       rule_shadow.t_refi = 16'd2600;
       rule_commit("per-bank, T_RFC_PB 500 under the old rule", 1);
+
+      // A set whose credit can land in every copy window of a drain (T_RFC_PB
+      // 232, 16 x (232 + 16) = 3,968) is refused, and 4,096 is accepted
+      timing = stk_pkg::STK_TIMING_REF;
+      timing.t_rfc_ab = 12'd232;
+      timing.t_rfc_pb = 12'd232;
+      timing.t_xs = 12'd232;
+      timing.t_refi = 16'd3968;
+      rule_write_set(timing);
+      rule_commit("per-bank drain set without the copy window", 1);
+      rule_shadow.t_refi = 16'd4095;
+      rule_commit("per-bank drain set one below the rule", 1);
+      rule_shadow.t_refi = 16'd4096;
+      rule_commit("per-bank drain set at the rule", 1);
 
       // Per-bank interval condition, close and T_RREFD (2,096), with a short
       // restart

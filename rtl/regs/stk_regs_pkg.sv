@@ -159,8 +159,12 @@ package stk_regs_pkg;
   // a round can wait T_RFC_PB for the bank refreshed last in the one before.
   // The restart after a commit and the exit from self-refresh start with no
   // refresh owed, so they may take two credit periods at any postpone limit.
+  // A per-bank credit period also holds the copy of a commit drain after
+  // T_RFC_PB of the REFPB before it, REF_COPY_CLOCKS more. Without them a
+  // credit can land in every copy window and the drain never ends.
 
   localparam int unsigned REF_PIPE_CLOCKS = 16;
+  localparam int unsigned REF_COPY_CLOCKS = 8;
   localparam int unsigned REF_CLOSE_W = 10;
   localparam int unsigned REF_WAIT_W = 13;
   localparam int unsigned REF_NEED_W = 17;
@@ -195,7 +199,7 @@ package stk_regs_pkg;
     refi = REF_NEED_W'(timing.t_refi);
     if (mode == REF_PER_BANK) begin
       per_refresh = ref_max(REF_WAIT_W'(close) + REF_WAIT_W'(timing.t_rrefd),
-                            REF_WAIT_W'(timing.t_rfc_pb));
+                            REF_WAIT_W'(timing.t_rfc_pb) + REF_WAIT_W'(REF_COPY_CLOCKS));
       per_refresh = ref_max(per_refresh, exit_down);
       need = (REF_NEED_W'(per_refresh) + REF_NEED_W'(REF_PIPE_CLOCKS)) << $clog2(NUM_BANKS);
       return (refi >= need) && (refi >= (restart_need << ($clog2(NUM_BANKS) - 1)));
