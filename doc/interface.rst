@@ -459,9 +459,9 @@ Scrub write-back vs host write, same line    A scrub counts as a writer in the d
 Refresh vs traffic                           Refresh waits for open rows to close. At the
                                              postponement limit new activates and column
                                              commands to the affected banks stop until it issues.
-Timing commit vs traffic                     Applied at the channel's next safe point
-                                             (section 8.4). No command uses a mix of old and
-                                             new values.
+Timing commit vs traffic                     Applied at the copy cycle of each channel's
+                                             drain (section 8.4). No command uses a mix of
+                                             old and new values.
 Erasure commit vs reads                      Each line is decoded wholly with the old or wholly
                                              with the new mask. No line in flight changes mask.
 Map or window write with traffic             Refused with PSLVERR unless no request is
@@ -797,10 +797,24 @@ work, up to REF_POSTPONE_MAX owed refreshes, and is pulled in when the channel i
 idle, up to REF_PULLIN_MAX refreshes ahead. At the postponement limit refresh is
 urgent. New activates to the affected banks are blocked from the cycle the
 request turns urgent and new column commands from the cycle after, open rows are
-closed and the refresh issues. The number of owed refreshes
-(T_REFI periods elapsed since init completed, minus refreshes issued) stays at
-or below REF_POSTPONE_MAX + 1 while every urgent refresh issues within one
-interval.
+closed and the refresh issues. The owed count is the number of credits earned
+minus the refreshes issued. It stays at or below REF_POSTPONE_MAX + 1 while
+every urgent refresh issues within one interval.
+
+Credit is counted by a phase that adds 4 DRAM clocks per controller cycle in
+all-bank mode and 64 in per-bank mode, where a credit is one REFPB and 16 are
+earned per T_REFI. A credit is earned in the cycle in which the phase reaches
+T_REFI, and the remainder is kept. Credit k of an interval therefore counts in
+the owed count from cycle ceil(k x T_REFI / 4) in all-bank mode and
+ceil(k x T_REFI / 64) in per-bank mode, where cycle 0 is the first cycle of the
+interval. An interval starts in the cycle in which STATUS.INIT_DONE is set and
+in the cycle after SRX. From the cycle after SRE to the cycle of SRX the owed
+count and the phase are held at zero (section 8.5). A timing commit keeps the
+phase, and the new T_REFI applies from the cycle after the copy (section 8.4).
+If the phase has already reached the new T_REFI in that cycle, one credit is
+earned in it and a new interval starts in the next cycle. The phase therefore
+never carries more than one interval into the new set, and the next credit
+after that one is a whole new T_REFI away.
 
 One interval must therefore hold the refresh and every wait it can meet. A row
 opened just before the request turned urgent is closed within the close time
@@ -830,7 +844,7 @@ Mode             Refresh rule
 ================ ====================================================================
 All-bank (0)     T_REFI >= max(C, T_CKE + T_XP) + T_RFC_AB + 16, and
                  2 x T_REFI >= S + C + 16
-Per-bank (1)     T_REFI >= 16 x (max(C + T_RREFD, T_RFC_PB, T_CKE + T_XP) + 16), and
+Per-bank (1)     T_REFI >= 16 x (max(C + T_RREFD, T_RFC_PB + 8, T_CKE + T_XP) + 16), and
                  T_REFI >= 8 x (S + C + 16)
 ================ ====================================================================
 
@@ -841,7 +855,12 @@ interval. In per-bank mode one interval holds 16 REFPBs, and a credit is
 earned every T_REFI / 16. Each REFPB can wait for its bank to close and for
 T_RREFD after the REFPB before it. The first REFPB of a round can go to the
 bank refreshed last in the previous one and wait T_RFC_PB, and its bank is
-then closed, because T_RFC_PB also holds the ACT. The reference set needs 623
+then closed, because T_RFC_PB also holds the ACT. The 8 clocks added to
+T_RFC_PB are two cycles in which the drain of a timing commit can make its copy
+(section 8.4) after the T_RFC_PB of one REFPB and before the next credit lands.
+Without them a credit can land in every copy window at a steady phase, and the
+drain never ends. In all-bank mode the close time C of at least 4 clocks gives
+that window. The reference set needs 623
 DRAM clocks in all-bank and 5,104 in per-bank mode (the restart condition,
 with S = T_XS = 519), against its T_REFI of 5,616. A COMMIT.TIMING whose shadow
 set breaks the rule in the current mode, and a REFRESH write whose MODE the
@@ -859,8 +878,7 @@ are the only margin for that rounding.
 
 In per-bank mode a round refreshes each of the 16 banks exactly once with REFPB,
 and the next round starts after the sixteenth. Owed, the postponement limit and
-the pull-in limit count REFPB commands, and a credit is earned every T_REFI / 16
-DRAM clocks on average. The bank to be refreshed next is the lowest-numbered
+the pull-in limit count REFPB commands. The bank to be refreshed next is the lowest-numbered
 bank not yet refreshed in the round, taken from the first non-empty class in the
 order below.
 
@@ -889,18 +907,27 @@ refreshes done ahead while the channel is idle.
 -----------------
 
 Writes to timing registers go to shadow copies. A write of 1 to COMMIT.TIMING
-requests a commit, and STATUS.TIMING_PENDING stays set until every channel has
-applied it. A channel applies the commit at its next safe point. The pickers
-stop and the channel drains under the old set in the steps below, each on the
-row lane as soon as its timing allows.
+in cycle W that is accepted (section 12.1) captures the shadow registers into
+the committed set at the end of cycle W. Every channel copies the committed
+set, never the shadows, so a shadow write after the COMMIT waits for the next
+commit. After reset the committed set is the reset set. STATUS.TIMING_PENDING
+is set from cycle W + 1 until every channel has copied the committed set.
+
+In each channel the pickers stop from cycle W + 3. A row command that the row
+picker registered in cycle W + 2 is dropped in cycle W + 3, and its entry stays
+queued and is chosen again after the commit. The channel then drains under the
+old set in the steps below, each on the row lane as soon as its timing allows.
 
 1. PDX, if the channel is in power-down (section 8.5).
 2. While a refresh is owed, PREA if any bank is open, and then every refresh
    owed (REFAB, or REFPB to the bank chosen by section 8.3), until the owed
    count is zero or below.
-3. The shadow is copied in one cycle, once every timer has run out, no command
-   issued in that cycle or the one before, and the owed count is zero or below.
-   A credit that lands before the copy is refreshed first as in step 2.
+3. The committed set is copied in one cycle, once every timer has run out, no
+   command issued in that cycle or the one before, the channel is not in
+   power-down and the owed count is zero or below. A credit that lands before
+   the copy is refreshed first as in step 2. The refresh rule of section 8.3
+   leaves a cycle for the copy between each refresh and the next credit, so
+   the drain ends for every set that the rule accepts.
 
 Every timer then restarts from its new value as if every command had just been
 issued to every bank, at slot 0 of the cycle after the copy. So the first
@@ -909,8 +936,16 @@ a lengthened timing as well as a shortened one. The restart holds a refresh
 for up to S of section 8.3 after the copy, and the refresh rule holds that
 wait. A channel that owes no refresh during its drain, and is not entering a
 power state, keeps its open rows and issues no command in the drain. Refresh
-credit keeps counting through the drain. A channel in self-refresh applies the
-commit without leaving it, and its SRX waits for the restart.
+credit keeps counting through the drain, and the credit phase carries across
+the copy as section 8.3 states. A channel in self-refresh applies the commit
+without leaving it, and its SRX waits for the restart.
+
+A COMMIT.TIMING accepted while TIMING_PENDING is set replaces the committed
+set. A channel that has not yet copied copies only the newer set, and a
+channel that has already copied the older one drains again and copies the
+newer one, so every channel ends with the last accepted set. TIMING_PENDING
+stays set until every channel has copied it. The REFRESH check of section
+12.1 is always made against the last accepted set.
 
 A commit made before init (section 11) is applied in the same way, and the
 MRS commands of init wait until every channel has finished the restart. RL,
@@ -921,9 +956,11 @@ starts.
 -------------------------------
 
 A channel enters power-down or self-refresh when the POWER_* registers
-(section 12.9) call for it. An idle cycle is one in which the channel holds no
-queued entry and no data in flight and no request is admitted. Entry starts in
-the cycle after the following events.
+(section 12.9) call for it. Entry is disabled and the idle counts stay at zero
+until STATUS.INIT_DONE is set, so PD_EN, SR_EN or SR_REQ set before init takes
+effect only after it, and no PDE or SRE reaches an untrained PHY. An idle cycle
+is one in which the channel holds no queued entry and no data in flight and no
+request is admitted. Entry starts in the cycle after the following events.
 
 ================= ==========================================================
 State entered     Entry starts after
@@ -933,8 +970,12 @@ Self-refresh      SR_IDLE consecutive idle cycles, with SR_EN set
 Self-refresh      Any cycle with SR_REQ set, with or without queued work
 ================= ==========================================================
 
-Self-refresh is chosen when both apply. The idle count keeps running in
-power-down, so a channel in power-down moves on to self-refresh after SR_IDLE
+Self-refresh is chosen when both apply. The idle counts are levels, not
+events. They keep running in power-down, so after a PDX for an urgent refresh
+or for a timing commit the entry condition holds again in the first cycle after
+PDX in which the channel is idle with the count at or above PD_IDLE, and entry
+starts in the cycle after it. That entry then serves the refresh or waits for
+the commit in its steps below. A channel in power-down moves on to self-refresh after SR_IDLE
 idle cycles (PDX, then the self-refresh entry). From the first cycle of entry
 until the cycle after PDX or SRX the scheduler is held: it issues nothing and
 chooses nothing. Entry then runs the steps below on the row lane, each as soon
@@ -943,12 +984,15 @@ as its timing allows.
 1. PREA, if any bank is open.
 2. Every refresh owed (REFAB, or REFPB to the bank chosen by section 8.3), until
    the owed count is zero or below.
-3. PDE or SRE, once every bank is closed and no column command has issued for
-   max(RL, WL) + 1 cycles, so the data of every earlier command has passed the
-   PHY interface.
+3. PDE or SRE, once every bank is closed, the owed count is zero or below, and
+   no column command has issued for max(RL, WL) + 1 cycles, so the data of
+   every earlier command has passed the PHY interface.
 
-While a timing commit is pending, steps 1 and 2 go on as part of its drain,
-and PDE or SRE waits until the commit is applied and its restart allows.
+A credit that lands during entry, before PDE or SRE issues, returns the entry
+to step 2, as it does for the drain of a timing commit, so neither PDE nor SRE
+issues with a refresh owed. While a timing commit is pending, steps 1 and 2 go
+on as part of its drain, and PDE or SRE waits until the commit is applied and
+its restart allows, serving every credit that lands in that wait.
 
 A request admitted during entry, before PDE or SRE issues, ends the entry, and
 the scheduler resumes in the next cycle. This does not apply to an entry by
@@ -1271,6 +1315,9 @@ Init runs as follows:
    every channel has applied any timing commit made before INIT_START and its
    restart (section 8.4) allows an MRS at slot 0.
 5. STATUS.INIT_DONE is set, the channels start refresh and the ports open.
+   Power-down and self-refresh entry are disabled until this step (section
+   8.5), so SR_REQ set before INIT_START sends no SRE before training and holds
+   no MRS.
 
 The host ports accept requests from the first cycle in which STATUS.INIT_DONE is
 set and STATUS.MAP_CONFLICT is clear.
