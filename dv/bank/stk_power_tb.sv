@@ -181,6 +181,9 @@ module stk_power_tb
   int        drain_preas;
   int        commit_exits;
   longint    commit_start;
+  int        owed_before;
+  int        entry_credits;
+  int        drain_refi;
 
   function automatic void fail(string message);
     errors++;
@@ -276,6 +279,9 @@ module stk_power_tb
     if (overrun) fail("refresh overrun");
     if (commit_pending !== model.pending) fail("commit pending differs from the model");
     was_enter = hold && state == POWER_ACTIVE;
+    // A credit that lands during entry must be refreshed before PDE or SRE
+    if (was_enter && int'($signed(owed)) > owed_before && int'($signed(owed)) > 0) entry_credits++;
+    owed_before = int'($signed(owed));
 
     // Commands on both lanes
     row = from_row(row_cmd);
@@ -401,6 +407,9 @@ module stk_power_tb
     commit_exits          = 0;
     commit_start          = 0;
     commit_req            = 0;
+    owed_before           = 0;
+    entry_credits         = 0;
+    if (!$value$plusargs("drain_refi=%d", drain_refi)) drain_refi = 4096;
     shadow                = STK_TIMING_REF;
     rst_n                 = 0;
     enable                = 0;
@@ -417,7 +426,18 @@ module stk_power_tb
     ctrl.ref_pullin_max   = 4'd0;
     repeat (3) @(negedge clk_i);
     rst_n = 1;
-    enable = 1;
+
+    // Before init completes no entry starts, even with SR_REQ and PD_EN set
+    // and the channel idle. The model expects no hold while enable is low.
+    cfg.sr_request = 1;
+    cfg.pd_enable  = 1;
+    cfg.pd_idle    = 16'd2;
+    run(200, 0);
+    if (entries_pd != 0 || entries_sr != 0) fail("power-state entry before init completed");
+    cfg.sr_request = 0;
+    cfg.pd_enable  = 0;
+    cfg.pd_idle    = 16'd64;
+    enable         = 1;
 
     // Power-down after an idle time, left on requests that arrive at random,
     // some of them during entry or exit
@@ -501,6 +521,33 @@ module stk_power_tb
       run(1500, 0);
     end
 
+    // A busy per-bank channel with commits of a set at the edge of the rule's
+    // copy window (T_RFC_PB 232, T_REFI 16 x (232 + 8 + 16) = 4,096). Every
+    // drain must end, which the 4,000-cycle commit check enforces.
+    rst_n = 0;
+    repeat (2) @(negedge clk_i);
+    model.reset();
+    work                  = 0;
+    pd_count              = 0;
+    sr_count              = 0;
+    expect_hold           = 0;
+    since_col             = 1000;
+    ctrl.ref_mode         = REF_PER_BANK;
+    ctrl.ref_postpone_max = 4'd1;
+    commit_set            = STK_TIMING_REF;
+    commit_set.t_rfc_ab   = 12'd232;
+    commit_set.t_rfc_pb   = 12'd232;
+    commit_set.t_xs       = 12'd232;
+    commit_set.t_refi     = 16'(drain_refi);
+    shadow                = STK_TIMING_REF;
+    rst_n                 = 1;
+    cfg.pd_enable         = 0;
+    cfg.sr_enable         = 0;
+    commit_period         = 200;
+    run(20000, 400);
+    commit_period = 0;
+    run(1500, 0);
+
     $display(
         "stk_power: %0d PDE, %0d PDX, %0d SRE, %0d SRX, %0d entries left on a request, %0d requests in the exit window, %0d refreshes before entry, longest wake %0d cycles",
         entries_pd, exits_pd, entries_sr, exits_sr, aborts, wakes_in_exit, entry_refreshes,
@@ -510,6 +557,8 @@ module stk_power_tb
     if (aborts == 0) fail("no request during entry");
     if (wakes_in_exit == 0) fail("no request during exit");
     if (entry_refreshes == 0) fail("no refresh issued at entry");
+    $display("stk_power: %0d credits landed during an entry", entry_credits);
+    if (entry_credits == 0) fail("no credit landed during an entry");
     $display(
         "stk_power: %0d timing commits, %0d drain refreshes, %0d drain PREA, %0d PDX for a commit, longest commit %0d cycles",
         commits, drain_refreshes, drain_preas, commit_exits, worst_commit);
