@@ -807,8 +807,8 @@ earned per T_REFI. A credit is earned in the cycle in which the phase reaches
 T_REFI, and the remainder is kept. Credit k of an interval therefore counts in
 the owed count from cycle ceil(k x T_REFI / 4) in all-bank mode and
 ceil(k x T_REFI / 64) in per-bank mode, where cycle 0 is the first cycle of the
-interval. An interval starts in the cycle in which STATUS.INIT_DONE is set and
-in the cycle after SRX. From the cycle after SRE to the cycle of SRX the owed
+interval. An interval starts when init completes (section 11) and in the
+cycle after SRX. From the cycle after SRE to the cycle of SRX the owed
 count and the phase are held at zero (section 8.5). A timing commit keeps the
 phase, and the new T_REFI applies from the cycle after the copy (section 8.4).
 If the phase has already reached the new T_REFI in that cycle, one credit is
@@ -860,12 +860,11 @@ T_RFC_PB are two cycles in which the drain of a timing commit can make its copy
 (section 8.4) after the T_RFC_PB of one REFPB and before the next credit lands.
 Without them a credit can land in every copy window at a steady phase, and the
 drain never ends. In all-bank mode the close time C of at least 4 clocks gives
-that window. The reference set needs 623
-DRAM clocks in all-bank and 5,104 in per-bank mode (the restart condition,
-with S = T_XS = 519), against its T_REFI of 5,616. A COMMIT.TIMING whose shadow
-set breaks the rule in the current mode, and a REFRESH write whose MODE the
-committed set does not meet, are refused with PSLVERR and change nothing
-(section 12.1).
+that window. The reference set needs 623 DRAM clocks in all-bank and 5,104 in
+per-bank mode (the restart condition, with S = T_XS = 519), against its
+T_REFI of 5,616. A COMMIT.TIMING whose shadow set breaks the rule in the
+current mode, and a REFRESH write whose MODE the committed set does not meet,
+are refused with PSLVERR and change nothing (section 12.1).
 
 Under the rule an urgent refresh issues faster than credit is earned, so the
 owed count falls back below REF_POSTPONE_MAX and the blocked banks are
@@ -878,9 +877,9 @@ are the only margin for that rounding.
 
 In per-bank mode a round refreshes each of the 16 banks exactly once with REFPB,
 and the next round starts after the sixteenth. Owed, the postponement limit and
-the pull-in limit count REFPB commands. The bank to be refreshed next is the lowest-numbered
-bank not yet refreshed in the round, taken from the first non-empty class in the
-order below.
+the pull-in limit count REFPB commands. The bank to be refreshed next is the
+lowest-numbered bank not yet refreshed in the round, taken from the first
+non-empty class in the order below.
 
 1. Banks with no queued entry and no open row.
 2. Banks with no queued entry.
@@ -975,8 +974,8 @@ events. They keep running in power-down, so after a PDX for an urgent refresh
 or for a timing commit the entry condition holds again in the first cycle after
 PDX in which the channel is idle with the count at or above PD_IDLE, and entry
 starts in the cycle after it. That entry then serves the refresh or waits for
-the commit in its steps below. A channel in power-down moves on to self-refresh after SR_IDLE
-idle cycles (PDX, then the self-refresh entry). From the first cycle of entry
+the commit in its steps below. A channel in power-down moves on to
+self-refresh after SR_IDLE idle cycles (PDX, then the self-refresh entry). From the first cycle of entry
 until the cycle after PDX or SRX the scheduler is held: it issues nothing and
 chooses nothing. Entry then runs the steps below on the row lane, each as soon
 as its timing allows.
