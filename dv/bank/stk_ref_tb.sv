@@ -459,14 +459,20 @@ module stk_ref_tb
     timing.t_refi = 16'd3000;
     for (int cycle = 0; cycle <= 1600; cycle++) begin
       int want;
+      int got;
       #1;
       want = (cycle >= 1) ? 1 : 0;
       for (int k = 1; 1 + (k * 3000 + 3) / 4 <= cycle; k++) want++;
-      if (int'($signed(owed)) != want || overrun === 1'b1) begin
+      got = int'($signed(owed));
+      if (got != want || overrun === 1'b1) begin
         errors++;
         if (errors <= 10)
-          $display("ERROR: stk_ref shortened T_REFI: owed %0d at cycle %0d, expected %0d",
-                   int'($signed(owed)), cycle, want);
+          $display(
+              "ERROR: stk_ref shortened T_REFI: owed %0d at cycle %0d, expected %0d",
+              got,
+              cycle,
+              want
+          );
       end
       @(negedge clk_i);
     end

@@ -198,8 +198,10 @@ package stk_regs_pkg;
 
     refi = REF_NEED_W'(timing.t_refi);
     if (mode == REF_PER_BANK) begin
-      per_refresh = ref_max(REF_WAIT_W'(close) + REF_WAIT_W'(timing.t_rrefd),
-                            REF_WAIT_W'(timing.t_rfc_pb) + REF_WAIT_W'(REF_COPY_CLOCKS));
+      per_refresh = ref_max(
+          REF_WAIT_W'(close) + REF_WAIT_W'(timing.t_rrefd),
+          REF_WAIT_W'(timing.t_rfc_pb) + REF_WAIT_W'(REF_COPY_CLOCKS)
+      );
       per_refresh = ref_max(per_refresh, exit_down);
       need = (REF_NEED_W'(per_refresh) + REF_NEED_W'(REF_PIPE_CLOCKS)) << $clog2(NUM_BANKS);
       return (refi >= need) && (refi >= (restart_need << ($clog2(NUM_BANKS) - 1)));
