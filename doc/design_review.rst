@@ -368,18 +368,23 @@ closed is listed in the known issues.
        the drain and the restart (about 793 DRAM clocks in per-bank mode at
        the reference set), so the owed count passes POSTPONE_MAX + 1.
      - timing violation
-     - Not built: the drain should first issue the owed refreshes. Listed in
-       the known issues.
-     - ``refresh_overrun`` reaches REFRESH_OVERRUN after a commit with a long
-       T_XS. No test at the reference set.
+     - The drain issues a PREA and every owed refresh before the copy, and
+       the copy waits for an owed count of zero or below and for the channel
+       to leave power-down (section 8.4). The refresh rule holds the restart
+       that follows the copy.
+     - ``refresh_overrun``, the ``stk_power`` test of ``make test-bank``
+       (commits at POSTPONE_MAX 1 in both modes with the longest accepted
+       T_XS, drain refreshes and PREA counted)
    * - P3
      - The per-bank rule charges T_RFC_PB once per interval, while the first
        REFPB of a round can wait T_RFC_PB by itself. T_RFC_PB 500 with
        T_REFI 2,600 is accepted and can pass POSTPONE_MAX + 1.
      - timing violation
-     - Not built: T_REFI >= 16 x (max(C + T_RREFD, T_RFC_PB) + 16). Listed in
-       the known issues.
-     - None
+     - The per-bank rule charges T_RFC_PB in every REFPB, as
+       T_REFI >= 16 x (max(C + T_RREFD, T_RFC_PB + 8, T_CKE + T_XP) + 16),
+       where the 8 clocks come from Q3 of section 6.
+     - ``test-regs`` refresh-rule phases (T_RFC_PB 500 refused at 8,383 and
+       at 2,600, accepted at 8,384)
    * - P4
      - The committed set that a REFRESH write is judged against was not
        defined while a commit is pending.
@@ -430,3 +435,112 @@ closed is listed in the known issues.
      - specification violation
      - Section 12.9 states the added cycle.
      - ``pwr_down``, ``pwr_self``
+
+6 Review of the commit drain and refresh rule
+============================================
+
+The specification text of the commit drain, the extended refresh rule and the
+MRS hold was read on its own and worked through in DRAM clocks (Q1 to Q8). Each
+finding was then checked against the RTL. Where the RTL already did what the
+text needed, only the specification changed. Two findings were faults of the
+RTL or the rule (Q3 and Q5), and they were fixed. Section numbers are those
+of the interface specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 10 30 22
+
+   * - Ref
+     - Failing case
+     - Severity
+     - Fix
+     - Cover
+   * - Q1
+     - A credit that lands during power-down entry after the refreshes of
+       entry was not said to hold PDE. With T_XS 4,095 at the condition 2
+       edge and POSTPONE_MAX 1, PDE would issue with two refreshes owed and
+       the count would reach 3 before the first REFAB.
+     - timing violation
+     - Specification only. ``stk_power`` already issues PDE and SRE only with
+       no bank open and no refresh owed, and serves a credit that lands
+       during entry first. Section 8.5 now states both.
+     - ``stk_power`` test of ``make test-bank`` (no PDE or SRE with a
+       refresh owed, credits landing during an entry counted and required).
+       A copy whose entry issues PDE once the bus is quiet with a refresh
+       owed fails it.
+   * - Q2
+     - A shadow write after an accepted COMMIT.TIMING and before a late
+       channel's copy would reach that channel unchecked if the channel
+       copied the shadow.
+     - timing violation
+     - Specification only. ``stk_regs`` captures the committed set at the
+       accepted COMMIT and every channel copies that capture. Section 8.4
+       now says so, and that the committed set after reset is the reset set.
+     - ``timing_commit``
+   * - Q3
+     - Per-bank, T_RFC_PB 232 and T_REFI 3,968 (condition 1 met with
+       equality). A credit can land in every copy window of the drain at a
+       steady phase, so the copy is never made and the channel stops.
+     - deadlock
+     - The per-bank rule adds 8 clocks (two cycles of copy) to T_RFC_PB, so
+       every credit period leaves a cycle for the copy. The set needs 4,096.
+       The drain is unchanged and never refreshes ahead.
+     - ``test-regs`` refresh-rule phases (3,968 and 4,095 refused, 4,096
+       accepted), ``stk_power`` test of ``make test-bank`` (busy per-bank
+       channel with commits of that set at 4,096, every commit applied
+       within 4,000 cycles). The old rule fails the ``test-regs`` phases on
+       a copy. The hang itself was not reproduced. The ``stk_power`` test
+       run at 3,968 also applies every commit, because its drain issues each
+       REFPB sooner than the 13 clocks the hang needs, so the fix rests on
+       the worked case.
+   * - Q4
+     - The outcome of a second COMMIT.TIMING while TIMING_PENDING is set was
+       not given.
+     - specification violation
+     - Specification only. The newer set replaces the committed set, a
+       channel that has not copied copies only the newer set, one that has
+       copied drains again, and TIMING_PENDING stays set until all have the
+       last set (section 8.4).
+     - None at unit level. The ``stk_bank`` test of ``make test-bank``
+       re-requests a commit while one is pending, on one channel only.
+   * - Q5
+     - A commit that shortens T_REFI below the credit phase reached (5,000 of
+       5,616, then 3,000) gave a credit at once and the next about 1,000
+       clocks later, so the third credit came before two new intervals and
+       the restart budget of the rule did not hold. The owed count was also
+       defined without the self-refresh reset, and the per-bank credit clock
+       only on average.
+     - timing violation
+     - ``stk_ref`` earns one credit in the first cycle of the new set and
+       restarts the phase from zero. Section 8.3 defines the owed count with
+       the self-refresh hold and gives the cycle of every credit.
+     - ``stk_ref`` test of ``make test-bank`` (credit times after the
+       shortening, failing on a copy of the old ``stk_ref``)
+   * - Q6
+     - SR_REQ or PD_EN set before INIT_START could send SRE before training
+       or hold the MRS of init.
+     - specification violation
+     - Specification only. Entry is disabled and the idle counts stay at
+       zero until STATUS.INIT_DONE is set (sections 8.5 and 11).
+     - ``stk_power`` test of ``make test-bank`` (SR_REQ and PD_EN set for 200
+       idle cycles before enable, no entry)
+   * - Q7
+     - The first cycle of the drain and the fate of the row command that the
+       picker registered a cycle earlier were not given.
+     - specification violation
+     - Specification only. The pickers stop from cycle W + 3, and the row
+       command registered in W + 2 is dropped and its entry stays queued
+       (section 8.4).
+     - Assertions ``a_hold_after_commit`` of ``stk_bank`` and the scheduler's
+       assertion that nothing issues under hold, run by ``make test-bank``
+       and ``make test-sched``
+   * - Q8
+     - Whether power-down entry starts again after a PDX for a refresh or a
+       commit, with the idle count already past PD_IDLE, was not given.
+       Read as an event, an idle channel would never re-enter.
+     - specification violation
+     - Specification only. The idle counts are levels and keep running in
+       power-down, so entry starts again as soon as the channel is idle
+       after the PDX (section 8.5).
+     - ``stk_power`` test of ``make test-bank`` (hold checked every cycle
+       against the model's own idle count)

@@ -165,28 +165,42 @@ targets, so they run and report without failing CI.
    * - The refresh rule is derived by reasoning, not proved
      - The refresh rule (interface specification, section 8.3) holds the
        restart after a timing commit, the exit from power-down and
-       self-refresh and the first REFPB of a per-bank round. It is derived
-       by reasoning in DRAM clocks, with 16 clocks of pipeline per refresh as
-       the only margin for the rounding of credit and commands to controller
-       cycles, and no proof covers it. ``refresh_overrun`` (``make test-top``,
-       seed 1) commits the longest T_XS that the rule accepts at the all-bank
-       edge (T_REFI 623, T_XS 1,127) four times under a row flood at
-       POSTPONE_MAX 1, and the PHY model saw the owed count reach 2, the limit
-       of POSTPONE_MAX + 1, and not pass it. The ``stk_power`` test of
-       ``make test-bank`` commits the longest accepted T_XS at the reference
-       T_REFI in both modes (583 per-bank, 4,095 all-bank) at POSTPONE_MAX 1
-       on seeds 1 to 4 without an overrun. No set that
-       the rule accepts is known to raise REFRESH_OVERRUN, so the top-level
-       tests no longer reach it. Its pulse in ``stk_ref`` is checked by
-       ``make test-bank`` with a stand-in that stops serving refresh, and its
-       interrupt bit by ``make test-regs``. A commit made while a refresh is owed now closes
-       every open row of the channel before its copy, and each commit still
-       holds every command for up to max(T_RFC_AB, T_XS, T_XP) / 4 cycles
-       (130 at the reference set). The MRS commands of init wait for the
-       restart of a commit made before init, which the ``stk_init`` unit test
-       checks with a held ready flag. No top-level test of this branch commits
-       a long T_XS before init, and none runs the per-bank example with
-       T_RFC_PB 500, whose refusal only ``make test-regs`` checks.
+       self-refresh, the first REFPB of a per-bank round and, in per-bank
+       mode, two cycles in which a commit drain can copy between a REFPB and
+       the next credit. It is derived by reasoning in DRAM clocks, with 16
+       clocks of pipeline per refresh as the only margin for the rounding of
+       credit and commands to controller cycles, and no proof covers it. The
+       drain that never copies (per-bank, T_RFC_PB 232, T_REFI 3,968 under
+       the earlier rule) was found by reasoning and not reproduced. The
+       ``stk_power`` test of ``make test-bank`` applies every commit of that
+       set at 3,968 as well as at 4,096, because its drain issues each REFPB
+       sooner than the hang needs. ``refresh_overrun`` (``make test-top``)
+       commits the longest T_XS that the rule accepts at the all-bank edge
+       (T_REFI 623, T_XS 1,127) four times under a row flood at
+       POSTPONE_MAX 1 and checks the PHY model's owed count. The ``stk_power``
+       test commits the longest accepted T_XS at the reference T_REFI in both
+       modes (583 per-bank, 4,095 all-bank) at POSTPONE_MAX 1 without an
+       overrun, and checks that no PDE or SRE issues with a refresh owed. No
+       set that the rule accepts is known to raise REFRESH_OVERRUN. Its pulse
+       in ``stk_ref`` is checked by ``make test-bank`` with a stand-in that
+       stops serving refresh, and its interrupt bit by ``make test-regs``.
+       Each commit holds every command for up to max(T_RFC_AB, T_XS, T_XP) / 4
+       cycles (130 at the reference set). No top-level test commits a long
+       T_XS before init, none runs the per-bank sets at the edge of T_RFC_PB
+       (whose refusal only ``make test-regs`` checks), none writes a second
+       COMMIT.TIMING while one is pending on several channels, and none sets
+       SR_REQ before INIT_START. The top-level model of the rule in the
+       refresh tests does not yet add the 8 clocks of the per-bank copy
+       window, which changes nothing for the sets those tests commit.
+   * - A commit that shortens T_REFI drops the part of an interval past the new value
+     - When a commit shortens T_REFI to or below the credit phase already
+       reached, ``stk_ref`` earns one credit and starts the phase again from
+       zero (interface specification, section 8.3). The clocks by which the
+       phase had passed the new T_REFI, less than one old interval, earn no
+       credit. The device therefore sees at most one interval without a
+       refresh credit across such a commit, which stays within the
+       postponement the device allows. Checked by the ``stk_ref`` test of
+       ``make test-bank``.
    * - A throttled tenant can hold every read tracker of a port
      - A read holds its tracker from the AR handshake, and AR is one
        in-order channel per port. A throttled tenant with 128 outstanding
