@@ -459,9 +459,9 @@ Scrub write-back vs host write, same line    A scrub counts as a writer in the d
 Refresh vs traffic                           Refresh waits for open rows to close. At the
                                              postponement limit new activates and column
                                              commands to the affected banks stop until it issues.
-Timing commit vs traffic                     Applied at the channel's next safe point
-                                             (section 8.4). No command uses a mix of old and
-                                             new values.
+Timing commit vs traffic                     Applied at the copy cycle of each channel's
+                                             drain (section 8.4). No command uses a mix of
+                                             old and new values.
 Erasure commit vs reads                      Each line is decoded wholly with the old or wholly
                                              with the new mask. No line in flight changes mask.
 Map or window write with traffic             Refused with PSLVERR unless no request is
@@ -797,51 +797,89 @@ work, up to REF_POSTPONE_MAX owed refreshes, and is pulled in when the channel i
 idle, up to REF_PULLIN_MAX refreshes ahead. At the postponement limit refresh is
 urgent. New activates to the affected banks are blocked from the cycle the
 request turns urgent and new column commands from the cycle after, open rows are
-closed and the refresh issues. The number of owed refreshes
-(T_REFI periods elapsed since init completed, minus refreshes issued) stays at
-or below REF_POSTPONE_MAX + 1 while every urgent refresh issues within one
-interval.
+closed and the refresh issues. The owed count is the number of credits earned
+minus the refreshes issued. It stays at or below REF_POSTPONE_MAX + 1 while
+every urgent refresh issues within one interval.
+
+Credit is counted by a phase that adds 4 DRAM clocks per controller cycle in
+all-bank mode and 64 in per-bank mode, where a credit is one REFPB and 16 are
+earned per T_REFI. A credit is earned in the cycle in which the phase reaches
+T_REFI, and the remainder is kept. Credit k of an interval therefore counts in
+the owed count from cycle ceil(k x T_REFI / 4) in all-bank mode and
+ceil(k x T_REFI / 64) in per-bank mode, where cycle 0 is the first cycle of the
+interval. An interval starts when init completes (section 11) and in the
+cycle after SRX. From the cycle after SRE to the cycle of SRX the owed
+count and the phase are held at zero (section 8.5). A timing commit keeps the
+phase, and the new T_REFI applies from the cycle after the copy (section 8.4).
+If the phase has already reached the new T_REFI in that cycle, one credit is
+earned in it and a new interval starts in the next cycle. The phase therefore
+never carries more than one interval into the new set, and the next credit
+after that one is a whole new T_REFI away.
 
 One interval must therefore hold the refresh and every wait it can meet. A row
 opened just before the request turned urgent is closed within the close time
 C = T_RAS + T_RD2PRE + T_WR2PRE + T_RP, and the command pipeline from the
-urgent request to the PHY takes up to 16 DRAM clocks per refresh. The timing
-set must meet the refresh rule below in the programmed REFRESH.MODE, in DRAM
-clocks.
+urgent request to the PHY takes up to 16 DRAM clocks per refresh. In
+power-down the channel holds no open row, and an urgent refresh waits instead
+for PDX, which can wait T_CKE after PDE, and then for T_XP.
 
-================ ===================================================
+Three waits start from a channel that owes no refresh. The restart after a
+timing commit (section 8.4) holds a refresh for up to S, the largest of
+T_RFC_AB, T_RFC_PB, T_RREFD, T_XS, T_XP and T_MOD of the new set, and a row left
+open across the commit then closes within C. The exit from self-refresh holds
+every command for T_XS, and the interval starts again at SRX. When init
+completes, refresh can start inside the restart of a commit made before init or
+inside the T_MOD of the last MRS. At the start of each of these waits the owed
+count is zero or below, so the first refresh issues before a third credit lands
+and the count stays at or below REF_POSTPONE_MAX + 1 even at the smallest limit
+of 1, as long as the wait with its close time and pipeline fits in two credit
+periods. The rule is therefore written for that limit and does not depend on
+REF_POSTPONE_MAX, so a REFRESH write is judged on its MODE alone.
+
+The timing set must meet both conditions of the refresh rule below in the
+programmed REFRESH.MODE, in DRAM clocks.
+
+================ ====================================================================
 Mode             Refresh rule
-================ ===================================================
-All-bank (0)     T_REFI >= C + T_RFC_AB + 16
-Per-bank (1)     T_REFI >= 16 x (C + T_RREFD + 16) + T_RFC_PB
-================ ===================================================
+================ ====================================================================
+All-bank (0)     T_REFI >= max(C, T_CKE + T_XP) + T_RFC_AB + 16, and
+                 2 x T_REFI >= S + C + 16
+Per-bank (1)     T_REFI >= 16 x (max(C + T_RREFD, T_RFC_PB + 8, T_CKE + T_XP) + 16), and
+                 T_REFI >= 8 x (S + C + 16)
+================ ====================================================================
 
-The rule adds the close time and the refresh together, and takes the three
-spacings of C as a sum, so it is deliberately conservative. Some sets that it
-refuses would keep their refresh interval. In per-bank mode one interval holds
-16 REFPBs. Each can wait for its bank to
-close and for T_RREFD after the REFPB before it, and the first REFPB of a round
-can go to the bank refreshed last in the previous one, which waits T_RFC_PB.
-The reference set needs 623 DRAM clocks in all-bank and 2,326 in per-bank
-mode, against its T_REFI of 5,616. A COMMIT.TIMING whose shadow set breaks the
-rule in the current mode, and a REFRESH write whose MODE the committed set does
-not meet, are refused with PSLVERR and change nothing (section 12.1).
+The rule adds the close time and the refresh together, takes the three
+spacings of C as a sum and takes S as a whole wait before the close, so it is
+deliberately conservative. Some sets that it refuses would keep their refresh
+interval. In per-bank mode one interval holds 16 REFPBs, and a credit is
+earned every T_REFI / 16. Each REFPB can wait for its bank to close and for
+T_RREFD after the REFPB before it. The first REFPB of a round can go to the
+bank refreshed last in the previous one and wait T_RFC_PB, and its bank is
+then closed, because T_RFC_PB also holds the ACT. The 8 clocks added to
+T_RFC_PB are two cycles in which the drain of a timing commit can make its copy
+(section 8.4) after the T_RFC_PB of one REFPB and before the next credit lands.
+Without them a credit can land in every copy window at a steady phase, and the
+drain never ends. In all-bank mode the close time C of at least 4 clocks gives
+that window. The reference set needs 623 DRAM clocks in all-bank and 5,104 in
+per-bank mode (the restart condition, with S = T_XS = 519), against its
+T_REFI of 5,616. A COMMIT.TIMING whose shadow set breaks the rule in the
+current mode, and a REFRESH write whose MODE the committed set does not meet,
+are refused with PSLVERR and change nothing (section 12.1).
 
 Under the rule an urgent refresh issues faster than credit is earned, so the
 owed count falls back below REF_POSTPONE_MAX and the blocked banks are
 released. REFRESH_OVERRUN (IRQ bit 7) stays as a backstop. It is raised once
-when the owed count passes REF_POSTPONE_MAX + 1, which a set that meets the
-rule can still reach through a one-off wait that the rule does not cover. Such
-waits are the restart after a timing commit (section 8.4), in which no command
-issues for up to the largest of T_RFC_AB, T_XS and T_XP, and the exit from
-power-down. The count then falls back as above.
+when the owed count passes REF_POSTPONE_MAX + 1. The rule covers every wait
+named in this section, and a set that meets it is not expected to raise it.
+The rule counts waits in DRAM clocks, while credit and commands move in
+controller cycles of four clocks, and the 16 clocks of pipeline per refresh
+are the only margin for that rounding.
 
 In per-bank mode a round refreshes each of the 16 banks exactly once with REFPB,
 and the next round starts after the sixteenth. Owed, the postponement limit and
-the pull-in limit count REFPB commands, and a credit is earned every T_REFI / 16
-DRAM clocks on average. The bank to be refreshed next is the lowest-numbered
-bank not yet refreshed in the round, taken from the first non-empty class in the
-order below.
+the pull-in limit count REFPB commands. The bank to be refreshed next is the
+lowest-numbered bank not yet refreshed in the round, taken from the first
+non-empty class in the order below.
 
 1. Banks with no queued entry and no open row.
 2. Banks with no queued entry.
@@ -868,22 +906,60 @@ refreshes done ahead while the channel is idle.
 -----------------
 
 Writes to timing registers go to shadow copies. A write of 1 to COMMIT.TIMING
-requests a commit, and STATUS.TIMING_PENDING stays set until every channel has
-applied it. A channel applies the commit at its next safe point: the pickers
-stop, every timer runs out, the shadow is copied in one cycle, and then every
-timer restarts from its new value as if every command had just been issued to
-every bank, at slot 0 of the cycle after the copy. So the first command of each kind after a commit waits the full new
-spacing, which holds for a lengthened timing as well as a shortened one. Refresh
-credit keeps counting through the drain. RL, WL and the mode-register table are
-static and can be written only before init starts.
+in cycle W that is accepted (section 12.1) captures the shadow registers into
+the committed set at the end of cycle W. Every channel copies the committed
+set, never the shadows, so a shadow write after the COMMIT waits for the next
+commit. After reset the committed set is the reset set. STATUS.TIMING_PENDING
+is set from cycle W + 1 until every channel has copied the committed set.
+
+In each channel the pickers stop from cycle W + 3. A row command that the row
+picker registered in cycle W + 2 is dropped in cycle W + 3, and its entry stays
+queued and is chosen again after the commit. The channel then drains under the
+old set in the steps below, each on the row lane as soon as its timing allows.
+
+1. PDX, if the channel is in power-down (section 8.5).
+2. While a refresh is owed, PREA if any bank is open, and then every refresh
+   owed (REFAB, or REFPB to the bank chosen by section 8.3), until the owed
+   count is zero or below.
+3. The committed set is copied in one cycle, once every timer has run out, no
+   command issued in that cycle or the one before, the channel is not in
+   power-down and the owed count is zero or below. A credit that lands before
+   the copy is refreshed first as in step 2. The refresh rule of section 8.3
+   leaves a cycle for the copy between each refresh and the next credit, so
+   the drain ends for every set that the rule accepts.
+
+Every timer then restarts from its new value as if every command had just been
+issued to every bank, at slot 0 of the cycle after the copy. So the first
+command of each kind after a commit waits the full new spacing, which holds for
+a lengthened timing as well as a shortened one. The restart holds a refresh
+for up to S of section 8.3 after the copy, and the refresh rule holds that
+wait. A channel that owes no refresh during its drain, and is not entering a
+power state, keeps its open rows and issues no command in the drain. Refresh
+credit keeps counting through the drain, and the credit phase carries across
+the copy as section 8.3 states. A channel in self-refresh applies the commit
+without leaving it, and its SRX waits for the restart.
+
+A COMMIT.TIMING accepted while TIMING_PENDING is set replaces the committed
+set. A channel that has not yet copied copies only the newer set, and a
+channel that has already copied the older one drains again and copies the
+newer one, so every channel ends with the last accepted set. TIMING_PENDING
+stays set until every channel has copied it. The REFRESH check of section
+12.1 is always made against the last accepted set.
+
+A commit made before init (section 11) is applied in the same way, and the
+MRS commands of init wait until every channel has finished the restart. RL,
+WL and the mode-register table are static and can be written only before init
+starts.
 
 8.5 Power-down and self-refresh
 -------------------------------
 
 A channel enters power-down or self-refresh when the POWER_* registers
-(section 12.9) call for it. An idle cycle is one in which the channel holds no
-queued entry and no data in flight and no request is admitted. Entry starts in
-the cycle after the following events.
+(section 12.9) call for it. Entry is disabled and the idle counts stay at zero
+until STATUS.INIT_DONE is set, so PD_EN, SR_EN or SR_REQ set before init takes
+effect only after it, and no PDE or SRE reaches an untrained PHY. An idle cycle
+is one in which the channel holds no queued entry and no data in flight and no
+request is admitted. Entry starts in the cycle after the following events.
 
 ================= ==========================================================
 State entered     Entry starts after
@@ -893,9 +969,13 @@ Self-refresh      SR_IDLE consecutive idle cycles, with SR_EN set
 Self-refresh      Any cycle with SR_REQ set, with or without queued work
 ================= ==========================================================
 
-Self-refresh is chosen when both apply. The idle count keeps running in
-power-down, so a channel in power-down moves on to self-refresh after SR_IDLE
-idle cycles (PDX, then the self-refresh entry). From the first cycle of entry
+Self-refresh is chosen when both apply. The idle counts are levels, not
+events. They keep running in power-down, so after a PDX for an urgent refresh
+or for a timing commit the entry condition holds again in the first cycle after
+PDX in which the channel is idle with the count at or above PD_IDLE, and entry
+starts in the cycle after it. That entry then serves the refresh or waits for
+the commit in its steps below. A channel in power-down moves on to
+self-refresh after SR_IDLE idle cycles (PDX, then the self-refresh entry). From the first cycle of entry
 until the cycle after PDX or SRX the scheduler is held: it issues nothing and
 chooses nothing. Entry then runs the steps below on the row lane, each as soon
 as its timing allows.
@@ -903,9 +983,15 @@ as its timing allows.
 1. PREA, if any bank is open.
 2. Every refresh owed (REFAB, or REFPB to the bank chosen by section 8.3), until
    the owed count is zero or below.
-3. PDE or SRE, once every bank is closed and no column command has issued for
-   max(RL, WL) + 1 cycles, so the data of every earlier command has passed the
-   PHY interface.
+3. PDE or SRE, once every bank is closed, the owed count is zero or below, and
+   no column command has issued for max(RL, WL) + 1 cycles, so the data of
+   every earlier command has passed the PHY interface.
+
+A credit that lands during entry, before PDE or SRE issues, returns the entry
+to step 2, as it does for the drain of a timing commit, so neither PDE nor SRE
+issues with a refresh owed. While a timing commit is pending, steps 1 and 2 go
+on as part of its drain, and PDE or SRE waits until the commit is applied and
+its restart allows, serving every credit that lands in that wait.
 
 A request admitted during entry, before PDE or SRE issues, ends the entry, and
 the scheduler resumes in the next cycle. This does not apply to an entry by
@@ -919,8 +1005,8 @@ T_CKESR for SRX) after the entry command allows.
 State             Left when
 ================= ==========================================================
 Power-down        A request is admitted, refresh turns urgent, PD_EN is
-                  cleared, SR_REQ is set, or the self-refresh idle count is
-                  reached
+                  cleared, SR_REQ is set, the self-refresh idle count is
+                  reached, or a timing commit is pending (section 8.4)
 Self-refresh      SR_REQ is clear and either the entry was made by SR_REQ or a
                   request has been admitted since entry
 ================= ==========================================================
@@ -1202,7 +1288,7 @@ Training failure or time-out               STATUS.INIT_FAIL, interrupt, ports st
 AXI exclusive access                       Normal access answered OKAY
 Unmapped APB address                       PSLVERR, read data 0
 Illegal register value                     PSLVERR, register unchanged
-T_REFI short of the refresh rule (8.3)     PSLVERR on the COMMIT or REFRESH write,
+Timing set short of the refresh rule (8.3) PSLVERR on the COMMIT or REFRESH write,
                                            active set and mode unchanged
 Static register written at the wrong time  PSLVERR, register unchanged
 ========================================== =================================================
@@ -1224,8 +1310,13 @@ Init runs as follows:
 2. Software writes CTRL.INIT_START. STATUS.INIT_BUSY is set.
 3. ``phy_init_req_o`` is raised and training runs (section 2.5).
 4. The mode-register table is played on the row lane of every channel. Each
-   entry sends one MRS and then waits WAIT cycles.
+   entry sends one MRS and then waits WAIT cycles. The first MRS waits until
+   every channel has applied any timing commit made before INIT_START and its
+   restart (section 8.4) allows an MRS at slot 0.
 5. STATUS.INIT_DONE is set, the channels start refresh and the ports open.
+   Power-down and self-refresh entry are disabled until this step (section
+   8.5), so SR_REQ set before INIT_START sends no SRE before training and holds
+   no MRS.
 
 The host ports accept requests from the first cycle in which STATUS.INIT_DONE is
 set and STATUS.MAP_CONFLICT is clear.
@@ -1252,11 +1343,13 @@ A COMMIT write is refused whole when any channel it names has a mask of more
 than 8 lanes, when any channel it names has a mask of exactly 8 lanes while
 that channel's POISON_STATUS.RECORD_COMPLETE is clear, when it sets TIMING
 while STATUS.INIT_BUSY is set, or when it sets TIMING and the shadow timing set
-breaks the refresh rule of section 8.3 in the mode held in REFRESH.MODE. A
-write of REFRESH is illegal when the committed timing set (the set captured at
-the last accepted COMMIT.TIMING, whether or not the channels have copied it
-yet) breaks the refresh rule in the written MODE. Both are refused like a write of zero to a timing
-register, with PSLVERR and nothing changed. A write to CTRL.INIT_START while
+breaks either condition of the refresh rule of section 8.3 in the mode held in
+REFRESH.MODE. A write of REFRESH is illegal when the committed timing set (the
+set captured at the last accepted COMMIT.TIMING, whether or not the channels
+have copied it yet) breaks the refresh rule in the written MODE. The rule does
+not depend on POSTPONE_MAX, so that field is judged on its range alone. Both
+are refused like a write of zero to a timing register, with PSLVERR and
+nothing changed. A write to CTRL.INIT_START while
 INIT_BUSY or INIT_DONE is set is accepted and does nothing. A counter written in
 the cycle of an event is cleared and then counts the event.
 
@@ -1343,6 +1436,10 @@ Offset  Name         Bits  Reference Spacing
 0x158   T_CKESR      8     11        SRE to SRX minimum
 0x15C   T_MOD        8     22        MRS to any non-MRS command
 ======= ============ ===== ========= ======================================================
+
+T_REFI is judged against the refresh rule of section 8.3, which also takes
+T_RAS, T_RD2PRE, T_WR2PRE, T_RP, T_RREFD, T_RFC_AB, T_RFC_PB, T_XP, T_CKE, T_XS
+and T_MOD, so a change to any of them can make a COMMIT.TIMING refused.
 
 The reference set is the team's own for an HBM-class device at a 1440 MHz DRAM
 clock (0.694 ns). It gives a row cycle of 45 ns, activate-to-read of 13.9 ns,
