@@ -202,6 +202,13 @@ class stk_tb_tests;
       "tenant_r_isolation":       tenant_isolation(0);
       "tenant_w_isolation":       tenant_isolation(1);
       "reset_first_cycle":        reset_first_cycle();
+      "commit_urgent_refresh":    commit_urgent_refresh(1);
+      "commit_urgent_refresh_all_bank": commit_urgent_refresh(0);
+      "commit_rule_edges":        commit_rule_edges();
+      "commit_before_init":       commit_before_init();
+      "self_refresh_long_xs":     self_refresh_long_xs(1);
+      "self_refresh_long_xs_all_bank": self_refresh_long_xs(0);
+      "self_refresh_quiet_entry": self_refresh_long_xs(1, 1);
       default: begin
         stk_tb_log::error({"unknown test ", name});
       end
@@ -934,4 +941,5 @@ class stk_tb_tests;
   `include "stk_tb_tests_scrub.svh"
   `include "stk_tb_tests_qos.svh"
   `include "stk_tb_tests_refresh.svh"
+  `include "stk_tb_tests_refresh_rule.svh"
 endclass
