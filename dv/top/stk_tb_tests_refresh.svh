@@ -21,25 +21,24 @@ task row_flood(int unsigned port, longint unsigned line, int unsigned depth = 4)
 endtask
 
 // ---- Refresh overrun -------------------------------------------------------------
-// A timing set must give an urgent refresh one whole interval: T_REFI at least
-// C + T_RFC_AB + 16 in all-bank mode and 16 (C + T_RREFD + 16) + T_RFC_PB in
-// per-bank mode, with C = T_RAS + T_RD2PRE + T_WR2PRE + T_RP. A COMMIT.TIMING
-// that breaks the rule in the current mode, and a REFRESH write whose mode the
-// committed set breaks, are refused. The committed set is not readable, so
-// the REFRESH check is what reads it back, before init.
+// A timing set must meet both conditions of the refresh rule (rule_met),
+// which give an urgent refresh one interval and hold the restart after a
+// commit within two credit periods. A COMMIT.TIMING that breaks the rule in
+// the current mode, and a REFRESH write whose mode the committed set breaks,
+// are refused. The committed set is not readable, so the REFRESH check is
+// what reads it back, before init.
 //
 // T_REFI 256 with all-bank refresh and POSTPONE_MAX 1 is refused. The set at
-// the rule's edge (T_REFI 623) is accepted and must hold the owed count at
-// POSTPONE_MAX + 1 under a row flood. The overrun is then reached with that
-// T_REFI by a commit whose T_XS stalls the restart for 4,095 DRAM clocks,
-// several intervals. REFRESH_OVERRUN and irq_o must be set once, the owed
-// count must fall back without a reset, and a reset must clear the interrupt.
+// the rule's all-bank edge (T_REFI 623) is accepted and must hold the owed
+// count at POSTPONE_MAX + 1 under a row flood. A commit of T_XS 4,095 at that
+// T_REFI, which stalled the restart past the limit under the earlier rule,
+// must now be refused, and the longest T_XS the rule accepts there must be
+// taken and hold the owed count within POSTPONE_MAX + 1 with REFRESH_OVERRUN
+// clear. A reset must leave the interrupt clear.
 
+// Smallest T_REFI that meets the rule with the other fields held
 function int unsigned refresh_rule(stk_tb_timing_t timing, bit per_bank);
-  int unsigned close;
-  close = timing[T_RAS] + timing[T_RD2PRE] + timing[T_WR2PRE] + timing[T_RP];
-  if (per_bank) return 16 * (close + timing[T_RREFD] + 16) + timing[T_RFC_PB];
-  return close + timing[T_RFC_AB] + 16;
+  return rule_edge(timing, T_REFI, per_bank);
 endfunction
 
 task refused_commit(stk_tb_timing_t timing, string what);
@@ -57,11 +56,7 @@ task refresh_overrun();
   bit             [31:0] refresh_value;
   stk_tb_timing_t        timing;
   stk_tb_timing_t        stalled;
-  longint                start;
-  longint                seen;
-  longint                lowest;
-  longint                fell;
-  int unsigned           passed;
+  bit                    taken;
   int unsigned           all_bank_rule;
   int unsigned           per_bank_rule;
   longint                refab_before [4];
@@ -152,22 +147,18 @@ task refresh_overrun();
                                env.phy.chan[c].owed_peak));
   end
 
-  // Overrun reached by a commit that the rule accepts: the restart waits the
-  // new T_XS, 4,095 DRAM clocks, which the rule does not cover
+  // T_XS 4,095 breaks the restart condition at this T_REFI and is refused.
+  // The longest T_XS that meets it is taken and must hold the owed count.
   stalled = env.setup.timing;
   stalled[T_XS] = 4095;
-  if (refresh_rule(stalled, 0) > stalled[T_REFI])
-    stk_tb_log::error("refresh_overrun: the stalling set breaks the rule, test setup is wrong");
-  foreach (env.phy.chan[c]) env.phy.chan[c].overrun_expected = 1;
-  start = env.clock.cycle;
-  commit_timing(stalled, "T_XS 4095 at the all-bank edge");
-  seen = -1;
-  while (env.clock.cycle - start < 4000) begin
-    env.apb.read_at(REG_IRQ_STATUS, value, seen);
-    if (value[IRQ_REFRESH_OVERRUN]) break;
-    seen = -1;
-  end
-  passed = 0;
+  if (rule_met(stalled, 0))
+    stk_tb_log::error("refresh_overrun: T_XS 4095 meets the rule, test setup is wrong");
+  commit_set(stalled, 0, 1, "T_XS 4095 at the all-bank edge", taken);
+  stalled[T_XS] = rule_edge(stalled, T_XS, 0);
+  stk_tb_log::info($sformatf("refresh_overrun: longest accepted T_XS %0d at T_REFI %0d",
+                             stalled[T_XS], stalled[T_REFI]));
+  commit_set(stalled, 0, 1, "longest accepted T_XS at the all-bank edge", taken);
+  env.clock.wait_cycles(4 * stalled[T_REFI] / SLOTS + 1000);
   foreach (env.phy.chan[c]) begin
     stk_tb_log::info($sformatf(
                      "refresh_overrun ch%0d: PHY model owed up to %0d with POSTPONE_MAX %0d",
@@ -175,70 +166,16 @@ task refresh_overrun();
                      env.phy.chan[c].owed_peak,
                      env.setup.postpone_max
                      ));
-    if (env.phy.chan[c].owed_peak > env.setup.postpone_max + 1) passed++;
   end
-  if (passed == 0)
-    stk_tb_log::error("refresh_overrun: no owed count passed the limit, no overrun to report");
-  if (seen < 0) begin
-    stk_tb_log::error("refresh_overrun: IRQ_STATUS.REFRESH_OVERRUN not set within 4000 cycles of the commit");
-  end else begin
-    stk_tb_log::info($sformatf(
-                     "refresh_overrun: REFRESH_OVERRUN seen at cycle %0d, %0d cycles after the commit",
-                     seen,
-                     seen - start
-                     ));
-    env.clock.wait_cycles(2);
-    if (env.irq !== 1'b1) stk_tb_log::error("refresh_overrun: irq_o low with REFRESH_OVERRUN set");
-
-    // While every owed count stays above the limit a cleared bit stays clear
-    env.apb.write(REG_IRQ_STATUS, 1 << IRQ_REFRESH_OVERRUN);
-    foreach (env.phy.chan[c]) env.phy.chan[c].owed_floor = longint'(1) << 40;
-    env.clock.wait_cycles(300);
-    lowest = longint'(1) << 40;
-    foreach (env.phy.chan[c])
-    if (env.phy.chan[c].owed_floor < lowest) lowest = env.phy.chan[c].owed_floor;
-    env.apb.read(REG_IRQ_STATUS, value);
-    if (lowest > env.setup.postpone_max + 1 && value[IRQ_REFRESH_OVERRUN])
-      stk_tb_log::error($sformatf(
-                        "refresh_overrun: REFRESH_OVERRUN set again while every owed count stayed at %0d or more",
-                        lowest
-                        ));
-    else if (lowest <= env.setup.postpone_max + 1)
-      stk_tb_log::info($sformatf(
-                       "refresh_overrun: owed fell to %0d after the clear, the single-edge check is not made",
-                       lowest
-                       ));
-  end
-
-  // Refresh now issues faster than credit is earned, so every owed count
-  // must fall back below POSTPONE_MAX without a reset and then stay within
-  // POSTPONE_MAX + 1. On the way down it still passes the limit between two
-  // refreshes.
-  fell = -1;
-  for (int i = 0; i < 40000; i++) begin
-    bit settled;
-    settled = 1;
-    foreach (env.phy.chan[c])
-    if (env.phy.chan[c].owed_now(env.clock.cycle) >= env.setup.postpone_max) settled = 0;
-    if (settled) begin
-      fell = env.clock.cycle;
-      break;
-    end
-    @(env.clock.tick);
-  end
-  if (fell < 0) begin
-    stk_tb_log::error("refresh_overrun: owed count not below POSTPONE_MAX 40000 cycles after the overrun");
-  end else begin
-    stk_tb_log::info($sformatf("refresh_overrun: every owed count below POSTPONE_MAX %0d cycles after the commit",
-                               fell - start));
-    foreach (env.phy.chan[c]) env.phy.chan[c].overrun_expected = 0;
-    env.clock.wait_cycles(3000);
-  end
+  env.apb.expect_read(REG_IRQ_STATUS, 0, 1 << IRQ_REFRESH_OVERRUN,
+                      "IRQ_STATUS.REFRESH_OVERRUN after the longest accepted T_XS");
+  if (env.irq !== 1'b0) stk_tb_log::error("refresh_overrun: irq_o high with no interrupt expected");
   env.start_traffic(2, 0);
   env.start_traffic(3, 0);
   flood_stop("refresh_overrun flood and traffic");
 
-  // Reset clears the interrupt, and traffic at the reference interval runs
+  // After a reset the interrupt is clear and traffic at the reference
+  // interval runs
   env.reset(20);
   env.setup.timing[T_REFI] = TIMING_REFERENCE[T_REFI];
   foreach (env.phy.chan[c]) env.phy.chan[c].overrun_expected = 0;
