@@ -450,6 +450,56 @@ Test                       Stimulus and checks                                  
                            the final one must equal the scoreboard's counts.
 ========================== ================================================================ ==============
 
+The refresh rule of the interface specification (section 8.3) and the waits
+it covers, the restart after a timing commit, the exit from self-refresh and a
+commit made before init, have the tests below. Each expected outcome comes
+from the testbench's own copy of both conditions of the rule. The PHY model
+checks the refresh interval and every spacing throughout, so a wait that the
+rule does not hold fails the run through its owed count.
+
+=================================== ====================================================== ==============
+Test                                Stimulus and checks                                    Review finding
+=================================== ====================================================== ==============
+``commit_urgent_refresh``           Per-bank refresh, POSTPONE_MAX 2, tenant 0 confined to P2
+                                    bank 5 of channel 0 and read in one row by every
+                                    port. Six commits, each written once the owed count
+                                    of channel 0 reaches POSTPONE_MAX and after a delay
+                                    swept over about two credits, alternate between the
+                                    reference set with the longest T_XS and T_XP the
+                                    rule accepts and the reference set. The owed count
+                                    stays within POSTPONE_MAX + 1, REFRESH_OVERRUN stays
+                                    clear and every read completes with its data.
+``commit_urgent_refresh_all_bank``  The same in all-bank mode.                             P2
+``commit_rule_edges``               Before init, in per-bank and then all-bank mode: the   P2
+                                    edge of T_REFI, T_XS, T_XP, T_RFC_AB, T_RFC_PB, T_RAS
+                                    and T_RREFD on the reference set, and of T_XS, T_XP,
+                                    T_CKE and T_MOD at the shortest accepted T_REFI. The
+                                    set at each edge is taken, the set one step past it
+                                    is refused with PSLVERR, TIMING_PENDING stays clear,
+                                    the shadow keeps the written value, and REFRESH
+                                    writes of both modes are taken exactly when the set
+                                    last taken meets that mode. T_RFC_PB 500 at T_REFI
+                                    2,600 and its T_REFI edge are checked the same way.
+                                    After init in per-bank mode, the T_XS edge is taken
+                                    under traffic and the value past it refused.
+``commit_before_init``              The reference set with the longest accepted T_XS and   None
+                                    T_XP (all-bank) committed as the last write before
+                                    INIT_START. No MRS before the restart, the largest of
+                                    T_RFC_AB, T_XS, T_XP, T_RP, T_RFC_PB and T_RREFD
+                                    after slot 0 of the cycle after the COMMIT access.
+                                    Init completes, and traffic with partial writes and
+                                    reads back pass.
+``self_refresh_long_xs``            Per-bank refresh, POSTPONE_MAX 2, the longest accepted None
+                                    T_XS committed after init, and the bank flood of
+                                    ``commit_urgent_refresh``. SR_REQ is set and cleared
+                                    three times, each held for about one T_REFI. Every
+                                    channel enters and leaves, the owed count stays
+                                    within POSTPONE_MAX + 1 through each T_XS wait and
+                                    reaches POSTPONE_MAX again after each exit, and
+                                    REFRESH_OVERRUN stays clear.
+``self_refresh_long_xs_all_bank``   The same in all-bank mode.                             None
+=================================== ====================================================== ==============
+
 The bounds of ``lc_throttled`` and ``lc_row_bound`` come from the Admission
 Arbiter datasheet (section 5) and the Channel Scheduler datasheet (section
 8.4). The refresh and pipeline allowances added to them are the testbench's
@@ -496,6 +546,9 @@ Plusarg                  Meaning
                          isolation tests (4)
 ``+no_counter_check``    Skip the end-of-test counter comparison
 ``+all_bank``            All-bank refresh in ``r3_conflict``
+``+xs=N``                T_XS of the long set of ``commit_urgent_refresh``,
+                         ``commit_before_init`` and the self-refresh tests (the
+                         longest the refresh rule accepts)
 ``+verbose``             Debug messages
 ======================== ==========================================================
 
