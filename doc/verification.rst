@@ -125,9 +125,9 @@ since STATUS.INIT_DONE minus the refreshes issued, a REFAB counting for every
 bank. It must never exceed POSTPONE_MAX + 1, and no bank may run more than
 PULLIN_MAX refreshes ahead. INIT_DONE is polled back to back, so its cycle is
 known within two cycles, and each bound is taken at the lenient end.
-``refresh_overrun`` expects the count to pass the limit after its stalling
-commit, so that run records the peak and leaves out the POSTPONE_MAX check
-until the count has fallen below POSTPONE_MAX.
+A test may set ``overrun_expected`` to leave out the POSTPONE_MAX check while
+it records the peak. No test of this revision does, because no set that the
+refresh rule accepts may pass the limit.
 
 In per-bank mode the model also counts REFPB commands. It credits one REFPB for
 every T_REFI / 16 DRAM clocks since INIT_DONE, and in every cycle the credits
@@ -224,11 +224,10 @@ Test                    Stimulus and checks                                     
                         set is taken. T_REFI at the all-bank edge (623) holds the owed
                         count within POSTPONE_MAX + 1 under a row flood, and a set
                         that breaks the rule is refused under traffic with no REFAB
-                        faster than the committed T_REFI. A commit of T_XS 4,095
-                        stalls the restart past the limit: REFRESH_OVERRUN and
-                        ``irq_o`` within 4,000 cycles, no second edge after a clear,
-                        the owed count below POSTPONE_MAX without a reset and within
-                        POSTPONE_MAX + 1 after it, and the bit clear after a reset.
+                        faster than the committed T_REFI. A commit of T_XS 4,095 at
+                        that T_REFI is refused, and the longest accepted T_XS
+                        (1,127) is taken and holds the owed count with
+                        REFRESH_OVERRUN and ``irq_o`` clear, also after a reset.
 ``r7_read_valid``       Dropped and spurious read-valids, alone and under streaming      R7
                         reads. SLVERR on the dropped line only, PHY_ERROR bits,
                         IRQ_STATUS, ``irq_o`` and CNT_PHY_ERROR.
@@ -498,6 +497,10 @@ Test                                Stimulus and checks                         
                                     reaches POSTPONE_MAX again after each exit, and
                                     REFRESH_OVERRUN stays clear.
 ``self_refresh_long_xs_all_bank``   The same in all-bank mode.                             None
+``self_refresh_quiet_entry``        As ``self_refresh_long_xs``, with the flood drained    None
+                                    before each SR_REQ and started again once every
+                                    channel is in self-refresh, so the exit alone meets
+                                    queued work.
 =================================== ====================================================== ==============
 
 The bounds of ``lc_throttled`` and ``lc_row_bound`` come from the Admission
