@@ -37,8 +37,7 @@ TOP_CI_RUNS := \
   self_refresh_quiet_entry:1
 
 # Runs that fail at this revision, each listed in doc/known_issues.rst
-TOP_KNOWN_FAIL := commit_urgent_refresh:1 commit_urgent_refresh_all_bank:1 \
-  self_refresh_long_xs:1 self_refresh_long_xs_all_bank:1 refresh_overrun:1
+TOP_KNOWN_FAIL :=
 
 # Runs that wait on a listed issue and run only by test-top-pending.
 # poison_record needs a scrub pass over all 2^15 rows, about 8.4 million
