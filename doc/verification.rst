@@ -461,9 +461,10 @@ Test                                Stimulus and checks                         
 =================================== ====================================================== ==============
 ``commit_urgent_refresh``           Per-bank refresh, POSTPONE_MAX 2, tenant 0 confined to P2
                                     bank 5 of channel 0 and read in one row by every
-                                    port. Six commits, each written once the owed count
-                                    of channel 0 reaches POSTPONE_MAX and after a delay
-                                    swept over about two credits, alternate between the
+                                    port. Six COMMIT writes, at -6, -2, 0, 2, 5 and 9
+                                    cycles from the credit that takes the owed count of
+                                    channel 0 to POSTPONE_MAX (per-bank, once the round
+                                    has reached the flooded bank), alternate between the
                                     reference set with the longest T_XS and T_XP the
                                     rule accepts and the reference set. The owed count
                                     stays within POSTPONE_MAX + 1, REFRESH_OVERRUN stays
