@@ -224,10 +224,13 @@ Test                    Stimulus and checks                                     
                         set is taken. T_REFI at the all-bank edge (623) holds the owed
                         count within POSTPONE_MAX + 1 under a row flood, and a set
                         that breaks the rule is refused under traffic with no REFAB
-                        faster than the committed T_REFI. A commit of T_XS 4,095 at
-                        that T_REFI is refused, and the longest accepted T_XS
-                        (1,127) is taken and holds the owed count with
-                        REFRESH_OVERRUN and ``irq_o`` clear, also after a reset.
+                        faster than the committed T_REFI. Commits of T_XS 4,095 and
+                        1,128 at that T_REFI are refused, and the longest accepted
+                        T_XS (1,127) is committed four times under the flood. The
+                        owed count stays within POSTPONE_MAX + 1, REFRESH_OVERRUN
+                        and ``irq_o`` stay clear, and the bit is clear after a
+                        reset. The interrupt itself is checked by ``make
+                        test-regs``.
 ``r7_read_valid``       Dropped and spurious read-valids, alone and under streaming      R7
                         reads. SLVERR on the dropped line only, PHY_ERROR bits,
                         IRQ_STATUS, ``irq_o`` and CNT_PHY_ERROR.
