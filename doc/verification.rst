@@ -125,9 +125,9 @@ since STATUS.INIT_DONE minus the refreshes issued, a REFAB counting for every
 bank. It must never exceed POSTPONE_MAX + 1, and no bank may run more than
 PULLIN_MAX refreshes ahead. INIT_DONE is polled back to back, so its cycle is
 known within two cycles, and each bound is taken at the lenient end.
-``refresh_overrun`` expects the count to pass the limit after its stalling
-commit, so that run records the peak and leaves out the POSTPONE_MAX check
-until the count has fallen below POSTPONE_MAX.
+A test may set ``overrun_expected`` to leave out the POSTPONE_MAX check while
+it records the peak. No test of this revision does, because no set that the
+refresh rule accepts may pass the limit.
 
 In per-bank mode the model also counts REFPB commands. It credits one REFPB for
 every T_REFI / 16 DRAM clocks since INIT_DONE, and in every cycle the credits
@@ -224,11 +224,13 @@ Test                    Stimulus and checks                                     
                         set is taken. T_REFI at the all-bank edge (623) holds the owed
                         count within POSTPONE_MAX + 1 under a row flood, and a set
                         that breaks the rule is refused under traffic with no REFAB
-                        faster than the committed T_REFI. A commit of T_XS 4,095
-                        stalls the restart past the limit: REFRESH_OVERRUN and
-                        ``irq_o`` within 4,000 cycles, no second edge after a clear,
-                        the owed count below POSTPONE_MAX without a reset and within
-                        POSTPONE_MAX + 1 after it, and the bit clear after a reset.
+                        faster than the committed T_REFI. Commits of T_XS 4,095 and
+                        1,128 at that T_REFI are refused, and the longest accepted
+                        T_XS (1,127) is committed four times under the flood. The
+                        owed count stays within POSTPONE_MAX + 1, REFRESH_OVERRUN
+                        and ``irq_o`` stay clear, and the bit is clear after a
+                        reset. The interrupt itself is checked by ``make
+                        test-regs``.
 ``r7_read_valid``       Dropped and spurious read-valids, alone and under streaming      R7
                         reads. SLVERR on the dropped line only, PHY_ERROR bits,
                         IRQ_STATUS, ``irq_o`` and CNT_PHY_ERROR.
@@ -450,6 +452,61 @@ Test                       Stimulus and checks                                  
                            the final one must equal the scoreboard's counts.
 ========================== ================================================================ ==============
 
+The refresh rule of the interface specification (section 8.3) and the waits
+it covers, the restart after a timing commit, the exit from self-refresh and a
+commit made before init, have the tests below. Each expected outcome comes
+from the testbench's own copy of both conditions of the rule. The PHY model
+checks the refresh interval and every spacing throughout, so a wait that the
+rule does not hold fails the run through its owed count.
+
+=================================== ====================================================== ==============
+Test                                Stimulus and checks                                    Review finding
+=================================== ====================================================== ==============
+``commit_urgent_refresh``           Per-bank refresh, POSTPONE_MAX 2, tenant 0 confined to P2
+                                    bank 5 of channel 0 and read in one row by every
+                                    port. Six COMMIT writes, at -6, -2, 0, 2, 5 and 9
+                                    cycles from the credit that takes the owed count of
+                                    channel 0 to POSTPONE_MAX (per-bank, once the round
+                                    has reached the flooded bank), alternate between the
+                                    reference set with the longest T_XS and T_XP the
+                                    rule accepts and the reference set. The owed count
+                                    stays within POSTPONE_MAX + 1, REFRESH_OVERRUN stays
+                                    clear and every read completes with its data.
+``commit_urgent_refresh_all_bank``  The same in all-bank mode.                             P2
+``commit_rule_edges``               Before init, in per-bank and then all-bank mode: the   P2
+                                    edge of T_REFI, T_XS, T_XP, T_RFC_AB, T_RFC_PB, T_RAS
+                                    and T_RREFD on the reference set, and of T_XS, T_XP,
+                                    T_CKE and T_MOD at the shortest accepted T_REFI. The
+                                    set at each edge is taken, the set one step past it
+                                    is refused with PSLVERR, TIMING_PENDING stays clear,
+                                    the shadow keeps the written value, and REFRESH
+                                    writes of both modes are taken exactly when the set
+                                    last taken meets that mode. T_RFC_PB 500 at T_REFI
+                                    2,600 and its T_REFI edge are checked the same way.
+                                    After init in per-bank mode, the T_XS edge is taken
+                                    under traffic and the value past it refused.
+``commit_before_init``              The reference set with the longest accepted T_XS and   None
+                                    T_XP (all-bank) committed as the last write before
+                                    INIT_START. No MRS before the restart, the largest of
+                                    T_RFC_AB, T_XS, T_XP, T_RP, T_RFC_PB and T_RREFD
+                                    after slot 0 of the cycle after the COMMIT access.
+                                    Init completes, and traffic with partial writes and
+                                    reads back pass.
+``self_refresh_long_xs``            Per-bank refresh, POSTPONE_MAX 2, the longest accepted None
+                                    T_XS committed after init, and the bank flood of
+                                    ``commit_urgent_refresh``. SR_REQ is set and cleared
+                                    three times, each held for about one T_REFI. Every
+                                    channel enters and leaves, the owed count stays
+                                    within POSTPONE_MAX + 1 through each T_XS wait and
+                                    reaches POSTPONE_MAX again after each exit, and
+                                    REFRESH_OVERRUN stays clear.
+``self_refresh_long_xs_all_bank``   The same in all-bank mode.                             None
+``self_refresh_quiet_entry``        As ``self_refresh_long_xs``, with the flood drained    None
+                                    before each SR_REQ and started again once every
+                                    channel is in self-refresh, so the exit alone meets
+                                    queued work.
+=================================== ====================================================== ==============
+
 The bounds of ``lc_throttled`` and ``lc_row_bound`` come from the Admission
 Arbiter datasheet (section 5) and the Channel Scheduler datasheet (section
 8.4). The refresh and pipeline allowances added to them are the testbench's
@@ -498,6 +555,9 @@ Plusarg                  Meaning
                          isolation tests (4)
 ``+no_counter_check``    Skip the end-of-test counter comparison
 ``+all_bank``            All-bank refresh in ``r3_conflict``
+``+xs=N``                T_XS of the long set of ``commit_urgent_refresh``,
+                         ``commit_before_init`` and the self-refresh tests (the
+                         longest the refresh rule accepts)
 ``+verbose``             Debug messages
 ======================== ==========================================================
 
