@@ -114,6 +114,8 @@ at the slow ASAP7 corner before placement.
 | stk_regs: cells, worst setup slack | 0 ps or more | 99,880 cells, +177.8 ps | `make synth SYN_TOP=stk_regs SYN_F=rtl/regs/stk_regs.f` |
 | stk_qos at four ports (stk_axi): cells, worst setup slack | 0 ps or more | 10,473 cells, 1,282 um^2, +226.0 ps (register to register +1,664.9 ps) | `make synth SYN_TOP=stk_qos SYN_F=rtl/qos/stk_qos.f` |
 | stk_qos at eight ports (stk_nat): cells, worst setup slack | 0 ps or more | 17,990 cells, 2,240 um^2, +223.2 ps (register to register +1,635.3 ps) | `make synth SYN_TOP=stk_qos SYN_F=rtl/qos/stk_qos.f VERILOG_TOP_PARAMS="CFG stk_pkg::STK_CFG_NAT"` |
+| stk_port_axi with its RAM macros: cells, worst setup slack | 0 ps or more | 232,328 cells, 37,866 um^2, 30 macros, +128.1 ps (register to register +320.9 ps) | `make synth SYN_TOP=stk_port_axi SYN_F=rtl/port/stk_port_axi.f SYNTH_HIERARCHICAL=1` |
+| stk_port_nat with its RAM macros: cells, worst setup slack | 0 ps or more | 110,836 cells, 21,471 um^2, 26 macros, +711.2 ps (register to register +773.9 ps) | `make synth SYN_TOP=stk_port_nat SYN_F=rtl/port/stk_port_nat.f SYNTH_HIERARCHICAL=1` |
 | Whole stk_axi (four channels, four ports, RAMs on register-file macros) | 0 ps or more | 2,733,245 cells, 387,209 um^2, -526.9 ps, missed | `make synth-block SYN_TOP=stk_axi` |
 | stk_chan with the 64-entry scheduler, timing checker, refresh, RMW and decoder, channel control registered at its boundary | 0 ps or more | 347,313 cells, 48,339 um^2, +243.4 ps (register to register +403.0 ps) | `make synth SYN_TOP=stk_chan SYN_F=rtl/chan/stk_chan.f SYNTH_HIERARCHICAL=1` |
 
