@@ -310,12 +310,15 @@ tenant holds at most the cap minus 64 slots.
 
 Accepted reads wait in ``stk_port_txq``, which keeps one list per tenant in
 acceptance order. The bursts sit in a RAM at their tracker index, and the
-oldest burst of each tenant is kept in flops. Whenever the read splitter is
-free it takes the oldest burst of one tenant, chosen round robin among the
-tenants whose oldest burst has room under section 6.3. A tenant at its cap,
-or one whose lines admission does not take, therefore holds back only its
-own later reads. The splitter still cuts one burst at a time, so the lines of
-a burst take consecutive places in the line lists of section 7.
+oldest burst of each tenant is kept in flops. A tracker is pushed again only
+after its burst has been taken, because it stays in use until the read
+finishes, so a queued entry and its link are never overwritten. The links and
+the RAM have no reset. Whenever the read splitter is free it takes the oldest
+burst of one tenant, chosen round robin among the tenants whose oldest burst
+has room under section 6.3. A tenant at its cap, or one whose lines admission
+does not take, therefore holds back only its own later reads. The splitter
+still cuts one burst at a time, so the lines of a burst take consecutive
+places in the line lists of section 7.
 
 An AR is accepted only while its ID has no outstanding read of a different
 tenant, and an AW only while its ID has no outstanding write of a different
@@ -431,9 +434,11 @@ output in the same way. In the next cycle each event's tracker is read from
 the slot owner of the line lists, a 128-to-1 select, and each tracker
 subtracts the number of events that name it. A grant at the end of cycle N
 therefore lowers the count at the end of cycle N + 1, and the transaction can
-be picked in cycle N + 2. A slot keeps its owner for at least two cycles after
-its event, because its line must land, be sent and its slot be split again.
-The count is eight bits, since each line it counts holds a slot.
+be picked in cycle N + 2. Every event names a slot whose line was split in an
+earlier cycle, so the owner it reads has been written, and the slot owners
+have no reset. A slot keeps its owner for at least two cycles after its event,
+because its line must land, be sent and its slot be split again. The count is
+eight bits, since each line it counts holds a slot.
 
 The assertions of the release engine check that a transaction is not picked
 or loaded to start with a count above zero, that a split transaction is
@@ -443,7 +448,7 @@ have counts, and that a tracker's count stays within the lines it has split
 and those within its beats. ``stk_port_admit`` checks that no count falls
 below zero and that the counts together stay within the 128 slots.
 
-7.1 Latency samples
+7.2 Latency samples
 -------------------
 
 ``lat_sample_o`` carries one sample per read transaction, DECERR lines

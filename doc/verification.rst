@@ -1746,6 +1746,18 @@ control outputs must hold their reset values while the inputs are held at
 zero. The expected values are kept in dv/gate/stk_gate_tb.py, and ``make pnr``
 runs the check after every layout (README, Layout).
 
+The inputs are random after 20 idle cycles, except that two units keep the
+rules of their parent that guard storage without reset. ``stk_port_txq`` is
+pushed a tracker only while that tracker is not queued, and the burst carries
+its own tracker. ``stk_port_release`` is granted or refused only a slot whose
+line was split in an earlier cycle and has had no grant or refusal since. With
+wholly random inputs both units read list links, slot owners or burst RAM
+entries that were never written, and the unknown value reaches ``head_o`` and
+``data_o`` of ``stk_port_txq`` and ``rd_en_o`` and ``free_o`` of
+``stk_port_release``. Their other input rules, such as the order of links and
+allocation only while a tracker is free, are not kept. The testbench prints
+the number of random inputs that the rules refused.
+
 10.2 Top-level test of the synthesized netlist
 ----------------------------------------------
 

@@ -31,6 +31,10 @@ RANDOM_CYCLES = 500
 # as well, because it carries no meaning otherwise.
 # Reset values are checked from the cycle named by "settle" on, for a unit
 # whose outputs follow its inputs through a pipeline that reset clears.
+# A unit with a "stimulus" entry keeps the input rules of that set (STIMULUS
+# below) in the random phase. Such a unit reads list or owner storage without
+# reset, which its interface never lets it read before writing, and wholly
+# random inputs would read it unwritten.
 
 # Reference timing set (interface specification, section 12.3)
 TIMING_REFERENCE = {
@@ -378,6 +382,7 @@ UNITS = {
         },
     },
     "stk_port_release": {
+        "stimulus": "line_events",
         "types": {"lat_sample_o": "stk_pkg::stk_lat_sample_t"},
         "reset": {
             "alloc_conflict_o": 0,
@@ -395,6 +400,11 @@ UNITS = {
         },
     },
     "stk_port_txq": {
+        "stimulus": "tracker_queue",
+        "types": {
+            "push_data_i": "stk_port_pkg::stk_port_cmd_t",
+            "data_o": "stk_port_pkg::stk_port_cmd_t",
+        },
         "reset": {
             "head_valid_o": 0,
             "valid_o": 0,
@@ -406,6 +416,79 @@ UNITS = {
         "each": {
             "head_o": ("head_valid_o", 1),
         },
+    },
+}
+
+
+# ---- Input rules of the random phase ---------------------------------------------
+# Each rule set returns its declarations, the statements that bend the random
+# inputs of a cycle to the rules, and the statements that record the cycle once
+# the outputs have settled. An input the rules refuse is cleared and counted.
+
+# A tracker is pushed only while it is not queued, and the burst carries its
+# own tracker, so the burst taken names the tracker it frees (AXI host port
+# datasheet, section 6.4). The trackers are all the values of push_index_i,
+# as at the laid-out N of 32.
+def tracker_queue_rules(widths, ranges):
+    trackers = 1 << widths["push_index_i"]
+    pushed = expression("push_data_i.tracker", ranges)
+    taken = expression("data_o.tracker", ranges)
+    declarations = [f"  reg [{trackers - 1}:0] queued = '0;"]
+    constrain = [
+        f"    {pushed} = push_index_i;",
+        "    if (push_i && queued[push_index_i]) begin",
+        "      push_i = 1'b0;",
+        "      refused = refused + 1;",
+        "    end",
+    ]
+    observe = [
+        f"    if (take_i && valid_o === 1'b1) queued[{taken}] = 1'b0;",
+        "    if (push_i) queued[push_index_i] = 1'b1;",
+    ]
+    return declarations, constrain, observe
+
+
+# A grant or a refusal names a slot whose line was split in an earlier cycle
+# and has not yet been granted or refused (AXI host port datasheet, section
+# 7.1), the rule that the release proof assumes of its environment. The admit
+# slots arrive flattened with channel 0 at the top.
+def line_event_rules(widths, ranges):
+    slot_width = widths["link_slot_i"]
+    slots = 1 << slot_width
+    channels = widths["admit_i"]
+    if widths["admit_slot_i"] != channels * slot_width:
+        sys.exit("FAIL: gate: admit_slot_i does not hold one slot per bit of admit_i")
+    events = []
+    for channel in range(channels):
+        low = (channels - 1 - channel) * slot_width
+        events.append((f"admit_i[{channel}]", f"admit_slot_i[{low + slot_width - 1}:{low}]"))
+    events.append(("arrive_b_i", "arrive_b_slot_i"))
+    declarations = [
+        f"  reg [{slots - 1}:0] line_pending = '0;",
+        f"  reg [{slots - 1}:0] line_claimed;",
+    ]
+    constrain = ["    line_claimed = '0;"]
+    for enable, slot in events:
+        constrain += [
+            f"    if ({enable} && (!line_pending[{slot}] || line_claimed[{slot}])) begin",
+            f"      {enable} = 1'b0;",
+            "      refused = refused + 1;",
+            "    end",
+            f"    if ({enable}) line_claimed[{slot}] = 1'b1;",
+        ]
+    observe = [f"    if ({enable}) line_pending[{slot}] = 1'b0;" for enable, slot in events]
+    observe.append("    if (link_i) line_pending[link_slot_i] = 1'b1;")
+    return declarations, constrain, observe
+
+
+STIMULUS = {
+    "tracker_queue": {
+        "fields": ["push_data_i.tracker", "data_o.tracker"],
+        "rules": tracker_queue_rules,
+    },
+    "line_events": {
+        "fields": [],
+        "rules": line_event_rules,
     },
 }
 
@@ -520,6 +603,11 @@ def write_testbench(top, ports, unit, ranges, seed):
     add("  integer cycle;")
     add("  integer errors = 0;")
     add("  integer unknown_bits = 0;")
+    add("  integer refused = 0;")
+    stimulus = STIMULUS[unit["stimulus"]] if "stimulus" in unit else None
+    if stimulus:
+        declarations, constrain, observe = stimulus["rules"](dict(inputs + outputs), ranges)
+        text.extend(declarations)
     add("")
     add(f"  {top} dut (")
     connections = [f"      .{name}({name})" for _, name, _ in ports]
@@ -532,6 +620,16 @@ def write_testbench(top, ports, unit, ranges, seed):
     for name, width in data_inputs:
         words = ", ".join(["$random(seed)"] * ((width + 31) // 32))
         add(f"    {name} = {{{words}}};")
+    add("  endtask")
+    add("")
+    add("  task automatic constrain_inputs;")
+    if stimulus:
+        text.extend(constrain)
+    add("  endtask")
+    add("")
+    add("  task automatic observe;")
+    if stimulus:
+        text.extend(observe)
     add("  endtask")
     add("")
     add("  task automatic check(input integer idle);")
@@ -614,14 +712,20 @@ def write_testbench(top, ports, unit, ranges, seed):
     add("    repeat (ResetCycles) @(negedge clk_i);")
     add("    rst_ni = 1'b1;")
     add("    for (cycle = 0; cycle < IdleCycles + RandomCycles; cycle = cycle + 1) begin")
-    add("      if (cycle >= IdleCycles) randomize_inputs();")
+    add("      if (cycle >= IdleCycles) begin")
+    add("        randomize_inputs();")
+    add("        constrain_inputs();")
+    add("      end")
     add("      #4;")
     add("      check(cycle >= SettleCycles && cycle < IdleCycles);")
+    add("      observe();")
     add("      @(negedge clk_i);")
     add("    end")
     add(f'    $display("gate: {top} {len(outputs)} outputs, {sum(w for _, w in outputs)} bits, '
         f'{len(expected)} reset values, {len(unit.get("when", {})) + len(each)} qualified, %0d idle and %0d random cycles after reset, %0d errors",'
         " IdleCycles, RandomCycles, errors);")
+    if stimulus:
+        add(f'    $display("gate: {top} input rules {unit["stimulus"]}, %0d random inputs refused", refused);')
     add(f'    if (errors == 0) $display("PASS: gate {top}");')
     add(f'    else $display("FAIL: gate {top}");')
     add("    $finish;")
@@ -648,6 +752,8 @@ def main():
                                          if name.endswith("_pkg.sv") and name != "rtl/common/stk_pkg.sv"]
     named = list(unit.get("reset", {})) + list(unit.get("when", {}).values()) + \
         list(unit.get("field", {})) + list(unit.get("field", {}).values())
+    if "stimulus" in unit:
+        named += STIMULUS[unit["stimulus"]]["fields"]
     fields = sorted({tuple(name.split(".", 1)) for name in named if "." in name})
     ranges = field_ranges(fields, unit.get("types", {}), sources)
     with open(args.out, "w") as out:
