@@ -1756,7 +1756,9 @@ entries that were never written, and the unknown value reaches ``head_o`` and
 ``data_o`` of ``stk_port_txq`` and ``rd_en_o`` and ``free_o`` of
 ``stk_port_release``. Their other input rules, such as the order of links and
 allocation only while a tracker is free, are not kept. The testbench prints
-the number of random inputs that the rules refused.
+the number of random inputs that the rules refused, and for every qualifier
+of a data output the number of random cycles in which it was high, because a
+qualified output is checked only in those cycles.
 
 10.2 Top-level test of the synthesized netlist
 ----------------------------------------------

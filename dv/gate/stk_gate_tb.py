@@ -604,6 +604,13 @@ def write_testbench(top, ports, unit, ranges, seed):
     add("  integer errors = 0;")
     add("  integer unknown_bits = 0;")
     add("  integer refused = 0;")
+    # Random cycles with each qualifier high, so that a qualified check that
+    # never ran shows in the log
+    qualifiers = [(name, expression(name, ranges)) for name in unit.get("when", {}).values()] + \
+        [(name, f"|{name}") for name, _ in unit.get("each", {}).values()]
+    qualifiers = list(dict.fromkeys(qualifiers))
+    for index in range(len(qualifiers)):
+        add(f"  integer active_{index} = 0;")
     stimulus = STIMULUS[unit["stimulus"]] if "stimulus" in unit else None
     if stimulus:
         declarations, constrain, observe = stimulus["rules"](dict(inputs + outputs), ranges)
@@ -633,6 +640,8 @@ def write_testbench(top, ports, unit, ranges, seed):
     add("  endtask")
     add("")
     add("  task automatic check(input integer idle);")
+    for index, (_, text_expr) in enumerate(qualifiers):
+        add(f"    if (cycle >= IdleCycles && ({text_expr}) === 1'b1) active_{index} = active_{index} + 1;")
     qualified = unit.get("when", {})
     for name in qualified:
         if name not in {output for output, _ in outputs}:
@@ -724,6 +733,8 @@ def write_testbench(top, ports, unit, ranges, seed):
     add(f'    $display("gate: {top} {len(outputs)} outputs, {sum(w for _, w in outputs)} bits, '
         f'{len(expected)} reset values, {len(unit.get("when", {})) + len(each)} qualified, %0d idle and %0d random cycles after reset, %0d errors",'
         " IdleCycles, RandomCycles, errors);")
+    for index, (name, _) in enumerate(qualifiers):
+        add(f'    $display("gate: {top} {name} high in %0d of %0d random cycles", active_{index}, RandomCycles);')
     if stimulus:
         add(f'    $display("gate: {top} input rules {unit["stimulus"]}, %0d random inputs refused", refused);')
     add(f'    if (errors == 0) $display("PASS: gate {top}");')
