@@ -199,6 +199,29 @@ module stk_port_txq #(
   a_head_tenant :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    choice_valid |-> data_o.tenant == choice_tenant);
+
+  // ---- Trackers queued, for the push check -----------------------------------
+  // The links and the RAM have no reset, so a push of a queued tracker would
+  // corrupt a list and later read an entry never written.
+
+  logic [N-1:0] queued_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queued_q <= '0;
+    end else begin
+      for (int unsigned i = 0; i < N; i++) begin
+        if (push_i && 32'(push_index_i) == i) begin
+          queued_q[i] <= 1'b1;
+        end else if (take_i && choice_valid && 32'(head_index_q[choice_tenant]) == i) begin
+          queued_q[i] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  a_push_unqueued :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) push_i |-> !queued_q[push_index_i]);
 `endif
 
 endmodule
