@@ -185,13 +185,13 @@ targets, so they run and report without failing CI.
        in ``stk_ref`` is checked by ``make test-bank`` with a stand-in that
        stops serving refresh, and its interrupt bit by ``make test-regs``.
        Each commit holds every command for up to max(T_RFC_AB, T_XS, T_XP) / 4
-       cycles (130 at the reference set). No top-level test commits a long
-       T_XS before init, none runs the per-bank sets at the edge of T_RFC_PB
-       (whose refusal only ``make test-regs`` checks), none writes a second
-       COMMIT.TIMING while one is pending on several channels, and none sets
-       SR_REQ before INIT_START. The top-level model of the rule in the
-       refresh tests does not yet add the 8 clocks of the per-bank copy
-       window, which changes nothing for the sets those tests commit.
+       cycles (130 at the reference set). ``commit_before_init`` commits T_XS
+       4,095 (all-bank) before init, and ``commit_rule_edges`` commits the
+       per-bank T_RFC_PB edge of the reference set (327, the copy window
+       included) before init and under traffic and sees 328 refused. No
+       top-level test commits that edge while refresh is urgent, none writes a
+       second COMMIT.TIMING while one is pending on several channels, and none
+       sets SR_REQ before INIT_START.
    * - A commit that shortens T_REFI drops the part of an interval past the new value
      - When a commit shortens T_REFI to or below the credit phase already
        reached, ``stk_ref`` earns one credit and starts the phase again from

@@ -483,8 +483,9 @@ Test                                Stimulus and checks                         
                                     writes of both modes are taken exactly when the set
                                     last taken meets that mode. T_RFC_PB 500 at T_REFI
                                     2,600 and its T_REFI edge are checked the same way.
-                                    After init in per-bank mode, the T_XS edge is taken
-                                    under traffic and the value past it refused.
+                                    After init in per-bank mode, the T_XS edge and the
+                                    T_RFC_PB edge of the copy window are taken under
+                                    traffic and the values past them refused.
 ``commit_before_init``              The reference set with the longest accepted T_XS and   None
                                     T_XP (all-bank) committed as the last write before
                                     INIT_START. No MRS before the restart, the largest of

@@ -26,7 +26,7 @@ endtask
 // section 8.3). With C = T_RAS + T_RD2PRE + T_WR2PRE + T_RP and S the largest
 // of T_RFC_AB, T_RFC_PB, T_RREFD, T_XS, T_XP and T_MOD, all-bank mode needs
 // T_REFI >= max(C, T_CKE + T_XP) + T_RFC_AB + 16 and 2 T_REFI >= S + C + 16,
-// and per-bank mode T_REFI >= 16 (max(C + T_RREFD, T_RFC_PB, T_CKE + T_XP) + 16)
+// and per-bank mode T_REFI >= 16 (max(C + T_RREFD, T_RFC_PB + 8, T_CKE + T_XP) + 16)
 // and T_REFI >= 8 (S + C + 16). A COMMIT.TIMING that breaks the rule in the
 // current mode, and a REFRESH write whose mode the committed set breaks, are
 // refused. The committed set is not readable, so the REFRESH check is what
@@ -53,7 +53,7 @@ function int unsigned refresh_rule(stk_tb_timing_t timing, bit per_bank);
   if (i inside {T_RFC_PB, T_RREFD, T_XS, T_XP, T_MOD} && timing[i] > restart) restart = timing[i];
   if (per_bank) begin
     interval = close + timing[T_RREFD];
-    if (timing[T_RFC_PB] > interval) interval = timing[T_RFC_PB];
+    if (timing[T_RFC_PB] + 8 > interval) interval = timing[T_RFC_PB] + 8;
     if (exit_down > interval) interval = exit_down;
     interval = 16 * (interval + 16);
     return (8 * (restart + close + 16) > interval) ? 8 * (restart + close + 16) : interval;

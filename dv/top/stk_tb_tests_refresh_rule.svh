@@ -10,7 +10,9 @@
 // ---- Refresh rule ----------------------------------------------------------------
 
 // Both conditions of the rule in DRAM clocks: C is the close time, S the
-// longest hold of a restart, and a power-down exit waits T_CKE + T_XP.
+// longest hold of a restart, and a power-down exit waits T_CKE + T_XP. In
+// per-bank mode each REFPB is charged T_RFC_PB and two cycles (8 clocks) in
+// which a commit drain can make its copy.
 function bit rule_met(stk_tb_timing_t timing, bit per_bank);
   int unsigned close;
   int unsigned stall;
@@ -23,7 +25,7 @@ function bit rule_met(stk_tb_timing_t timing, bit per_bank);
   exit_wait = timing[T_CKE] + timing[T_XP];
   if (per_bank) begin
     slowest = close + timing[T_RREFD];
-    if (timing[T_RFC_PB] > slowest) slowest = timing[T_RFC_PB];
+    if (timing[T_RFC_PB] + 8 > slowest) slowest = timing[T_RFC_PB] + 8;
     if (exit_wait > slowest) slowest = exit_wait;
     return timing[T_REFI] >= 16 * (slowest + 16) && timing[T_REFI] >= 8 * (stall + close + 16);
   end
@@ -305,8 +307,8 @@ endtask
 // edge must be refused with PSLVERR. TIMING_PENDING must stay clear, and
 // REFRESH writes of both modes then read the committed set back: each is
 // taken exactly when that set meets the rule of the written mode. After init
-// in per-bank mode, the edge of T_XS is committed under traffic and the set
-// past it refused.
+// in per-bank mode, the edges of T_XS and of T_RFC_PB are committed under
+// traffic and the sets past them refused.
 
 task edge_case(stk_tb_timing_t base, int unsigned field, bit per_bank, ref stk_tb_timing_t committed);
   stk_tb_timing_t at_edge;
@@ -424,6 +426,17 @@ task commit_rule_edges();
     env.apb.expect_read(REG_TIMING + 4 * T_XS, timing[T_XS], 32'hFFF,
                         "T_XS shadow after the refused commit under traffic");
   end
+
+  // T_RFC_PB at the edge of its copy window, where a REFPB leaves the drain
+  // two cycles to copy before the next credit lands
+  timing = TIMING_REFERENCE;
+  timing[T_RFC_PB] = rule_edge(timing, T_RFC_PB, 1);
+  commit_set(timing, 1, 1, "per-bank T_RFC_PB edge under traffic", taken);
+  env.clock.wait_cycles(1000);
+  timing[T_RFC_PB]++;
+  commit_set(timing, 1, 1, "per-bank T_RFC_PB past the edge under traffic", taken);
+  env.apb.expect_read(REG_TIMING + 4 * T_RFC_PB, timing[T_RFC_PB], 32'hFFF,
+                      "T_RFC_PB shadow after the refused commit under traffic");
   timing = TIMING_REFERENCE;
   timing[T_RFC_PB] = 500;
   timing[T_REFI] = 2600;
