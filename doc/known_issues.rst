@@ -188,10 +188,11 @@ targets, so they run and report without failing CI.
        cycles (130 at the reference set). ``commit_before_init`` commits T_XS
        4,095 (all-bank) before init, and ``commit_rule_edges`` commits the
        per-bank T_RFC_PB edge of the reference set (327, the copy window
-       included) before init and under traffic and sees 328 refused. No
-       top-level test commits that edge while refresh is urgent, none writes a
-       second COMMIT.TIMING while one is pending on several channels, and none
-       sets SR_REQ before INIT_START.
+       included) before init and under traffic and sees 328 refused.
+       ``commit_urgent_copy_window`` runs that edge in every set while refresh
+       of channel 0 is urgent. No top-level test writes a second COMMIT.TIMING
+       while one is pending on several channels, and none sets SR_REQ before
+       INIT_START.
    * - A commit that shortens T_REFI drops the part of an interval past the new value
      - When a commit shortens T_REFI to or below the credit phase already
        reached, ``stk_ref`` earns one credit and starts the phase again from

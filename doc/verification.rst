@@ -473,6 +473,13 @@ Test                                Stimulus and checks                         
                                     stays within POSTPONE_MAX + 1, REFRESH_OVERRUN stays
                                     clear and every read completes with its data.
 ``commit_urgent_refresh_all_bank``  The same in all-bank mode.                             P2
+``commit_urgent_copy_window``       As ``commit_urgent_refresh``, with T_RFC_PB at its     P2
+                                    per-bank edge (327 at the reference T_REFI) in the
+                                    set of the bring-up and in both committed sets, so
+                                    that the drain of each commit meets the smallest
+                                    copy window that the rule allows. TIMING_PENDING
+                                    must clear within 2,000 STATUS reads of each
+                                    commit.
 ``commit_rule_edges``               Before init, in per-bank and then all-bank mode: the   P2
                                     edge of T_REFI, T_XS, T_XP, T_RFC_AB, T_RFC_PB, T_RAS
                                     and T_RREFD on the reference set, and of T_XS, T_XP,

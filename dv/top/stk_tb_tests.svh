@@ -204,6 +204,7 @@ class stk_tb_tests;
       "reset_first_cycle":        reset_first_cycle();
       "commit_urgent_refresh":    commit_urgent_refresh(1);
       "commit_urgent_refresh_all_bank": commit_urgent_refresh(0);
+      "commit_urgent_copy_window": commit_urgent_refresh(1, 1);
       "commit_rule_edges":        commit_rule_edges();
       "commit_before_init":       commit_before_init();
       "self_refresh_long_xs":     self_refresh_long_xs(1);

@@ -77,10 +77,12 @@ endfunction
 
 // Reference set with the longest T_XS, and then the longest T_XP, that the
 // rule accepts in the given mode. +xs=N sets T_XS instead, so that a set
-// past the rule can be run against a design that takes it.
-function void longest_exit(bit per_bank, output stk_tb_timing_t timing);
+// past the rule can be run against a design that takes it. With copy_window
+// T_RFC_PB is first taken to its edge.
+function void longest_exit(bit per_bank, output stk_tb_timing_t timing, input bit copy_window = 0);
   int unsigned forced;
   timing = TIMING_REFERENCE;
+  if (copy_window) timing[T_RFC_PB] = rule_edge(timing, T_RFC_PB, per_bank);
   if ($value$plusargs("xs=%d", forced)) timing[T_XS] = forced;
   else timing[T_XS] = rule_edge(timing, T_XS, per_bank);
   timing[T_XP] = rule_edge(timing, T_XP, per_bank);
@@ -236,10 +238,13 @@ endfunction
 // and T_XP and the reference set, so each restart holds commands for the
 // new T_XS. The PHY model fails the run if the owed count passes
 // POSTPONE_MAX + 1 or a spacing breaks, REFRESH_OVERRUN must stay clear, and
-// every read must complete with its data.
+// every read must complete with its data. With copy_window both sets, and
+// the set of the bring-up, hold T_RFC_PB at its edge, so that the drain of
+// each commit meets the smallest copy window that the rule allows.
 
-task commit_urgent_refresh(bit per_bank);
+task commit_urgent_refresh(bit per_bank, bit copy_window = 0);
   stk_tb_timing_t long_exit;
+  stk_tb_timing_t short_exit;
   stk_tb_timing_t timing;
   int             offsets          [6] = '{-6, -2, 0, 2, 5, 9};
   int unsigned    commits;
@@ -251,10 +256,16 @@ task commit_urgent_refresh(bit per_bank);
   env.setup.refresh_per_bank = per_bank;
   env.setup.postpone_max = 2;
   confine_flood_tenant();
-  longest_exit(per_bank, long_exit);
-  stk_tb_log::info($sformatf("commit_urgent_refresh: %s mode, longest accepted T_XS %0d, T_XP %0d",
-                             per_bank ? "per-bank" : "all-bank", long_exit[T_XS], long_exit[T_XP]));
+  longest_exit(per_bank, long_exit, copy_window);
+  short_exit = TIMING_REFERENCE;
+  short_exit[T_RFC_PB] = long_exit[T_RFC_PB];
+  stk_tb_log::info($sformatf(
+      "commit_urgent_refresh: %s mode, longest accepted T_XS %0d, T_XP %0d, T_RFC_PB %0d",
+      per_bank ? "per-bank" : "all-bank", long_exit[T_XS], long_exit[T_XP], long_exit[T_RFC_PB]));
   if (long_exit[T_XS] == 0) stk_tb_log::error("commit_urgent_refresh: no T_XS meets the rule");
+  if (copy_window && long_exit[T_RFC_PB] == 0)
+    stk_tb_log::error("commit_urgent_refresh: no T_RFC_PB meets the rule");
+  if (copy_window) env.setup.timing = short_exit;
   env.bring_up();
   env.start_window();
   set_backpressure(100, 0);
@@ -264,7 +275,7 @@ task commit_urgent_refresh(bit per_bank);
   commits = 0;
   limit = 4 * env.setup.timing[T_REFI] / SLOTS;
   foreach (offsets[i]) begin
-    timing = (i % 2 == 0) ? long_exit : TIMING_REFERENCE;
+    timing = (i % 2 == 0) ? long_exit : short_exit;
     write_shadow(timing);
     for (waited = 0; waited < limit; waited++) begin
       if (owed_estimate(0) + 1 >= longint'(env.setup.postpone_max) && flooded_bank_next()) break;

@@ -40,7 +40,7 @@ TOP_CI_RUNS := \
   poison_record_overflow:1 poison_record_scrub:1 tenant_r_isolation:1 tenant_w_isolation:1 \
   reset_first_cycle:1 commit_urgent_refresh:1 commit_urgent_refresh_all_bank:1 commit_rule_edges:1 \
   commit_before_init:1 self_refresh_long_xs:1 self_refresh_long_xs_all_bank:1 \
-  self_refresh_quiet_entry:1
+  self_refresh_quiet_entry:1 commit_urgent_copy_window:1
 
 # Runs that fail at this revision, each listed in doc/known_issues.rst
 TOP_KNOWN_FAIL :=
