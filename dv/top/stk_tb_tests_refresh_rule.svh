@@ -10,7 +10,9 @@
 // ---- Refresh rule ----------------------------------------------------------------
 
 // Both conditions of the rule in DRAM clocks: C is the close time, S the
-// longest hold of a restart, and a power-down exit waits T_CKE + T_XP.
+// longest hold of a restart, and a power-down exit waits T_CKE + T_XP. In
+// per-bank mode each REFPB is charged T_RFC_PB and two cycles (8 clocks) in
+// which a commit drain can make its copy.
 function bit rule_met(stk_tb_timing_t timing, bit per_bank);
   int unsigned close;
   int unsigned stall;
@@ -23,7 +25,7 @@ function bit rule_met(stk_tb_timing_t timing, bit per_bank);
   exit_wait = timing[T_CKE] + timing[T_XP];
   if (per_bank) begin
     slowest = close + timing[T_RREFD];
-    if (timing[T_RFC_PB] > slowest) slowest = timing[T_RFC_PB];
+    if (timing[T_RFC_PB] + 8 > slowest) slowest = timing[T_RFC_PB] + 8;
     if (exit_wait > slowest) slowest = exit_wait;
     return timing[T_REFI] >= 16 * (slowest + 16) && timing[T_REFI] >= 8 * (stall + close + 16);
   end
@@ -75,10 +77,12 @@ endfunction
 
 // Reference set with the longest T_XS, and then the longest T_XP, that the
 // rule accepts in the given mode. +xs=N sets T_XS instead, so that a set
-// past the rule can be run against a design that takes it.
-function void longest_exit(bit per_bank, output stk_tb_timing_t timing);
+// past the rule can be run against a design that takes it. With copy_window
+// T_RFC_PB is first taken to its edge.
+function void longest_exit(bit per_bank, output stk_tb_timing_t timing, input bit copy_window = 0);
   int unsigned forced;
   timing = TIMING_REFERENCE;
+  if (copy_window) timing[T_RFC_PB] = rule_edge(timing, T_RFC_PB, per_bank);
   if ($value$plusargs("xs=%d", forced)) timing[T_XS] = forced;
   else timing[T_XS] = rule_edge(timing, T_XS, per_bank);
   timing[T_XP] = rule_edge(timing, T_XP, per_bank);
@@ -234,10 +238,13 @@ endfunction
 // and T_XP and the reference set, so each restart holds commands for the
 // new T_XS. The PHY model fails the run if the owed count passes
 // POSTPONE_MAX + 1 or a spacing breaks, REFRESH_OVERRUN must stay clear, and
-// every read must complete with its data.
+// every read must complete with its data. With copy_window both sets, and
+// the set of the bring-up, hold T_RFC_PB at its edge, so that the drain of
+// each commit meets the smallest copy window that the rule allows.
 
-task commit_urgent_refresh(bit per_bank);
+task commit_urgent_refresh(bit per_bank, bit copy_window = 0);
   stk_tb_timing_t long_exit;
+  stk_tb_timing_t short_exit;
   stk_tb_timing_t timing;
   int             offsets          [6] = '{-6, -2, 0, 2, 5, 9};
   int unsigned    commits;
@@ -249,10 +256,16 @@ task commit_urgent_refresh(bit per_bank);
   env.setup.refresh_per_bank = per_bank;
   env.setup.postpone_max = 2;
   confine_flood_tenant();
-  longest_exit(per_bank, long_exit);
-  stk_tb_log::info($sformatf("commit_urgent_refresh: %s mode, longest accepted T_XS %0d, T_XP %0d",
-                             per_bank ? "per-bank" : "all-bank", long_exit[T_XS], long_exit[T_XP]));
+  longest_exit(per_bank, long_exit, copy_window);
+  short_exit = TIMING_REFERENCE;
+  short_exit[T_RFC_PB] = long_exit[T_RFC_PB];
+  stk_tb_log::info($sformatf(
+      "commit_urgent_refresh: %s mode, longest accepted T_XS %0d, T_XP %0d, T_RFC_PB %0d",
+      per_bank ? "per-bank" : "all-bank", long_exit[T_XS], long_exit[T_XP], long_exit[T_RFC_PB]));
   if (long_exit[T_XS] == 0) stk_tb_log::error("commit_urgent_refresh: no T_XS meets the rule");
+  if (copy_window && long_exit[T_RFC_PB] == 0)
+    stk_tb_log::error("commit_urgent_refresh: no T_RFC_PB meets the rule");
+  if (copy_window) env.setup.timing = short_exit;
   env.bring_up();
   env.start_window();
   set_backpressure(100, 0);
@@ -262,7 +275,7 @@ task commit_urgent_refresh(bit per_bank);
   commits = 0;
   limit = 4 * env.setup.timing[T_REFI] / SLOTS;
   foreach (offsets[i]) begin
-    timing = (i % 2 == 0) ? long_exit : TIMING_REFERENCE;
+    timing = (i % 2 == 0) ? long_exit : short_exit;
     write_shadow(timing);
     for (waited = 0; waited < limit; waited++) begin
       if (owed_estimate(0) + 1 >= longint'(env.setup.postpone_max) && flooded_bank_next()) break;
@@ -305,8 +318,8 @@ endtask
 // edge must be refused with PSLVERR. TIMING_PENDING must stay clear, and
 // REFRESH writes of both modes then read the committed set back: each is
 // taken exactly when that set meets the rule of the written mode. After init
-// in per-bank mode, the edge of T_XS is committed under traffic and the set
-// past it refused.
+// in per-bank mode, the edges of T_XS and of T_RFC_PB are committed under
+// traffic and the sets past them refused.
 
 task edge_case(stk_tb_timing_t base, int unsigned field, bit per_bank, ref stk_tb_timing_t committed);
   stk_tb_timing_t at_edge;
@@ -424,6 +437,17 @@ task commit_rule_edges();
     env.apb.expect_read(REG_TIMING + 4 * T_XS, timing[T_XS], 32'hFFF,
                         "T_XS shadow after the refused commit under traffic");
   end
+
+  // T_RFC_PB at the edge of its copy window, where a REFPB leaves the drain
+  // two cycles to copy before the next credit lands
+  timing = TIMING_REFERENCE;
+  timing[T_RFC_PB] = rule_edge(timing, T_RFC_PB, 1);
+  commit_set(timing, 1, 1, "per-bank T_RFC_PB edge under traffic", taken);
+  env.clock.wait_cycles(1000);
+  timing[T_RFC_PB]++;
+  commit_set(timing, 1, 1, "per-bank T_RFC_PB past the edge under traffic", taken);
+  env.apb.expect_read(REG_TIMING + 4 * T_RFC_PB, timing[T_RFC_PB], 32'hFFF,
+                      "T_RFC_PB shadow after the refused commit under traffic");
   timing = TIMING_REFERENCE;
   timing[T_RFC_PB] = 500;
   timing[T_REFI] = 2600;
