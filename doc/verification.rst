@@ -75,7 +75,10 @@ Written while a reset was asserted           Any value, either code
 BRESP is DECERR when any line of the burst lies outside the window, and OKAY
 otherwise. A line written since the last quiet point (no transaction
 outstanding and STATUS.IDLE set) becomes unknown at a reset, because an
-admitted write may not have reached the stack. A line never written reads as
+admitted write may not have reached the stack. So does a line whose writes
+the order rules leave unordered (writes of two ports, each with its data in
+before the other's B), because the stack holds one of them and the
+scoreboard has not learned which. A line never written reads as
 the codeword of a pattern derived from its cell, so reads of fresh lines are
 checked as well, through the reference address map.
 
@@ -122,9 +125,24 @@ both commands.
 
 Refresh is checked per bank. The owed count is the number of T_REFI periods
 since STATUS.INIT_DONE minus the refreshes issued, a REFAB counting for every
-bank. It must never exceed POSTPONE_MAX + 1, and no bank may run more than
-PULLIN_MAX refreshes ahead. INIT_DONE is polled back to back, so its cycle is
-known within two cycles, and each bound is taken at the lenient end.
+bank. It must never exceed POSTPONE_MAX + 1. INIT_DONE is polled back to back,
+so its cycle is known within two cycles, and each bound is taken at the
+lenient end.
+
+The pull-in check counts refreshes in the unit of the refresh mode, one REFAB
+in all-bank mode and one REFPB of any bank in per-bank mode, against credits
+earned as the interface specification defines them (section 8.3). A phase
+gains 4 DRAM clocks per cycle in all-bank mode and 64 in per-bank mode, a
+credit is earned in the cycle in which the phase reaches T_REFI, and the
+remainder is kept. Part of a period therefore earns nothing, and in per-bank
+mode a credit is one REFPB, earned every T_REFI / 16. The refreshes issued
+since the interval started may never exceed the credits by more than
+PULLIN_MAX, so with PULLIN_MAX 0 no refresh may issue before its credit. The
+phase starts at the early end of the INIT_DONE poll, or three cycles before
+SRX, and counts one cycle ahead. It stops in self-refresh, and while a commit
+window is open it uses the shortest T_REFI of the sets the channel can still
+be in. Each doubt thus favours the design by at most four cycles of phase.
+Which bank a REFPB goes to is not part of this check.
 A test may set ``overrun_expected`` to leave out the POSTPONE_MAX check while
 it records the peak. No test of this revision does, because no set that the
 refresh rule accepts may pass the limit.
@@ -134,11 +152,20 @@ every T_REFI / 16 DRAM clocks since INIT_DONE, and in every cycle the credits
 less the REFPBs issued may exceed POSTPONE_MAX + 1 by at most one. The one
 REFPB of slack is allowed because only the average rate is specified.
 
-During a timing commit the checker holds the old and the new set. The channel
-may apply the commit at any point between the COMMIT write and the clearing of
-STATUS.TIMING_PENDING. Every command before that point must meet the old set
-and every command after it the new set, so a command that meets only the old
-set after one that meets only the new set is an error.
+During a timing commit the checker holds the set in force and the set of
+every COMMIT.TIMING accepted since, in commit order, so a second commit
+accepted while TIMING_PENDING is set adds a third set. Each channel copies at
+a point of its own between the first COMMIT write and the clearing of
+STATUS.TIMING_PENDING, and a channel that has not copied the first set when
+the second is accepted copies only the second (interface specification,
+section 8.4). The checker keeps for each channel the newest set that its
+commands so far have shown it to be in. A command must meet that set or a
+newer one, and when it meets only a newer one the channel is in that set
+from then on. A command that meets only an older set is an error, and so is
+one that meets none. Once TIMING_PENDING is seen clear, only the last set is
+in force. A set that is stricter than another in every spacing shows no sign
+of its copy, and the checker cannot tell whether a channel copied the first
+set before or after the second COMMIT was accepted.
 
 Spacings that the timing table does not list are not checked. These are PRE
 to REFAB, REFPB to REFAB and ACT to REFPB of another bank.

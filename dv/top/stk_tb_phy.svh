@@ -154,12 +154,15 @@ class stk_tb_phy_chan;
   stk_tb_setup       setup;
 
   // ---- Timing sets -----------------------------------------------------------
-  // Set 0 is in force. During a commit window set 1 holds the new values.
-  int unsigned       timing                      [              2] [NUM_TIMING];
+  // Set 0 is in force. During a commit window sets 1 and 2 hold the sets of
+  // the accepted commits in commit order, and set_floor is the lowest set the
+  // channel can still be in.
+  localparam int unsigned MAX_SETS = 3;
+  int unsigned       timing                      [       MAX_SETS] [NUM_TIMING];
+  int unsigned       num_sets;
+  int unsigned       set_floor;
+  longint            set_seen_cycle              [       MAX_SETS];
   bit                commit_open;
-  string             last_new_fail_text;
-  longint            first_old_fail_t;
-  string             first_old_fail_text;
 
   int unsigned       read_latency;
   int unsigned       write_latency;
@@ -206,6 +209,10 @@ class stk_tb_phy_chan;
   int unsigned       owed_refpb_peak;
   bit                overrun_expected;
   longint            owed_floor;
+  longint            pullin_phase;
+  longint            pullin_credits;
+  longint            pullin_cycle;
+  longint            ahead_peak;
 
   // ---- Data pipelines --------------------------------------------------------
   stk_tb_phy_read    read_queue                  [              $];
@@ -287,6 +294,8 @@ class stk_tb_phy_chan;
     owed_refpb_peak  = 0;
     overrun_expected = 0;
     owed_floor       = 0;
+    ahead_peak       = 0;
+    start_pullin(0);
     lane_last_act_t  = -1000;
     lane_last_act_group = 0;
     lane_last_refpb_t = -1000;
@@ -343,10 +352,9 @@ class stk_tb_phy_chan;
   endfunction
 
   function void configure();
-    foreach (timing[0][i]) begin
-      timing[0][i] = setup.timing[i];
-      timing[1][i] = setup.timing[i];
-    end
+    foreach (timing[s, i]) timing[s][i] = setup.timing[i];
+    num_sets = 1;
+    set_floor = 0;
     read_latency  = setup.read_latency;
     write_latency = setup.write_latency;
   endfunction
@@ -415,20 +423,62 @@ class stk_tb_phy_chan;
     owed_peak = 0;
     refpb_issued = 0;
     owed_refpb_peak = 0;
+    start_pullin(early_cycle);
+    ahead_peak = 0;
+  endfunction
+
+  // The pull-in phase runs from the early end of the start window
+  function void start_pullin(longint early_cycle);
+    pullin_phase   = 0;
+    pullin_credits = 0;
+    pullin_cycle   = early_cycle - 1;
   endfunction
 
   // ---- Timing commit window --------------------------------------------------
 
+  // A second commit accepted while the first is pending adds a third set.
+  // The channel may skip the middle set but never goes back to an older one.
   function void open_commit(stk_tb_timing_t new_timing);
-    for (int i = 0; i < NUM_TIMING; i++) timing[1][i] = new_timing[i];
+    if (!commit_open) begin
+      num_sets  = 1;
+      set_floor = 0;
+      set_seen_cycle[0] = stk_tb_log::cycle;
+    end
+    if (num_sets == MAX_SETS) begin
+      fail("testbench: more than two timing commits pending");
+      return;
+    end
+    for (int i = 0; i < NUM_TIMING; i++) timing[num_sets][i] = new_timing[i];
+    set_seen_cycle[num_sets] = -1;
+    num_sets++;
     commit_open = 1;
-    first_old_fail_t = -1;
   endfunction
 
+  // The newest set is in force once STATUS.TIMING_PENDING is seen clear
   function void close_commit();
     if (!commit_open) return;
-    for (int i = 0; i < NUM_TIMING; i++) timing[0][i] = timing[1][i];
+    for (int i = 0; i < NUM_TIMING; i++) timing[0][i] = timing[num_sets-1][i];
+    num_sets    = 1;
+    set_floor   = 0;
     commit_open = 0;
+  endfunction
+
+  // A refused commit adds no set
+  function void cancel_commit();
+    if (!commit_open) return;
+    num_sets--;
+    if (set_floor >= num_sets) set_floor = num_sets - 1;
+    if (num_sets == 1) commit_open = 0;
+  endfunction
+
+  // Shortest T_REFI the channel can be counting with, for the pull-in count
+  function int unsigned refi_lenient();
+    int unsigned value;
+    if (!commit_open) return timing[0][T_REFI];
+    value = timing[set_floor][T_REFI];
+    for (int s = set_floor + 1; s < int'(num_sets); s++)
+      if (timing[s][T_REFI] < value) value = timing[s][T_REFI];
+    return value;
   endfunction
 
   // ---- Helpers ---------------------------------------------------------------
@@ -749,6 +799,7 @@ class stk_tb_phy_chan;
           refresh_start_late  = cmd.cycle;
           foreach (refresh_count[b]) refresh_count[b] = 0;
           refpb_issued = 0;
+          start_pullin(refresh_start_early);
         end
         power = PW_ACTIVE;
         last_srx = cmd;
@@ -779,7 +830,6 @@ class stk_tb_phy_chan;
 
   function void command(stk_tb_cmd_t cmd);
     string problems_old[$];
-    string problems_new[$];
 
     if (phase == PH_OFF) begin
       fail($sformatf("%s before training completed", stk_tb_cmd_text(cmd)));
@@ -834,34 +884,52 @@ class stk_tb_phy_chan;
            ));
     end
 
-    check(cmd, 0, problems_old);
     if (!commit_open) begin
+      check(cmd, 0, problems_old);
       foreach (problems_old[i]) fail(problems_old[i]);
     end else begin
-      // The channel applies the commit at some point in the window. Every
-      // command before it must meet the old set and every command after it
-      // the new set.
-      check(cmd, 1, problems_new);
-      if (problems_old.size() != 0 && problems_new.size() != 0) begin
-        fail({"meets neither the old nor the new timing: ", problems_new[0]});
-      end
-      if (problems_new.size() != 0) begin
-        last_new_fail_text = problems_new[0];
-        if (first_old_fail_t >= 0) begin
-          fail({
-               "old timing used after new timing: ",
-               first_old_fail_text,
-               " ; later ",
-               last_new_fail_text
-               });
-        end
-      end
-      if (problems_old.size() != 0 && first_old_fail_t < 0) begin
-        first_old_fail_t = cmd.t;
-        first_old_fail_text = problems_old[0];
-      end
+      check_window(cmd);
     end
     apply(cmd);
+  endfunction
+
+  // ---- Commit window -------------------------------------------------------------
+  // Each channel copies the sets of the window in order, at points of its
+  // own between the first COMMIT and the clearing of TIMING_PENDING, and may
+  // skip a set that a later commit replaced before its copy. A command must
+  // therefore meet the lowest set at or above the floor that it can meet, and
+  // the floor then moves up to that set.
+
+  function void check_window(stk_tb_cmd_t cmd);
+    string first_problem[MAX_SETS];
+    int    met;
+    int    older;
+    met   = -1;
+    older = -1;
+    for (int s = 0; s < int'(num_sets); s++) begin
+      string problems[$];
+      check(cmd, s, problems);
+      first_problem[s] = (problems.size() != 0) ? problems[0] : "";
+      if (problems.size() != 0) continue;
+      if (s < int'(set_floor)) older = s;
+      else if (met < 0) met = s;
+    end
+    if (met >= 0) begin
+      if (met > int'(set_floor)) begin
+        set_floor = met;
+        set_seen_cycle[met] = cmd.cycle;
+      end
+      return;
+    end
+    if (older >= 0 && set_floor == num_sets - 1 && num_sets == 2)
+      fail({"old timing used after new timing: ", first_problem[set_floor]});
+    else if (older >= 0)
+      fail($sformatf("timing set %0d used after set %0d: %s", older, set_floor,
+                     first_problem[set_floor]));
+    else if (num_sets == 2)
+      fail({"meets neither the old nor the new timing: ", first_problem[num_sets-1]});
+    else
+      fail({"meets none of the timing sets of the commit window: ", first_problem[num_sets-1]});
   endfunction
 
   // ---- Cycle interface -----------------------------------------------------------
@@ -1081,13 +1149,13 @@ class stk_tb_phy_chan;
   function void check_refresh(longint cycle);
     longint fewest;
     longint periods_late;
-    longint periods_early;
     longint owed;
-    if (!refresh_on || phase != PH_RUN || power == PW_SELF) return;
+    if (!refresh_on || power == PW_SELF) return;
+    count_pullin(cycle);
+    if (phase != PH_RUN) return;
     fewest = refresh_count[0];
     foreach (refresh_count[b]) if (refresh_count[b] < fewest) fewest = refresh_count[b];
     periods_late = (cycle - refresh_start_late) * SLOTS / timing[0][T_REFI];
-    periods_early = (cycle + 1 - refresh_start_early) * SLOTS / timing[0][T_REFI];
     owed = periods_late - fewest;
     if (owed > longint'(owed_peak)) owed_peak = int'(owed);
     if (owed < owed_floor) owed_floor = owed;
@@ -1100,20 +1168,59 @@ class stk_tb_phy_chan;
            ));
       refresh_on = 0;
     end
-    foreach (refresh_count[b]) begin
-      if (refresh_count[b] > periods_early + longint'(setup.pullin_max)) begin
-        fail($sformatf(
-             "bg%0d ba%0d refreshed %0d times after %0d periods, PULLIN_MAX is %0d",
-             b / 4,
-             b % 4,
-             refresh_count[b],
-             periods_early,
-             setup.pullin_max
-             ));
-        refresh_on = 0;
+    check_pullin(cycle);
+    if (setup.refresh_per_bank) check_refpb_owed(cycle);
+  endfunction
+
+  // ---- Pull-in count -------------------------------------------------------------
+  // Credits as the interface specification counts them (section 8.3): a
+  // phase gains 4 DRAM clocks per cycle in all-bank mode and 64 in per-bank
+  // mode, and a credit is earned in the cycle the phase reaches T_REFI, the
+  // remainder kept. A part of a period earns nothing. The phase starts at the
+  // early end of the start window, counts one cycle ahead and uses the
+  // shortest T_REFI of an open commit window, so every doubt favours the
+  // design.
+
+  function void count_pullin(longint cycle);
+    longint step;
+    longint refi;
+    step = setup.refresh_per_bank ? SLOTS * NUM_BANKS : SLOTS;
+    refi = refi_lenient();
+    while (pullin_cycle < cycle) begin
+      pullin_cycle++;
+      pullin_phase += step;
+      while (pullin_phase >= refi) begin
+        pullin_phase -= refi;
+        pullin_credits++;
       end
     end
-    if (setup.refresh_per_bank) check_refpb_owed(cycle);
+  endfunction
+
+  // Refreshes issued in the unit of the mode (REFAB, or REFPB of any bank)
+  function longint refreshes_issued();
+    longint most;
+    if (setup.refresh_per_bank) return refpb_issued;
+    most = 0;
+    foreach (refresh_count[b]) if (refresh_count[b] > most) most = refresh_count[b];
+    return most;
+  endfunction
+
+  function void check_pullin(longint cycle);
+    longint ahead;
+    ahead = refreshes_issued() - pullin_credits;
+    if (ahead > ahead_peak) ahead_peak = ahead;
+    if (ahead > longint'(setup.pullin_max)) begin
+      fail($sformatf(
+           "%0d %s issued against %0d credits at cycle %0d, %0d ahead, PULLIN_MAX is %0d",
+           refreshes_issued(),
+           setup.refresh_per_bank ? "REFPB" : "REFAB",
+           pullin_credits,
+           cycle,
+           ahead,
+           setup.pullin_max
+           ));
+      refresh_on = 0;
+    end
   endfunction
 
   // In per-bank mode the limit counts REFPB commands, with one credit every

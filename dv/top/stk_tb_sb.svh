@@ -480,8 +480,12 @@ class stk_tb_sb;
 
   // Lines written since the last quiet point lose their value at a reset,
   // because admitted writes may not have reached the stack.
+  // A line whose writes the order rules left open holds one of them, so it
+  // is unknown after the reset as well, even when written before the last
+  // quiet point.
   function void host_reset();
     foreach (lines[index]) begin
+      if (lines[index].writes.size() != 0) dirty[index] = 1;
       lines[index].writes.delete();
       lines[index].readers.delete();
       if (dirty.exists(index)) begin

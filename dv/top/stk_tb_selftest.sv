@@ -193,6 +193,8 @@ module stk_tb_selftest;
     stk_tb_setup    setup;
     stk_tb_phy_chan chan;
     stk_tb_timing_t changed;
+    stk_tb_timing_t first_set;
+    stk_tb_timing_t second_set;
     stk_phy_cmd_t   phy_cmd;
     stk_phy_wdata_t wdata;
     stk_phy_rdata_t rdata;
@@ -337,6 +339,22 @@ module stk_tb_selftest;
     setup.refresh_per_bank = 0;
     setup.postpone_max = 8;
 
+    // pull-in counted in credits of the mode, PULLIN_MAX 0: the first REFPB
+    // credit lands at ceil(T_REFI / 64) = 88, the first REFAB one at 1404,
+    // each taken one cycle early
+    setup.pullin_max = 0;
+    setup.refresh_per_bank = 1;
+    pullin_case(setup, ROW_REFPB, 87, "REFPB at its credit with PULLIN_MAX 0");
+    expect_clean("REFPB at its credit with PULLIN_MAX 0");
+    pullin_case(setup, ROW_REFPB, 80, "REFPB before its credit");
+    expect_caught("1 ahead, PULLIN_MAX is 0", "REFPB before its credit with PULLIN_MAX 0");
+    setup.refresh_per_bank = 0;
+    pullin_case(setup, ROW_REFAB, 1403, "REFAB at its credit");
+    expect_clean("REFAB at its credit with PULLIN_MAX 0");
+    pullin_case(setup, ROW_REFAB, 1300, "REFAB before its credit");
+    expect_caught("1 ahead, PULLIN_MAX is 0", "REFAB before its credit with PULLIN_MAX 0");
+    setup.pullin_max = 8;
+
     // PRE to a precharged bank, explicit or after an auto-precharge
     chan = fresh(setup);
     chan.command(cmd(K_PRE, 10, 2));
@@ -443,7 +461,51 @@ module stk_tb_selftest;
     chan.command(cmd(K_PRE, 490, 0));
     chan.command(cmd(K_ACT, 515, 0, 3));
     expect_caught("T_RC ACT to ACT same bank (100", "new T_RC after the commit");
+
+    // two commits in one window: the first set lengthens T_RC and shortens
+    // T_RCD_WR, the second shortens T_RCD_RD. The first set may be skipped,
+    // but a command that meets only it after the second is an error.
+    first_set = TIMING_REFERENCE;
+    first_set[T_RC] = 100;
+    first_set[T_RCD_WR] = 6;
+    second_set = TIMING_REFERENCE;
+    second_set[T_RCD_RD] = 10;
+    chan = fresh(setup);
+    chan.open_commit(first_set);
+    chan.open_commit(second_set);
+    chan.command(cmd(K_ACT, 0, 2, 1));
+    chan.command(cmd(K_RD, 12, 2, 0));
+    expect_clean("second commit, the first set skipped");
+    chan.command(cmd(K_ACT, 100, 0, 1));
+    chan.command(cmd(K_WR, 108, 0, 0));
+    expect_caught("timing set 1 used after set 2", "first set after the second");
+    chan = fresh(setup);
+    chan.open_commit(first_set);
+    chan.open_commit(second_set);
+    chan.command(cmd(K_ACT, 0, 2, 1));
+    chan.command(cmd(K_WR, 8, 2, 0));
+    chan.command(cmd(K_ACT, 100, 0, 1));
+    chan.command(cmd(K_RD, 112, 0, 0));
+    expect_clean("second commit, both sets in order");
+    chan.command(cmd(K_ACT, 300, 3, 1));
+    chan.command(cmd(K_RD, 305, 3, 0));
+    expect_caught("meets none of the timing sets", "command that meets no set of the window");
   endtask
+
+  // One refresh at a given cycle after the interval start, then quiet
+  function automatic void pullin_case(stk_tb_setup setup, stk_row_op_e op, longint at, string what);
+    stk_tb_phy_chan chan;
+    stk_phy_cmd_t   phy_cmd;
+    stk_phy_wdata_t wdata;
+    chan = fresh(setup);
+    chan.start_refresh(0, 0);
+    wdata = '0;
+    for (longint c = 1; c < at + 20; c++) begin
+      phy_cmd = '0;
+      if (c == at) phy_cmd.row = '{1'b1, op, 2'd0, 2'd0, 16'd0, 2'd0};
+      chan.sample(c, phy_cmd, wdata);
+    end
+  endfunction
 
   function automatic stk_data_t wdata_value(stk_tb_phy_chan chan);
     return chan.memory[stk_tb_key(1, 2, 9, 5)][DATA_W-1:0];

@@ -190,7 +190,7 @@ task commit_set(stk_tb_timing_t timing, bit per_bank, bit running, string what,
     env.wait_status_clear(ST_TIMING_PENDING, 2000, what);
     if (running) foreach (env.phy.chan[c]) env.phy.chan[c].close_commit();
   end else begin
-    if (running) foreach (env.phy.chan[c]) env.phy.chan[c].commit_open = 0;
+    if (running) foreach (env.phy.chan[c]) env.phy.chan[c].cancel_commit();
     env.apb.read(REG_STATUS, value);
     if (value[ST_TIMING_PENDING]) stk_tb_log::error({what, ": TIMING_PENDING set after a refused commit"});
   end
