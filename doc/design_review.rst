@@ -403,13 +403,16 @@ closed is listed in the known issues.
      - target missed
      - None in the port, because AR is one in-order channel. Listed in the
        known issues.
-     - None
+     - ``tracker_hold``, which measures the AR wait of the other tenant and
+       bounds it by the throttled tenant's token rate (known issues)
    * - P7
      - A read with a line admitted into a channel held in self-refresh by
        SR_REQ holds R of its port until software clears SR_REQ.
      - specification violation
      - Not built. Listed in the known issues.
-     - None
+     - ``self_refresh_hold``, which holds SR_REQ for two T_REFI with the
+       other tenant's lines already read and measures its wait on R (known
+       issues)
    * - P8
      - The specification said that a spare-cycle REFPB never takes the place
        of an ACT, while the row picker issues it whenever its registered row
@@ -421,8 +424,11 @@ closed is listed in the known issues.
      - The PHY model's pull-in count does not say how a partial T_REFI period
        or a per-bank credit is counted.
      - specification violation
-     - Not changed. Listed in the known issues.
-     - None
+     - The verification plan (section 3) counts refreshes in REFAB or REFPB
+       credits of section 8.3, a part of a period earning nothing, and the
+       PHY model checks that count.
+     - ``pullin_zero_per_bank``, ``pullin_zero_all_bank``, and the pull-in
+       cases of ``selftest``
    * - P10
      - Sections 6.6, 8.6 and 12.7 disagreed on the cycle in which the
        scheduling-policy fields of a COMMIT.QOS act.
@@ -501,8 +507,9 @@ of the interface specification.
        channel that has not copied copies only the newer set, one that has
        copied drains again, and TIMING_PENDING stays set until all have the
        last set (section 8.4).
-     - None at unit level. The ``stk_bank`` test of ``make test-bank``
-       re-requests a commit while one is pending, on one channel only.
+     - ``commit_while_pending``, with the PHY model holding all three sets
+       of the window. The ``stk_bank`` test of ``make test-bank`` re-requests
+       a commit while one is pending, on one channel only.
    * - Q5
      - A commit that shortens T_REFI below the credit phase reached (5,000 of
        5,616, then 3,000) gave a credit at once and the next about 1,000

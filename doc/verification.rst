@@ -477,6 +477,24 @@ Test                       Stimulus and checks                                  
 ``r13_counters``           All ports read with RREADY always high, 85 % reads. Counters     R13
                            are snapshot and cleared under traffic, and that snapshot plus
                            the final one must equal the scoreboard's counts.
+``tracker_hold``           Tenant 1 on port 0 at TOKEN_RATE 8 and TOKEN_DEPTH 4, not work-  P6
+                           conserving, capped at 64 response slots, keeps single-line reads
+                           of channel 0 in flight until the port holds 128 reads. Tenant 0
+                           on the same port then presents one single-line read of channels
+                           1 to 3 at a time, 150 times (``+samples``). Each AR of tenant 0
+                           must be taken within two token periods, its worst latency alone
+                           and one REFAB (T_RFC_AB / 4), and its p99 latency from the AR
+                           handshake may rise by at most 20 % over 150 reads alone. Reads
+                           return their data in AR order per ID.
+``self_refresh_hold``      Tenant 3 on port 1 fills channel 1 with 60 reads of one bank, a  P7
+                           row each. Tenant 1 on port 0 reads a line of channel 0 and one
+                           of that bank, and once its first beat is sent tenant 2 on port 0
+                           reads four lines of channels 2 and 3. When the stack has read
+                           them, SR_REQ is set for two T_REFI. The run fails unless tenant
+                           1's read is still open with channel 1 in self-refresh. After the
+                           clear every read must complete within ceil(T_XS / 4) + 64
+                           (ceil(T_RC / 4) + 1) + 2 ceil(T_RFC_AB / 4) + 256 cycles with
+                           OKAY and its data. The waits of tenant 2 on R are printed.
 ========================== ================================================================ ==============
 
 The refresh rule of the interface specification (section 8.3) and the waits
@@ -532,6 +550,27 @@ Test                                Stimulus and checks                         
                                     before each SR_REQ and started again once every
                                     channel is in self-refresh, so the exit alone meets
                                     queued work.
+``pullin_zero_per_bank``            PULLIN_MAX 0 and per-bank refresh. Three idle T_REFI,  P9
+                                    then 16 bursts of random traffic with idle gaps and
+                                    one more idle T_REFI, under the pull-in check of
+                                    section 3, which fails as soon as a REFPB issues ahead
+                                    of its credit. Then a reset and PULLIN_MAX 2: over
+                                    three idle T_REFI every channel must run at least one
+                                    refresh ahead and never more than two.
+``pullin_zero_all_bank``            The same in all-bank mode.                             P9
+``commit_while_pending``            Per-bank refresh under random traffic on every port.   Q4
+                                    Six rounds each commit the next of three sets and, 0
+                                    to 150 cycles after that COMMIT, the set after it,
+                                    writing only the fields that differ in between. The
+                                    sets are the reference set, T_RC 100, T_RAS 70 and
+                                    T_RCD_RD 14, and T_RCD_RD 30, T_FAW 40, T_RRD_L 16 and
+                                    T_RP 16, so each is the shortest in some spacing. Each
+                                    channel may step to a newer set of the window and
+                                    never back (section 3), TIMING_PENDING must read set
+                                    after the second COMMIT and clear within 2,000 polls,
+                                    and every command after that must meet the last set.
+                                    The cycle in which each channel first shows each set
+                                    is printed.
 =================================== ====================================================== ==============
 
 The bounds of ``lc_throttled`` and ``lc_row_bound`` come from the Admission
@@ -580,6 +619,7 @@ Plusarg                  Meaning
 ``+lc_reads=N``          Reads per phase of ``lc_isolation`` (3,000)
 ``+throttled_bursts=N``  Bursts of the throttled tenant in flight in the tenant
                          isolation tests (4)
+``+samples=N``           Reads of tenant 0 per phase of ``tracker_hold`` (150)
 ``+no_counter_check``    Skip the end-of-test counter comparison
 ``+all_bank``            All-bank refresh in ``r3_conflict``
 ``+xs=N``                T_XS of the long set of ``commit_urgent_refresh``,

@@ -71,6 +71,9 @@ localparam int unsigned HIST_BINS = 16;
 
 localparam int unsigned ID_VALUE = 'h5354_4B01;
 
+// Reads a port keeps outstanding, one per read tracker
+localparam int unsigned READ_TRACKERS = 128;
+
 // STATUS bits
 localparam int unsigned ST_INIT_DONE = 0;
 localparam int unsigned ST_INIT_BUSY = 1;

@@ -209,6 +209,11 @@ class stk_tb_tests;
       "self_refresh_long_xs":     self_refresh_long_xs(1);
       "self_refresh_long_xs_all_bank": self_refresh_long_xs(0);
       "self_refresh_quiet_entry": self_refresh_long_xs(1, 1);
+      "tracker_hold":             tracker_hold();
+      "self_refresh_hold":        self_refresh_hold();
+      "pullin_zero_per_bank":     pullin_zero(1);
+      "pullin_zero_all_bank":     pullin_zero(0);
+      "commit_while_pending":     commit_while_pending();
       default: begin
         stk_tb_log::error({"unknown test ", name});
       end
@@ -942,4 +947,5 @@ class stk_tb_tests;
   `include "stk_tb_tests_qos.svh"
   `include "stk_tb_tests_refresh.svh"
   `include "stk_tb_tests_refresh_rule.svh"
+  `include "stk_tb_tests_review.svh"
 endclass

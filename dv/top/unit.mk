@@ -40,7 +40,8 @@ TOP_CI_RUNS := \
   poison_record_overflow:1 poison_record_scrub:1 tenant_r_isolation:1 tenant_w_isolation:1 \
   reset_first_cycle:1 commit_urgent_refresh:1 commit_urgent_refresh_all_bank:1 commit_rule_edges:1 \
   commit_before_init:1 self_refresh_long_xs:1 self_refresh_long_xs_all_bank:1 \
-  self_refresh_quiet_entry:1
+  self_refresh_quiet_entry:1 tracker_hold:1 self_refresh_hold:1 pullin_zero_per_bank:1 \
+  pullin_zero_all_bank:1 commit_while_pending:1
 
 # Runs that fail at this revision, each listed in doc/known_issues.rst
 TOP_KNOWN_FAIL :=
@@ -64,7 +65,7 @@ TOP_JOBS ?= $(JOBS_HALF)
 TOP_FIRST := lc_isolation:1 refresh_overrun:1 qos_commit:1 r6_refresh_limit:1 \
   random_util:1 pwr_self:1 m2_scrub_race:2 p4_pre_after_rda:1 m2_scrub_race:1 \
   m2_scrub_race:3 tenant_r_isolation:1 r10_stream:1 tenant_w_isolation:1 \
-  p1_release_compare:1
+  p1_release_compare:1 pullin_zero_per_bank:1 pullin_zero_all_bank:1
 
 TOP_LONG_RUNS := $(TOP_CI_RUNS) \
   random:4 random:5 random:6 random:7 random_hot:2 random_hot:3 \
@@ -74,7 +75,8 @@ TOP_LONG_RUNS := $(TOP_CI_RUNS) \
   m1_slot_order:2 m4_b_after_admission:2 m5_rmw_then_read:2 p1_release_compare:2 \
   p2_rowhit_enqueue:2 p3_pre_rowhit:2 p3_pre_rowhit:3 p3_pre_rowhit:4 p3_pre_rowhit:5 \
   p3_pre_rowhit:6 p4_pre_after_rda:2 reset_apb_mid:2 poison_record_overflow:2 \
-  poison_record_scrub:2 fair_share:1
+  poison_record_scrub:2 fair_share:1 tracker_hold:2 self_refresh_hold:2 pullin_zero_per_bank:2 \
+  pullin_zero_all_bank:2 commit_while_pending:2
 
 .PHONY: test-top test-top-long test-top-pending
 
