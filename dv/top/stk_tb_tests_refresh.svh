@@ -53,7 +53,7 @@ function int unsigned refresh_rule(stk_tb_timing_t timing, bit per_bank);
   if (i inside {T_RFC_PB, T_RREFD, T_XS, T_XP, T_MOD} && timing[i] > restart) restart = timing[i];
   if (per_bank) begin
     interval = close + timing[T_RREFD];
-    if (timing[T_RFC_PB] > interval) interval = timing[T_RFC_PB];
+    if (timing[T_RFC_PB] + 8 > interval) interval = timing[T_RFC_PB] + 8;
     if (exit_down > interval) interval = exit_down;
     interval = 16 * (interval + 16);
     return (8 * (restart + close + 16) > interval) ? 8 * (restart + close + 16) : interval;

@@ -10,7 +10,8 @@
 // ---- Refresh rule ----------------------------------------------------------------
 
 // Both conditions of the rule in DRAM clocks: C is the close time, S the
-// longest hold of a restart, and a power-down exit waits T_CKE + T_XP.
+// longest hold of a restart, and a power-down exit waits T_CKE + T_XP. The
+// per-bank rule adds 8 clocks to T_RFC_PB for the copy of a commit drain.
 function bit rule_met(stk_tb_timing_t timing, bit per_bank);
   int unsigned close;
   int unsigned stall;
@@ -23,7 +24,7 @@ function bit rule_met(stk_tb_timing_t timing, bit per_bank);
   exit_wait = timing[T_CKE] + timing[T_XP];
   if (per_bank) begin
     slowest = close + timing[T_RREFD];
-    if (timing[T_RFC_PB] > slowest) slowest = timing[T_RFC_PB];
+    if (timing[T_RFC_PB] + 8 > slowest) slowest = timing[T_RFC_PB] + 8;
     if (exit_wait > slowest) slowest = exit_wait;
     return timing[T_REFI] >= 16 * (slowest + 16) && timing[T_REFI] >= 8 * (stall + close + 16);
   end
