@@ -75,7 +75,10 @@ Written while a reset was asserted           Any value, either code
 BRESP is DECERR when any line of the burst lies outside the window, and OKAY
 otherwise. A line written since the last quiet point (no transaction
 outstanding and STATUS.IDLE set) becomes unknown at a reset, because an
-admitted write may not have reached the stack. A line never written reads as
+admitted write may not have reached the stack. So does a line whose writes
+the order rules leave unordered (writes of two ports, each with its data in
+before the other's B), because the stack holds one of them and the
+scoreboard has not learned which. A line never written reads as
 the codeword of a pattern derived from its cell, so reads of fresh lines are
 checked as well, through the reference address map.
 
@@ -122,9 +125,24 @@ both commands.
 
 Refresh is checked per bank. The owed count is the number of T_REFI periods
 since STATUS.INIT_DONE minus the refreshes issued, a REFAB counting for every
-bank. It must never exceed POSTPONE_MAX + 1, and no bank may run more than
-PULLIN_MAX refreshes ahead. INIT_DONE is polled back to back, so its cycle is
-known within two cycles, and each bound is taken at the lenient end.
+bank. It must never exceed POSTPONE_MAX + 1. INIT_DONE is polled back to back,
+so its cycle is known within two cycles, and each bound is taken at the
+lenient end.
+
+The pull-in check counts refreshes in the unit of the refresh mode, one REFAB
+in all-bank mode and one REFPB of any bank in per-bank mode, against credits
+earned as the interface specification defines them (section 8.3). A phase
+gains 4 DRAM clocks per cycle in all-bank mode and 64 in per-bank mode, a
+credit is earned in the cycle in which the phase reaches T_REFI, and the
+remainder is kept. Part of a period therefore earns nothing, and in per-bank
+mode a credit is one REFPB, earned every T_REFI / 16. The refreshes issued
+since the interval started may never exceed the credits by more than
+PULLIN_MAX, so with PULLIN_MAX 0 no refresh may issue before its credit. The
+phase starts at the early end of the INIT_DONE poll, or three cycles before
+SRX, and counts one cycle ahead. It stops in self-refresh, and while a commit
+window is open it uses the shortest T_REFI of the sets the channel can still
+be in. Each doubt thus favours the design by at most four cycles of phase.
+Which bank a REFPB goes to is not part of this check.
 A test may set ``overrun_expected`` to leave out the POSTPONE_MAX check while
 it records the peak. No test of this revision does, because no set that the
 refresh rule accepts may pass the limit.
@@ -134,11 +152,20 @@ every T_REFI / 16 DRAM clocks since INIT_DONE, and in every cycle the credits
 less the REFPBs issued may exceed POSTPONE_MAX + 1 by at most one. The one
 REFPB of slack is allowed because only the average rate is specified.
 
-During a timing commit the checker holds the old and the new set. The channel
-may apply the commit at any point between the COMMIT write and the clearing of
-STATUS.TIMING_PENDING. Every command before that point must meet the old set
-and every command after it the new set, so a command that meets only the old
-set after one that meets only the new set is an error.
+During a timing commit the checker holds the set in force and the set of
+every COMMIT.TIMING accepted since, in commit order, so a second commit
+accepted while TIMING_PENDING is set adds a third set. Each channel copies at
+a point of its own between the first COMMIT write and the clearing of
+STATUS.TIMING_PENDING, and a channel that has not copied the first set when
+the second is accepted copies only the second (interface specification,
+section 8.4). The checker keeps for each channel the newest set that its
+commands so far have shown it to be in. A command must meet that set or a
+newer one, and when it meets only a newer one the channel is in that set
+from then on. A command that meets only an older set is an error, and so is
+one that meets none. Once TIMING_PENDING is seen clear, only the last set is
+in force. A set that is stricter than another in every spacing shows no sign
+of its copy, and the checker cannot tell whether a channel copied the first
+set before or after the second COMMIT was accepted.
 
 Spacings that the timing table does not list are not checked. These are PRE
 to REFAB, REFPB to REFAB and ACT to REFPB of another bank.
@@ -450,6 +477,24 @@ Test                       Stimulus and checks                                  
 ``r13_counters``           All ports read with RREADY always high, 85 % reads. Counters     R13
                            are snapshot and cleared under traffic, and that snapshot plus
                            the final one must equal the scoreboard's counts.
+``tracker_hold``           Tenant 1 on port 0 at TOKEN_RATE 8 and TOKEN_DEPTH 4, not work-  P6
+                           conserving, capped at 64 response slots, keeps single-line reads
+                           of channel 0 in flight until the port holds 128 reads. Tenant 0
+                           on the same port then presents one single-line read of channels
+                           1 to 3 at a time, 150 times (``+samples``). Each AR of tenant 0
+                           must be taken within two token periods, its worst latency alone
+                           and one REFAB (T_RFC_AB / 4), and its p99 latency from the AR
+                           handshake may rise by at most 20 % over 150 reads alone. Reads
+                           return their data in AR order per ID.
+``self_refresh_hold``      Tenant 3 on port 1 fills channel 1 with 60 reads of one bank, a  P7
+                           row each. Tenant 1 on port 0 reads a line of channel 0 and one
+                           of that bank, and once its first beat is sent tenant 2 on port 0
+                           reads four lines of channels 2 and 3. When the stack has read
+                           them, SR_REQ is set for two T_REFI. The run fails unless tenant
+                           1's read is still open with channel 1 in self-refresh. After the
+                           clear every read must complete within ceil(T_XS / 4) + 64
+                           (ceil(T_RC / 4) + 1) + 2 ceil(T_RFC_AB / 4) + 256 cycles with
+                           OKAY and its data. The waits of tenant 2 on R are printed.
 ========================== ================================================================ ==============
 
 The refresh rule of the interface specification (section 8.3) and the waits
@@ -513,6 +558,27 @@ Test                                Stimulus and checks                         
                                     before each SR_REQ and started again once every
                                     channel is in self-refresh, so the exit alone meets
                                     queued work.
+``pullin_zero_per_bank``            PULLIN_MAX 0 and per-bank refresh. Three idle T_REFI,  P9
+                                    then 16 bursts of random traffic with idle gaps and
+                                    one more idle T_REFI, under the pull-in check of
+                                    section 3, which fails as soon as a REFPB issues ahead
+                                    of its credit. Then a reset and PULLIN_MAX 2: over
+                                    three idle T_REFI every channel must run at least one
+                                    refresh ahead and never more than two.
+``pullin_zero_all_bank``            The same in all-bank mode.                             P9
+``commit_while_pending``            Per-bank refresh under random traffic on every port.   Q4
+                                    Six rounds each commit the next of three sets and, 0
+                                    to 150 cycles after that COMMIT, the set after it,
+                                    writing only the fields that differ in between. The
+                                    sets are the reference set, T_RC 100, T_RAS 70 and
+                                    T_RCD_RD 14, and T_RCD_RD 30, T_FAW 40, T_RRD_L 16 and
+                                    T_RP 16, so each is the shortest in some spacing. Each
+                                    channel may step to a newer set of the window and
+                                    never back (section 3), TIMING_PENDING must read set
+                                    after the second COMMIT and clear within 2,000 polls,
+                                    and every command after that must meet the last set.
+                                    The cycle in which each channel first shows each set
+                                    is printed.
 =================================== ====================================================== ==============
 
 The bounds of ``lc_throttled`` and ``lc_row_bound`` come from the Admission
@@ -561,6 +627,7 @@ Plusarg                  Meaning
 ``+lc_reads=N``          Reads per phase of ``lc_isolation`` (3,000)
 ``+throttled_bursts=N``  Bursts of the throttled tenant in flight in the tenant
                          isolation tests (4)
+``+samples=N``           Reads of tenant 0 per phase of ``tracker_hold`` (150)
 ``+no_counter_check``    Skip the end-of-test counter comparison
 ``+all_bank``            All-bank refresh in ``r3_conflict``
 ``+xs=N``                T_XS of the long set of ``commit_urgent_refresh``,
