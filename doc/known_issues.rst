@@ -190,9 +190,13 @@ targets, so they run and report without failing CI.
        per-bank T_RFC_PB edge of the reference set (327, the copy window
        included) before init and under traffic and sees 328 refused.
        ``commit_urgent_copy_window`` runs that edge in every set while refresh
-       of channel 0 is urgent. No top-level test writes a second COMMIT.TIMING
-       while one is pending on several channels, and none sets SR_REQ before
-       INIT_START.
+       of channel 0 is urgent. No top-level test sets SR_REQ before
+       INIT_START. ``commit_while_pending`` writes a second COMMIT.TIMING 8 to
+       160 cycles after the first under per-bank traffic. No command issues in
+       the restart of about 130 cycles that follows a copy, so the PHY model
+       cannot tell whether a channel copied the first set before or after the
+       second COMMIT, and that rule of section 8.4 is checked only through
+       TIMING_PENDING and the commands after it clears.
    * - A commit that shortens T_REFI drops the part of an interval past the new value
      - When a commit shortens T_REFI to or below the credit phase already
        reached, ``stk_ref`` earns one credit and starts the phase again from
@@ -207,24 +211,29 @@ targets, so they run and report without failing CI.
        in-order channel per port. A throttled tenant with 128 outstanding
        reads, 64 of them holding response slots under its PORT_CAP.RD_SLOTS
        and the rest waiting for their split, holds every tracker, so AR of the
-       port accepts nothing, from any tenant, until its reads drain at its
-       token rate. The isolation of section 4.4 of the interface
+       port accepts nothing, from any tenant, until one of its reads
+       completes at its token rate. The isolation of section 4.4 of the interface
        specification is measured from the AR handshake and does not show
        this. The master must keep such a tenant's outstanding reads below
-       what the other tenants need. Found by reasoning, not tested.
+       what the other tenants need. ``tracker_hold``
+       (``make test-top``) builds the case with the throttled tenant at
+       TOKEN_RATE 8, one line per 32 cycles. The other tenant's AR waited 2.9
+       cycles on average and at most 31 on seeds 1 and 2, against 0 alone,
+       and its p99 latency from the AR handshake did not rise (145 and 158
+       cycles alone, 59 and 57 beside).
    * - A channel held in self-refresh by SR_REQ holds R of a shared port
      - Requests are still admitted into a channel held in self-refresh by
        POWER_CTRL.SR_REQ and wait for the exit. A read of one tenant with a
        line admitted into such a channel starts on R once its other lines
        are in, because every line is admitted, and then holds R of its port
        until software clears SR_REQ, so other tenants' reads of that port
-       wait with it. Found by reasoning, not tested.
-   * - The PHY model's per-bank pull-in count is loosely specified
-     - The verification plan states the pull-in check of the PHY model in
-       T_REFI periods without saying how a partial period is counted or
-       whether per-bank mode counts in T_REFI / 16. A spare-cycle REFPB of an
-       idle bank with REF_PULLIN_MAX 0 could be counted as one ahead. No run
-       with REF_PULLIN_MAX 0 and per-bank refresh is in the suite.
+       wait with it. POWER_CTRL is
+       common to the four channels, so SR_REQ holds every channel.
+       ``self_refresh_hold`` (``make test-top``) builds the case with SR_REQ
+       held for 2,898 cycles. Four reads of another tenant, whose lines the
+       stack had read before SR_REQ was set, sent their first R beat 3,865 and
+       3,879 cycles after their AR on seeds 1 and 2, 811 and 828 cycles after
+       SR_REQ was cleared, and returned their data.
    * - Scrub pass without a result
      - The scrub walker waits for every result of a pass before counting it
        and has no time-out. A missing read-valid still returns a result, so
