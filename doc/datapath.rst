@@ -30,6 +30,8 @@ Module             Contents
 ``stk_chan_rsp``   Channel response buffer, one queue per port
 ``stk_xbar``       Response crossbar (one in ``stk_core``)
 ``stk_scrub``      Scrub requesters and error log (one in ``stk_core``)
+``stk_core_wsel``  Write-data steering and bandwidth event (one per channel in
+                   ``stk_core``)
 ================== ============================================================
 
 In this section cycle W is the cycle of a WR or WRA on the column lane and
@@ -237,12 +239,40 @@ t+1. The port writes it into its response buffer at its slot.
 ======
 
 The write data of port p (``wdata_o``, one cycle after the grant of its write)
-goes to the channel that granted it. Each channel registers the port of its
-last grant for that purpose. The ports open when init has completed and
+goes to the channel that granted it. The ports open when init has completed and
 STATUS.MAP_CONFLICT is clear. STATUS.IDLE is set when every port is idle and
 every channel is idle. A channel is idle when its queue is empty, no write is
 between WR and the PHY, no read is in the decoder and its response buffer is
-empty.
+empty. ``stk_core`` itself holds only this idle reduction and the wiring of
+its units.
+
+6.1 Write-data steering
+-----------------------
+
+One ``stk_core_wsel`` sits between the admission arbiter and each channel. It
+holds the write-data steering of the channel and its bandwidth event
+register, and it takes ``CFG``, ``req_t`` and ``wdata_t`` as its neighbours
+do. Its ports are listed below.
+
+=================== ====== ====================== ==========================================
+Signal              Dir    Type                   Meaning
+=================== ====== ====================== ==========================================
+``grant_i[p]``      in     logic [7:0]            Tenant grants of port p by the arbiter
+``scrub_grant_i``   in     logic                  Scrub request granted
+``enq_valid_i``     in     logic                  Enqueue into the channel queue
+``enq_req_i``       in     ``req_t``              The enqueued request
+``wdata_i[p]``      in     ``wdata_t``            Write line of port p
+``wdata_o``         out    ``wdata_t``            Line of the write enqueued in the previous cycle
+``bw_evt_o``        out    ``stk_bw_evt_t``       Bandwidth event of the previous enqueue
+=================== ====== ====================== ==========================================
+
+The module registers the port of every grant, and in the next cycle it
+selects that port's ``wdata_i`` onto ``wdata_o``. A granted scrub has no line,
+so ``wdata_o`` is zero (data and strobes) in the cycle after it. The register
+keeps its port between grants, so ``wdata_o`` shows some port's line in
+cycles that follow no write, and the channel ignores it then. ``bw_evt_o`` is
+the registered enqueue with its write flag and tenant, and it is not valid
+for a scrub. It goes to the tenant line counters of ``stk_regs``.
 
 7 Patrol scrub and error log
 ============================

@@ -56,4 +56,5 @@ rtl/scrub/stk_elog_arb.sv
 rtl/scrub/stk_elog.sv
 rtl/scrub/stk_scrub.sv
 rtl/core/stk_xbar.sv
+rtl/core/stk_core_wsel.sv
 rtl/core/stk_core.sv

@@ -211,21 +211,17 @@ module stk_core #(
   );
 
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_chan
-    logic        [  NUM_TENANTS-1:0] req_valid   [  NUM_PORTS];
-    req_t                            req         [  NUM_PORTS] [NUM_TENANTS];
-    logic        [  NUM_TENANTS-1:0] grant       [  NUM_PORTS];
-    logic        [ENTRY_COUNT_W-1:0] tenant_count[NUM_TENANTS];
-    logic        [ENTRY_COUNT_W-1:0] free_count;
-    logic                            enq_valid;
-    req_t                            enq_req;
-    logic                            enq_ready;
-    logic                            wr_grant_q;
-    logic                            wr_scrub_q;
-    logic        [   PORT_IDX_W-1:0] wr_port_q;
-    stk_bw_evt_t                     bw_evt_q;
-    wdata_t                          wdata;
-    logic                            rsp_valid;
-    rsp_t                            rsp;
+    logic   [  NUM_TENANTS-1:0] req_valid   [  NUM_PORTS];
+    req_t                       req         [  NUM_PORTS] [NUM_TENANTS];
+    logic   [  NUM_TENANTS-1:0] grant       [  NUM_PORTS];
+    logic   [ENTRY_COUNT_W-1:0] tenant_count[NUM_TENANTS];
+    logic   [ENTRY_COUNT_W-1:0] free_count;
+    logic                       enq_valid;
+    req_t                       enq_req;
+    logic                       enq_ready;
+    wdata_t                     wdata;
+    logic                       rsp_valid;
+    rsp_t                       rsp;
 
     for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
       assign req_valid[p]      = adm_valid_i[p][c];
@@ -256,39 +252,21 @@ module stk_core #(
         .enq_req_o     (enq_req)
     );
 
-    // Write data steering. The granted port shows the line on wdata_i one
-    // cycle after the grant. A scrub has no line, so zero data and zero
-    // strobes take its place.
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        wr_grant_q <= 1'b0;
-        wr_scrub_q <= 1'b0;
-        wr_port_q  <= '0;
-      end else begin
-        wr_grant_q <= enq_valid && enq_req.write;
-        wr_scrub_q <= scrub_grant[c];
-        for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-          if (grant[p] != '0) begin
-            wr_port_q <= PORT_IDX_W'(p);
-          end
-        end
-      end
-    end
-
-    assign wdata = wr_scrub_q ? wdata_t'('0) : wdata_i[wr_port_q];
-
-    // Bandwidth event, one cycle after the enqueue
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        bw_evt_q <= '0;
-      end else begin
-        bw_evt_q.valid  <= enq_valid && !enq_req.scrub;
-        bw_evt_q.write  <= enq_req.write;
-        bw_evt_q.tenant <= enq_req.tenant;
-      end
-    end
-
-    assign bw_evt[c] = bw_evt_q;
+    stk_core_wsel #(
+        .CFG    (CFG),
+        .req_t  (req_t),
+        .wdata_t(wdata_t)
+    ) u_wsel (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .grant_i      (grant),
+        .scrub_grant_i(scrub_grant[c]),
+        .enq_valid_i  (enq_valid),
+        .enq_req_i    (enq_req),
+        .wdata_i      (wdata_i),
+        .wdata_o      (wdata),
+        .bw_evt_o     (bw_evt[c])
+    );
 
     stk_chan #(
         .CFG    (CFG),
@@ -340,22 +318,6 @@ module stk_core #(
     assign chan_rsp[c]       = rsp;
 
 `ifndef SYNTHESIS
-    logic grant_any;
-
-    always_comb begin
-      grant_any = scrub_grant[c];
-      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-        grant_any = grant_any || (grant[p] != '0);
-      end
-    end
-
-    a_grant_is_enqueue :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) grant_any == enq_valid);
-    a_wdata_steered :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     (wr_grant_q && !wr_scrub_q) |-> (32'(wr_port_q) < NUM_PORTS));
-    a_scrub_no_data :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) wr_scrub_q |-> (wdata == wdata_t'('0)));
     a_scrub_is_write :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      scrub_grant[c] |-> (enq_req.scrub && enq_req.write && enq_req.partial));
