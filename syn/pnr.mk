@@ -23,6 +23,7 @@ PNR_SOURCES_stk_rmw   := rtl/common/stk_pkg.sv rtl/ecc/stk_ecc_pkg.sv rtl/common
 PNR_SOURCES_stk_chan_rsp   := rtl/common/stk_pkg.sv rtl/common/stk_ram_1r1w.sv rtl/chan/stk_chan_rsp.sv
 PNR_SOURCES_stk_poison_rec := rtl/common/stk_pkg.sv rtl/common/stk_fifo.sv rtl/chan/stk_poison_rec.sv
 PNR_SOURCES_stk_xbar       := rtl/common/stk_pkg.sv rtl/common/stk_rr_arb.sv rtl/core/stk_xbar.sv
+PNR_SOURCES_stk_core_wsel  := rtl/common/stk_pkg.sv rtl/core/stk_core_wsel.sv
 
 # Units with a file list of their own. The decoder stages and the register
 # groups are laid out as separate units from the lists of their parents.
@@ -60,7 +61,8 @@ endif
 
 # Units whose port count, not their cells, sets the die size take a lower
 # core utilization, so that every pin finds a place on the die edge.
-PNR_UTIL_stk_xbar := 5
+PNR_UTIL_stk_xbar      := 5
+PNR_UTIL_stk_core_wsel := 5
 
 PNR_SOURCES        = $(PNR_SOURCES_$(SYN_TOP))
 PNR_UTIL           = $(PNR_UTIL_$(SYN_TOP))

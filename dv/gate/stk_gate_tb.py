@@ -158,6 +158,12 @@ UNITS = {
             "port_rsp_o": "|port_rsp_valid_o",
         },
     },
+    # The bandwidth event register resets as a whole
+    "stk_core_wsel": {
+        "reset": {
+            "bw_evt_o": 0,
+        },
+    },
     "stk_chan_rsp": {
         "reset": {
             "avail_o": 0,
