@@ -160,6 +160,7 @@ floorplan to finish, with two threads on the shared machine.
 | stk_regs_ecc (register group of stk_regs) | 2,436 | 304.4 | +542.8 ps | +44.6 ps | 0 | 13 min wall | `make pnr SYN_TOP=stk_regs_ecc` |
 | stk_regs_timing (register group of stk_regs) | 3,498 | 447.6 | +514.8 ps | +43.7 ps | 0 | 17 min wall | `make pnr SYN_TOP=stk_regs_timing` |
 | stk_regs_map (register group of stk_regs) | 4,829 | 555.5 | +253.0 ps | +47.1 ps | 0 | 25 min wall | `make pnr SYN_TOP=stk_regs_map` |
+| stk_core_wsel (write-data steering of one channel, core utilization 5 %, pin-limited) | 7,095 | 565.8 | +790.5 ps | +92.7 ps | 0 | 50 min wall | `make pnr SYN_TOP=stk_core_wsel` |
 
 Units past about 50,000 cells are laid out by their own submodules (the
 decoder stages of stk_ecc_dec, the register groups of stk_regs and the queues
@@ -168,6 +169,17 @@ of the port) or from the same RTL at the reduced depths of syn/stk_pnr_pkg.sv
 parameters of these units are set in syn/pnr.mk, so the make targets need no
 further arguments. The decoder's Berlekamp-Massey stages are represented by
 the last of the four (FIRST_SLOT 6), which holds the most multipliers.
+
+The logic that stk_core holds beside its units is laid out as stk_core_wsel,
+the write-data steering and bandwidth event register of one channel. The
+core has one instance per channel, and the unit is laid out once from its
+default parameters, the stk_axi configuration of four ports. Its 2,961 pins
+set the die size, so it takes a core utilization of 5 % as stk_xbar does.
+The stk_nat configuration of eight ports was not laid out, nor the idle
+reduction that stays in stk_core (an AND of the port and channel idle flags).
+The stk_core_wsel row was measured at revision c6bfd2b, beside two block
+syntheses and other layouts on the shared machine, and its detailed route
+took 37 of the 50 minutes and peaked at 6.6 GB.
 
 stk_ecc_enc ran while the machine held a load average of 10 to 40, and its
 detailed route (55 of its 94 minutes) was restarted once after the run was
