@@ -243,8 +243,8 @@ goes to the channel that granted it. The ports open when init has completed and
 STATUS.MAP_CONFLICT is clear. STATUS.IDLE is set when every port is idle and
 every channel is idle. A channel is idle when its queue is empty, no write is
 between WR and the PHY, no read is in the decoder and its response buffer is
-empty. ``stk_core`` itself holds only this idle reduction and the wiring of
-its units.
+empty. Beside its units, ``stk_core`` holds only the open condition and this
+idle reduction.
 
 6.1 Write-data steering
 -----------------------
@@ -254,9 +254,9 @@ holds the write-data steering of the channel and its bandwidth event
 register, and it takes ``CFG``, ``req_t`` and ``wdata_t`` as its neighbours
 do. Its ports are listed below.
 
-=================== ====== ====================== ==========================================
+=================== ====== ====================== ================================================
 Signal              Dir    Type                   Meaning
-=================== ====== ====================== ==========================================
+=================== ====== ====================== ================================================
 ``grant_i[p]``      in     logic [7:0]            Tenant grants of port p by the arbiter
 ``scrub_grant_i``   in     logic                  Scrub request granted
 ``enq_valid_i``     in     logic                  Enqueue into the channel queue
@@ -264,7 +264,7 @@ Signal              Dir    Type                   Meaning
 ``wdata_i[p]``      in     ``wdata_t``            Write line of port p
 ``wdata_o``         out    ``wdata_t``            Line of the write enqueued in the previous cycle
 ``bw_evt_o``        out    ``stk_bw_evt_t``       Bandwidth event of the previous enqueue
-=================== ====== ====================== ==========================================
+=================== ====== ====================== ================================================
 
 The module registers the port of every grant, and in the next cycle it
 selects that port's ``wdata_i`` onto ``wdata_o``. A granted scrub has no line,
