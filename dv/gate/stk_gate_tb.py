@@ -31,6 +31,10 @@ RANDOM_CYCLES = 500
 # as well, because it carries no meaning otherwise.
 # Reset values are checked from the cycle named by "settle" on, for a unit
 # whose outputs follow its inputs through a pipeline that reset clears.
+# An internal FIFO that no port shows is counted in the testbench under
+# "fifo", as the push input seen after a delay, the pop input and the depth,
+# so that a qualifier can leave out the pops of an empty FIFO that random
+# inputs make and the unit never sees in use.
 
 # Reference timing set (interface specification, section 12.3)
 TIMING_REFERENCE = {
@@ -165,11 +169,19 @@ UNITS = {
             "rsp_o": "rsp_valid_o",
         },
     },
+    # The hit is the head of a FIFO without reset and has a meaning only when
+    # a read tag is popped with a hit held. Each RD is pushed at the end of
+    # the cycle after it (datapath datasheet, section 3.3).
     "stk_poison_rec": {
+        "fifo": {
+            "hits_held": ("rd_issue_i", 1, "rd_return_i", 64),
+        },
         "reset": {
-            "rd_hit_o": 0,
             "overflow_o": 0,
             "count_o": 0,
+        },
+        "when": {
+            "rd_hit_o": "rd_return_i && hits_held != 0",
         },
     },
     "stk_rmw": {
@@ -528,6 +540,18 @@ def write_testbench(top, ports, unit, ranges, seed):
     add("")
     add("  always #5 clk_i = ~clk_i;")
     add("")
+    for name, (push, delay, pop, depth) in unit.get("fifo", {}).items():
+        if push not in names or pop not in names:
+            sys.exit(f"FAIL: gate: {push} or {pop} of FIFO {name} is not a port of {top}")
+        add(f"  reg [{delay}:0] {name}_push = '0;")
+        add(f"  integer {name} = 0;")
+        add("  always @(posedge clk_i) begin")
+        add(f"    {name}_push <= {{{name}_push[{delay - 1}:0], {push}}};")
+        add(f"    if (!rst_ni) {name} <= 0;")
+        add(f"    else {name} <= {name} + ({name}_push[{delay - 1}] && {name} < {depth})"
+            f" - ({pop} && {name} != 0);")
+        add("  end")
+        add("")
     add("  task automatic randomize_inputs;")
     for name, width in data_inputs:
         words = ", ".join(["$random(seed)"] * ((width + 31) // 32))
