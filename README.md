@@ -159,6 +159,7 @@ floorplan to finish, with two threads on the shared machine.
 | stk_regs_timing (register group of stk_regs) | 3,498 | 447.6 | +514.8 ps | +43.7 ps | 0 | 17 min wall | `make pnr SYN_TOP=stk_regs_timing` |
 | stk_regs_map (register group of stk_regs) | 4,829 | 555.5 | +253.0 ps | +47.1 ps | 0 | 25 min wall | `make pnr SYN_TOP=stk_regs_map` |
 | stk_poison_rec | 4,308 | 608.2 | +928.8 ps | +47.7 ps | 0 | 24 min wall | `make pnr SYN_TOP=stk_poison_rec` |
+| stk_regs_qos (register group of stk_regs) | 6,375 | 845.4 | +406.3 ps | +40.8 ps | 0 | 28 min wall | `make pnr SYN_TOP=stk_regs_qos` |
 
 Units past about 50,000 cells are laid out by their own submodules (the
 decoder stages of stk_ecc_dec, the register groups of stk_regs and the queues
@@ -170,13 +171,15 @@ the last of the four (FIRST_SLOT 6), which holds the most multipliers.
 
 stk_ecc_enc ran while the machine held a load average of 10 to 40, and its
 detailed route (55 of its 94 minutes) was restarted once after the run was
-stopped. stk_poison_rec was laid out from revision 0ce73cd while two
-syntheses, the CI measurement and other tests shared the machine. Its gate
-check passed when run again after the expected values of
+stopped.
+
+The rows from stk_poison_rec down were laid out from revision 0ce73cd while
+two syntheses, the CI measurement and other tests shared the machine. The gate
+check of stk_poison_rec passed when run again after the expected values of
 dv/gate/stk_gate_tb.py were corrected, because its read hit is the head of a
 FIFO without reset and is checked only at a pop with a hit held.
 
-The units not yet laid out are stk_regs_qos, stk_regs_conflict, stk_regs_cnt,
+The units not yet laid out are stk_regs_conflict, stk_regs_cnt,
 stk_ecc_syndrome, stk_ecc_erasure, stk_ecc_init, stk_ecc_bm_stage,
 stk_ecc_chien, stk_ecc_correct, stk_qos, stk_amap, stk_rmw, stk_scrub,
 stk_chan_rsp, stk_bank, stk_sched, stk_port_tq, stk_port_release and
