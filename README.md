@@ -160,6 +160,7 @@ floorplan to finish, with two threads on the shared machine.
 | stk_regs_map (register group of stk_regs) | 4,829 | 555.5 | +253.0 ps | +47.1 ps | 0 | 25 min wall | `make pnr SYN_TOP=stk_regs_map` |
 | stk_poison_rec | 4,308 | 608.2 | +928.8 ps | +47.7 ps | 0 | 24 min wall | `make pnr SYN_TOP=stk_poison_rec` |
 | stk_regs_qos (register group of stk_regs) | 6,375 | 845.4 | +406.3 ps | +40.8 ps | 0 | 28 min wall | `make pnr SYN_TOP=stk_regs_qos` |
+| stk_regs_conflict (register group of stk_regs) | 5,340 | 652.6 | +587.0 ps | +31.7 ps | 0 | 35 min wall (two layouts at once) | `make pnr SYN_TOP=stk_regs_conflict` |
 
 Units past about 50,000 cells are laid out by their own submodules (the
 decoder stages of stk_ecc_dec, the register groups of stk_regs and the queues
@@ -179,11 +180,11 @@ check of stk_poison_rec passed when run again after the expected values of
 dv/gate/stk_gate_tb.py were corrected, because its read hit is the head of a
 FIFO without reset and is checked only at a pop with a hit held.
 
-The units not yet laid out are stk_regs_conflict, stk_regs_cnt,
-stk_ecc_syndrome, stk_ecc_erasure, stk_ecc_init, stk_ecc_bm_stage,
-stk_ecc_chien, stk_ecc_correct, stk_qos, stk_amap, stk_rmw, stk_scrub,
-stk_chan_rsp, stk_bank, stk_sched, stk_port_tq, stk_port_release and
-stk_port_txq. No top-level test has been run on a synthesized netlist
+The units not yet laid out are stk_regs_cnt, stk_ecc_syndrome,
+stk_ecc_erasure, stk_ecc_init, stk_ecc_bm_stage, stk_ecc_chien,
+stk_ecc_correct, stk_qos, stk_amap, stk_rmw, stk_scrub, stk_chan_rsp,
+stk_bank, stk_sched, stk_port_tq, stk_port_release and stk_port_txq. No
+top-level test has been run on a synthesized netlist
 (doc/known_issues.rst, sections 2 and 3).
 
 The top-level test of a synthesized netlist (`make gate-top`, outside CI,
