@@ -34,6 +34,8 @@ PNR_PORT_UNITS := stk_port_tq stk_port_release stk_port_txq
 
 SYN_F_stk_bank  := rtl/bank/stk_bank.f
 SYN_F_stk_sched := syn/stk_sched_pnr.f
+SYN_F_stk_qos   := rtl/qos/stk_qos.f
+SYN_F_stk_amap  := rtl/amap/stk_amap.f
 $(foreach unit,$(PNR_ECC_UNITS),$(eval SYN_F_$(unit) := rtl/ecc/stk_ecc.f))
 $(foreach unit,$(PNR_REGS_UNITS),$(eval SYN_F_$(unit) := rtl/regs/stk_regs.f))
 $(foreach unit,$(PNR_PORT_UNITS),$(eval SYN_F_$(unit) := syn/stk_port_pnr.f))
