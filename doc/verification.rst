@@ -1783,21 +1783,44 @@ breakdown of ``random_util``. The netlist has no such path, so the wrapper
 gives that probe an idle lane. No check of ``smoke`` or ``random``
 reads it.
 
+Elaboration gives every instance its own copy of its module, so a
+hierarchical synthesis alone would still synthesize each channel. Before
+synthesis, dv/gate/stk_gate_share.tcl points every copy whose body equals
+another one, up to the numbering of generated names, at a single module. The
+1,169 elaborated modules become 312, and the four channels become one
+``stk_chan`` module instantiated four times. The flow's hierarchy pass then
+keeps the modules above 1,000 gate equivalents (the platform default) and
+flattens the rest into them, which leaves 70 modules in the netlist.
+
+The netlist is too large for one Verilator build on the team's machine, so
+dv/gate/stk_gate_split.py writes each netlist module to its own file under a
+plain name. The channel and each of the four ports are built first as
+Verilator libraries (``--lib-create``), and the testbench build links them.
+Verilator finds the module files through ``-y``, so each build reads only
+the modules below its own top. dv/gate/stk_gate_guard.sh runs every build in
+a session of its own and stops it when less than 2 GB of the machine's
+memory remains available (``GTOP_MIN_AVAIL_GB``), and it reports the peak
+resident memory of the build.
+
 The steps of ``make gate-top`` are listed below. Each one fails the target if
-it fails, and each synthesis and C++ build first waits for 8 GB of available
-memory.
+it fails, and the synthesis and every Verilator build first wait for 8 GB of
+available memory (``GTOP_MEM_GB``).
 
 ======================== ================================================================
 Step                     Action
 ======================== ================================================================
 ``gate-top-synth``       ``make synth-netlist SYN_TOP=stk_gate_axi`` with
-                         ``VERILOG_TOP_PARAMS="CFG stk_gate_pkg::STK_CFG_GATE"`` and
-                         ``SYN_CORES=1``, flat, RAMs above 4,096 bits on the
-                         register-file macros, and the cell count of the report
-``gate-top-build``       Verilator build of the testbench, the wrapper, the netlist,
-                         the platform's RVT cell models with empty.v and the
-                         register-file models of dv/ram, with ``--x-initial unique``
-                         and ``--x-assign unique``, C++ at -O1
+                         ``VERILOG_TOP_PARAMS="CFG stk_gate_pkg::STK_CFG_GATE"``,
+                         ``SYN_CORES=1`` and ``SYNTH_HIERARCHICAL=1``, identical
+                         modules shared, RAMs above 4,096 bits on the register-file
+                         macros. The step fails unless ``stk_chan`` is one module
+                         instantiated four times and ``stk_ecc_dec`` one module
+                         instantiated once, and it reports the cell count.
+``gate-top-build``       Verilator libraries of ``stk_chan`` and the four
+                         ``stk_port_axi`` modules, then the build of the testbench, the
+                         wrapper and the rest of the netlist, with the platform's RVT
+                         cell models, empty.v and the register-file models of dv/ram,
+                         ``--x-initial unique`` and ``--x-assign unique``, C++ at -O1
 ``gate-top-run``         ``smoke:1`` and ``random:1`` (``GTOP_RUNS``) by
                          dv/top/run_top.sh, with a limit of four hours per run
 ======================== ================================================================

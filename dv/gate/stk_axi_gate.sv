@@ -72,9 +72,9 @@ module stk_axi #(
 
   // ---- Row-lane probe ----------------------------------------------------------------
   // The testbench reads the scheduler's row command and held ACT by
-  // hierarchical name for the lane breakdown of random_util. The flat netlist
-  // has no such names, so the probe reads an idle lane here. No check of
-  // smoke or random uses it.
+  // hierarchical name for the lane breakdown of random_util. The netlist has
+  // no such names, so the probe reads an idle lane here. No check of smoke
+  // or random uses it.
 
   if (1) begin : u_core
     for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_chan

@@ -8,7 +8,7 @@ package stk_gate_pkg;
   // ---- Reduced configuration ---------------------------------------------------
   // Ports, channels, tenants, widths and bank geometry are those of
   // STK_CFG_AXI, because the top-level testbench is written for them. Only
-  // the queue and buffer depths are smaller, so that the flat netlist fits
+  // the queue and buffer depths are smaller, so that the netlist fits
   // the Verilator build.
 
   localparam stk_pkg::stk_cfg_t STK_CFG_GATE = '{

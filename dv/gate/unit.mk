@@ -11,6 +11,12 @@
 # configuration. Each synthesis and C++ build first waits for GTOP_MEM_GB
 # (GTOP_RTL_MEM_GB for the RTL) of available memory, and fails after
 # GTOP_MEM_WAIT minutes.
+#
+# The synthesis is hierarchical. Elaboration gives every instance its own
+# module, so dv/gate/stk_gate_share.tcl first points identical copies at one
+# of them. The four channels, and the decoder inside each, are then one
+# module synthesized once and instantiated four times. The flat synthesis of
+# the same configuration ran out of memory at 6.0 GB after 59 minutes.
 
 GTOP_BUILD     := $(BUILD)/gate_top
 GTOP_CFG       := stk_gate_pkg::STK_CFG_GATE
@@ -18,6 +24,7 @@ GTOP_SOURCES   := $(GTOP_BUILD)/sources.f
 GTOP_SYN_WORK   = $(abspath $(BUILD)/syn/stk_gate_axi)
 GTOP_NETLIST    = $(GTOP_SYN_WORK)/results/asap7/stk_gate_axi/base/1_2_yosys.v
 GTOP_STAT       = $(GTOP_SYN_WORK)/reports/asap7/stk_gate_axi/base/synth_stat.txt
+GTOP_SHARE_LOG  = $(GTOP_SYN_WORK)/logs/asap7/stk_gate_axi/base/1_1_yosys_canonicalize.log
 GTOP_CELLS     := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
                   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 GTOP_MACROS    := dv/ram/stk_regfile_model.sv dv/ram/fakeregfile_32x46.sv \
@@ -30,8 +37,8 @@ GTOP_MEM_GB    ?= 8
 GTOP_RTL_MEM_GB ?= 5
 GTOP_MEM_WAIT  ?= 60
 
-# The flat netlist makes one very large model, so the C++ is split finely
-# and built at -O1.
+# The netlist makes one very large model, so the C++ is split finely and
+# built at -O1.
 GTOP_VFLAGS := --binary --timing --assert --x-assign unique --x-initial unique \
   -Wno-fatal -Wno-lint -Wno-style $(LINT_WAIVERS) --build-jobs 2 \
   --output-split-cfuncs 2000 --output-split 20000 \
@@ -72,25 +79,69 @@ gate-top-synth: $(GTOP_SOURCES)
 	@$(call GTOP_WAIT_MEMORY,$(GTOP_MEM_GB))
 	@start=$$(date +%s); \
 	 $(MAKE) --no-print-directory synth-netlist SYN_TOP=stk_gate_axi SYN_F=$(GTOP_SOURCES) \
-	   VERILOG_TOP_PARAMS="CFG $(GTOP_CFG)" SYN_CORES=1; \
+	   VERILOG_TOP_PARAMS="CFG $(GTOP_CFG)" SYN_CORES=1 SYNTH_HIERARCHICAL=1 \
+	   SYNTH_CANONICALIZE_TCL=$(abspath dv/gate/stk_gate_share.tcl); \
 	 echo "gate-top: synthesis took $$(( ($$(date +%s) - start + 30) / 60 )) min"
 	@test -f $(GTOP_NETLIST) || { echo "FAIL: gate-top: no netlist $(GTOP_NETLIST)"; exit 1; }
+	@grep '^stk_gate_share: [0-9]* modules' $(GTOP_SHARE_LOG) \
+	   || { echo "FAIL: gate-top: no module sharing in $(GTOP_SHARE_LOG)"; exit 1; }
+	@for expected in stk_chan:4 stk_ecc_dec:1; do \
+	   unit=$${expected%:*}; \
+	   counts=$$(awk -v unit=$$unit 'BEGIN {prefix = "\\" unit "$$"} \
+	      $$1 == "module" && index($$2, prefix) == 1 {defined++} \
+	      $$1 != "module" && index($$1, prefix) == 1 && NF > 2 {used++} \
+	      END {print defined + 0, used + 0}' $(GTOP_NETLIST)); \
+	   set -- $$counts; \
+	   echo "gate-top: $$unit defined $$1 time(s), instantiated $$2 time(s)"; \
+	   test "$$1:$$2" = "1:$${expected#*:}" \
+	     || { echo "FAIL: gate-top: $$unit is not one module instantiated $${expected#*:} time(s)"; exit 1; }; \
+	 done
 	@cells=$$(awk '/cells$$/ && $$1 ~ /^[0-9]+$$/ {n = $$1} END {print n}' $(GTOP_STAT)); \
-	 macros=$$(awk '$$NF ~ /^fakeregfile_/ {n += $$1} END {print n + 0}' $(GTOP_STAT)); \
+	 macros=$$(awk '/=== design hierarchy ===/ {n = 0} $$NF ~ /^fakeregfile_/ {n += $$1} END {print n + 0}' $(GTOP_STAT)); \
 	 test -n "$$cells" || { echo "FAIL: gate-top: no cell count in $(GTOP_STAT)"; exit 1; }; \
 	 echo "gate-top: stk_gate_axi cells $$cells, of which $$macros register-file macros"
 
 # ---- Netlist build ----------------------------------------------------------------
+# A flat Verilator build of the netlist (1.67 million cells) was stopped by
+# the kernel at 8.9 GB within three minutes, and the first pass of
+# Verilator's --hierarchical mode, which still reads every module, passed
+# 8 GB. The channel and each port are therefore built first as libraries of
+# their own (--lib-create), and the top build links them. The one channel
+# module is built once. dv/gate/stk_gate_split.py writes each netlist module
+# to its own file under a plain name, and Verilator finds the files through
+# -y, so each build reads only the modules below its top. Every build runs
+# under dv/gate/stk_gate_guard.sh, which stops it when less than
+# GTOP_MIN_AVAIL_GB remains available.
+
+GTOP_BLOCKS       ?= stk_chan stk_port_axi
+GTOP_MIN_AVAIL_GB ?= 2
+GTOP_SPLIT        := $(GTOP_BUILD)/gate/netlist
+GTOP_LIBS         := $(GTOP_BUILD)/gate/lib
+GTOP_LIB_VFLAGS   := --cc --build --x-assign unique --x-initial unique \
+  -Wno-fatal -Wno-lint -Wno-style $(LINT_WAIVERS) --build-jobs 2 \
+  --output-split-cfuncs 2000 --output-split 20000 \
+  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0" --timescale 1ps/1ps
 
 gate-top-build:
 	@test -f $(GTOP_NETLIST) || { echo "FAIL: gate-top: no netlist $(GTOP_NETLIST) (run make gate-top-synth)"; exit 1; }
-	@mkdir -p $(GTOP_BUILD)/gate
-	@$(call GTOP_WAIT_MEMORY,$(GTOP_MEM_GB))
+	@rm -rf $(GTOP_SPLIT) $(GTOP_LIBS)
+	@mkdir -p $(GTOP_LIBS)
+	@$(PYTHON) dv/gate/stk_gate_split.py $(GTOP_NETLIST) $(GTOP_SPLIT) $(GTOP_BLOCKS)
 	@start=$$(date +%s); \
-	 $(VERILATOR) $(GTOP_VFLAGS) --timescale 1ps/1ps -Mdir $(GTOP_BUILD)/gate/obj -o ../Vstk_tb_top \
-	   $(GTOP_PKGS) $(GTOP_WRAP) $(GTOP_NETLIST) $(GTOP_CELLS) $(GTOP_MACROS) $(TOP_TB) \
-	   > $(GTOP_BUILD)/gate/build.log 2>&1 \
-	   || { tail -30 $(GTOP_BUILD)/gate/build.log; echo "FAIL: gate-top (netlist build, see $(GTOP_BUILD)/gate/build.log)"; exit 1; }; \
+	 for block in $$(cat $(GTOP_SPLIT)/blocks.txt); do \
+	   $(call GTOP_WAIT_MEMORY,$(GTOP_MEM_GB)); \
+	   dv/gate/stk_gate_guard.sh $(GTOP_MIN_AVAIL_GB) $(GTOP_LIBS)/$$block.log \
+	     $(VERILATOR) $(GTOP_LIB_VFLAGS) --lib-create $$block --top-module $$block \
+	     -Mdir $(GTOP_LIBS)/$$block -y $(GTOP_SPLIT) $(GTOP_SPLIT)/$$block.v \
+	     $(GTOP_CELLS) $(GTOP_MACROS) || exit 1; \
+	 done; \
+	 $(call GTOP_WAIT_MEMORY,$(GTOP_MEM_GB)); \
+	 libs=$$(for block in $$(cat $(GTOP_SPLIT)/blocks.txt); do \
+	   echo $(GTOP_LIBS)/$$block/$$block.sv $(GTOP_LIBS)/$$block/lib$$block.a; done); \
+	 dv/gate/stk_gate_guard.sh $(GTOP_MIN_AVAIL_GB) $(GTOP_BUILD)/gate/build.log \
+	   $(VERILATOR) $(GTOP_VFLAGS) --timescale 1ps/1ps -Mdir $(GTOP_BUILD)/gate/obj -o ../Vstk_tb_top \
+	   -y $(GTOP_SPLIT) $(GTOP_PKGS) $(GTOP_WRAP) $$libs $(GTOP_CELLS) $(GTOP_MACROS) $(TOP_TB) \
+	   || exit 1; \
 	 echo "gate-top: netlist build took $$(( ($$(date +%s) - start + 30) / 60 )) min"
 
 # ---- Runs -------------------------------------------------------------------------
