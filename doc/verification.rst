@@ -1803,8 +1803,10 @@ memory remains available (``GTOP_MIN_AVAIL_GB``), and it reports the peak
 resident memory of the build.
 
 The steps of ``make gate-top`` are listed below. Each one fails the target if
-it fails, and the synthesis and every Verilator build first wait for 8 GB of
-available memory (``GTOP_MEM_GB``).
+it fails. The synthesis first waits for 8 GB of available memory
+(``GTOP_MEM_GB``), and every Verilator build of the netlist for 9 GB
+(``GTOP_BUILD_MEM_GB``), which is the channel library's peak and 3 GB to
+spare.
 
 ======================== ================================================================
 Step                     Action
@@ -1839,9 +1841,10 @@ not show is a fault of the netlist or of the wrapper.
 10.3 Results
 ------------
 
-The runs of this revision are listed below. The machine was shared with two
-whole-block syntheses, a layout run and other builds, and 1 to 4 GB of its
-memory was available during the synthesis.
+The runs below were made on this revision. The machine was shared with two
+whole-block syntheses, layout runs and other builds, and 2 to 10 GB of its
+memory was available. The ``gate-top-rtl`` row was recorded on an earlier
+revision with the same wrapper and configuration and was not run again.
 
 ====================== ================================================= =========================
 Target                 Result                                            Time
@@ -1849,22 +1852,34 @@ Target                 Result                                            Time
 ``make gate-top-rtl``  ``smoke:1`` passed (1,371 cycles), ``random:1``   Build about 6 min, runs
                        passed (8,511 cycles, 4,304 read and 4,236 write  4 s and 18 s
                        lines compared)
-``gate-top-synth``     Failed. Yosys was stopped by the kernel's         Slang elaboration 3 min,
-                       out-of-memory killer at 6.0 GB, in the            Yosys 59 min until stopped
-                       optimization after technology mapping. The
-                       SAT-based resource sharing of the flat design
-                       alone took about 35 minutes.
-``gate-top-build``     Not run, no netlist                               
-``gate-top-run``       Not run, no netlist                               
+``gate-top-synth``     Passed. 1,667,871 cells, of which 200 are         39 min. Yosys peak
+                       register-file macros. ``stk_chan`` is one module  1.6 GB, the flow's
+                       of 239,325 cells instantiated four times, and     database step 4.1 GB
+                       its ``stk_ecc_dec`` holds 126,134 of them
+``gate-top-build``     Not finished (see below)                          Channel library stopped
+                                                                         after 32 min
+``gate-top-run``       Not run, no netlist build
 ====================== ================================================= =========================
 
-No cell count of the reduced netlist exists. The four channel decoders alone
-hold about 484,000 cells (4 x 120,968, ``make synth SYN_TOP=stk_ecc_dec``),
-so with the four channels that the testbench needs the netlist cannot be held
-under 300,000 cells. A hierarchical synthesis (``make gate-top
-SYNTH_HIERARCHICAL=1``) runs the coarse passes module by module. The rest of
-the full block without its channels synthesized that way here with a peak of
-2.9 GB. It has not been tried for this configuration.
+The build of the netlist was tried three ways. A single flat Verilator build
+of the whole netlist was stopped by the kernel's out-of-memory killer at
+8.9 GB after 3 minutes. With ``--hierarchical``, and the channel and ports
+marked as hierarchical blocks, the first pass still read every module and
+was stopped by the build's memory guard at 8.1 GB after 1 minute. The
+library build of ``make gate-top-build`` then spent 20 minutes verilating
+the channel library at 2.1 GB before it rose to a peak of 6.0 GB. After 32
+minutes, still before its C++ compile, the guard stopped it because the
+machine's available memory had fallen to 2.0 GB, and no library was made.
+
+Verilator's time on this netlist grows faster than the cell count. In
+``--stats`` runs by hand of single netlist modules, with the library
+build's flags, module inlining took 14 s of 46 s for ``stk_ecc_chien``
+(14,823 cells) and less than 0.9 s of 13 s for the first
+``stk_ecc_bm_stage`` (7,367 cells).
+
+The synthesis without module sharing was not tried. The flat synthesis of
+the earlier revision was stopped by the out-of-memory killer at 6.0 GB after
+59 minutes.
 
 11 Continuous integration
 =========================

@@ -4,18 +4,15 @@
 # Runs a build, stopping it when memory runs short
 # ============================================================================
 
-# stk_gate_guard.sh MIN_AVAIL_GB LOG COMMAND...
-# The command runs in its own session, so that it and every process it
-# starts can be stopped together. It is stopped when the machine's available
-# memory falls below MIN_AVAIL_GB, before the kernel has to stop a process
-# of its own choosing. The peak is the largest sum of the session's resident
-# memory, sampled every five seconds.
+# Usage: stk_gate_guard.sh MIN_AVAIL_GB LOG COMMAND...
 
 set -u
 min_avail_mb=$(($1 * 1024))
 log=$2
 shift 2
 
+# Run the command in a session of its own, so that the compilers and makes
+# it starts are stopped with it and counted in its peak.
 setsid "$@" > "$log" 2>&1 &
 build=$!
 peak_mb=0

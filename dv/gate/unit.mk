@@ -8,9 +8,10 @@
 # testbench around the netlist with the ASAP7 cell models, and runs
 # GTOP_RUNS. make gate-top-rtl runs the same wrapper and configuration on the
 # RTL, so that a netlist failure can be told from a failure of the reduced
-# configuration. Each synthesis and C++ build first waits for GTOP_MEM_GB
-# (GTOP_RTL_MEM_GB for the RTL) of available memory, and fails after
-# GTOP_MEM_WAIT minutes.
+# configuration. The synthesis first waits for GTOP_MEM_GB of available
+# memory, each Verilator build of the netlist for GTOP_BUILD_MEM_GB (the
+# channel library's peak of 6 GB and 3 GB to spare), and the RTL build for
+# GTOP_RTL_MEM_GB. Each wait fails after GTOP_MEM_WAIT minutes.
 #
 # The synthesis is hierarchical. Elaboration gives every instance its own
 # module, so dv/gate/stk_gate_share.tcl first points identical copies at one
@@ -18,24 +19,25 @@
 # module synthesized once and instantiated four times. The flat synthesis of
 # the same configuration ran out of memory at 6.0 GB after 59 minutes.
 
-GTOP_BUILD     := $(BUILD)/gate_top
-GTOP_CFG       := stk_gate_pkg::STK_CFG_GATE
-GTOP_SOURCES   := $(GTOP_BUILD)/sources.f
-GTOP_SYN_WORK   = $(abspath $(BUILD)/syn/stk_gate_axi)
-GTOP_NETLIST    = $(GTOP_SYN_WORK)/results/asap7/stk_gate_axi/base/1_2_yosys.v
-GTOP_STAT       = $(GTOP_SYN_WORK)/reports/asap7/stk_gate_axi/base/synth_stat.txt
-GTOP_SHARE_LOG  = $(GTOP_SYN_WORK)/logs/asap7/stk_gate_axi/base/1_1_yosys_canonicalize.log
-GTOP_CELLS     := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
-                  $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
-GTOP_MACROS    := dv/ram/stk_regfile_model.sv dv/ram/fakeregfile_32x46.sv \
-                  dv/ram/fakeregfile_64x64.sv dv/ram/fakeregfile_128x64.sv
-GTOP_WRAP      := dv/gate/stk_gate_pkg.sv dv/gate/stk_axi_gate.sv
-GTOP_PKGS       = $(filter %_pkg.sv,$(TOP_RTL))
-GTOP_RUNS      ?= smoke:1 random:1
-GTOP_TIMEOUT   ?= 14400
-GTOP_MEM_GB    ?= 8
-GTOP_RTL_MEM_GB ?= 5
-GTOP_MEM_WAIT  ?= 60
+GTOP_BUILD        := $(BUILD)/gate_top
+GTOP_CFG          := stk_gate_pkg::STK_CFG_GATE
+GTOP_SOURCES      := $(GTOP_BUILD)/sources.f
+GTOP_SYN_WORK     =  $(abspath $(BUILD)/syn/stk_gate_axi)
+GTOP_NETLIST      =  $(GTOP_SYN_WORK)/results/asap7/stk_gate_axi/base/1_2_yosys.v
+GTOP_STAT         =  $(GTOP_SYN_WORK)/reports/asap7/stk_gate_axi/base/synth_stat.txt
+GTOP_SHARE_LOG    =  $(GTOP_SYN_WORK)/logs/asap7/stk_gate_axi/base/1_1_yosys_canonicalize.log
+GTOP_CELLS        := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+                     $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+GTOP_MACROS       := dv/ram/stk_regfile_model.sv dv/ram/fakeregfile_32x46.sv \
+                     dv/ram/fakeregfile_64x64.sv dv/ram/fakeregfile_128x64.sv
+GTOP_WRAP         := dv/gate/stk_gate_pkg.sv dv/gate/stk_axi_gate.sv
+GTOP_PKGS         =  $(filter %_pkg.sv,$(TOP_RTL))
+GTOP_RUNS         ?= smoke:1 random:1
+GTOP_TIMEOUT      ?= 14400
+GTOP_MEM_GB       ?= 8
+GTOP_BUILD_MEM_GB ?= 9
+GTOP_RTL_MEM_GB   ?= 5
+GTOP_MEM_WAIT     ?= 60
 
 # The netlist makes one very large model, so the C++ is split finely and
 # built at -O1.
@@ -129,13 +131,13 @@ gate-top-build:
 	@$(PYTHON) dv/gate/stk_gate_split.py $(GTOP_NETLIST) $(GTOP_SPLIT) $(GTOP_BLOCKS)
 	@start=$$(date +%s); \
 	 for block in $$(cat $(GTOP_SPLIT)/blocks.txt); do \
-	   $(call GTOP_WAIT_MEMORY,$(GTOP_MEM_GB)); \
+	   $(call GTOP_WAIT_MEMORY,$(GTOP_BUILD_MEM_GB)); \
 	   dv/gate/stk_gate_guard.sh $(GTOP_MIN_AVAIL_GB) $(GTOP_LIBS)/$$block.log \
 	     $(VERILATOR) $(GTOP_LIB_VFLAGS) --lib-create $$block --top-module $$block \
 	     -Mdir $(GTOP_LIBS)/$$block -y $(GTOP_SPLIT) $(GTOP_SPLIT)/$$block.v \
 	     $(GTOP_CELLS) $(GTOP_MACROS) || exit 1; \
 	 done; \
-	 $(call GTOP_WAIT_MEMORY,$(GTOP_MEM_GB)); \
+	 $(call GTOP_WAIT_MEMORY,$(GTOP_BUILD_MEM_GB)); \
 	 libs=$$(for block in $$(cat $(GTOP_SPLIT)/blocks.txt); do \
 	   echo $(GTOP_LIBS)/$$block/$$block.sv $(GTOP_LIBS)/$$block/lib$$block.a; done); \
 	 dv/gate/stk_gate_guard.sh $(GTOP_MIN_AVAIL_GB) $(GTOP_BUILD)/gate/build.log \

@@ -181,10 +181,12 @@ written for, and reduces queue_depth to 16, rd_outstanding and wr_outstanding
 to 16, chan_rsp_depth to 8, rmw_depth to 4 and init_table_depth to 8. The same
 wrapper and configuration on the RTL pass smoke:1 and random:1
 (`make gate-top-rtl`, 1,371 and 8,511 cycles, about six minutes with the
-build). The flat synthesis of the reduced configuration was stopped by the
-kernel's out-of-memory killer after 59 minutes, at 6.0 GB, in the optimization
-after technology mapping, while 1 to 3 GB of the machine's memory was
-available. So no cell count exists, no netlist has been built or run, and the
-target fails at its synthesis step. The four channel decoders alone hold about
-484,000 cells (4 x 120,968), so the netlist cannot be held under 300,000 cells
-while the testbench needs four channels.
+build). The synthesis is hierarchical, with identical module copies shared
+first, so the four channels are one 239,325-cell module synthesized once. It
+passes in 39 minutes with a Yosys peak of 1.6 GB and gives 1,667,871 cells
+(`make gate-top-synth`). The netlist has not yet been built in Verilator. A
+flat build was stopped by the kernel at 8.9 GB, and the target now builds
+the channel and the four ports as separate Verilator libraries under a
+memory guard. The guard stopped the channel library after 32 minutes of
+verilation, at a peak of 6.0 GB, when the machine's available memory fell to
+2 GB, so no top-level test has run on the netlist.
