@@ -1872,21 +1872,46 @@ breakdown of ``random_util``. The netlist has no such path, so the wrapper
 gives that probe an idle lane. No check of ``smoke`` or ``random``
 reads it.
 
+Elaboration gives every instance its own copy of its module, so a
+hierarchical synthesis alone would still synthesize each channel. Before
+synthesis, dv/gate/stk_gate_share.tcl points every copy whose body equals
+another one, up to the numbering of generated names, at a single module. The
+1,169 elaborated modules become 312, and the four channels become one
+``stk_chan`` module instantiated four times. The flow's hierarchy pass then
+keeps the modules above 1,000 gate equivalents (the platform default) and
+flattens the rest into them, which leaves 70 modules in the netlist.
+
+The netlist is too large for one Verilator build on the team's machine, so
+dv/gate/stk_gate_split.py writes each netlist module to its own file under a
+plain name. The channel and each of the four ports are built first as
+Verilator libraries (``--lib-create``), and the testbench build links them.
+Verilator finds the module files through ``-y``, so each build reads only
+the modules below its own top. dv/gate/stk_gate_guard.sh runs every build in
+a session of its own and stops it when less than 2 GB of the machine's
+memory remains available (``GTOP_MIN_AVAIL_GB``), and it reports the peak
+resident memory of the build.
+
 The steps of ``make gate-top`` are listed below. Each one fails the target if
-it fails, and each synthesis and C++ build first waits for 8 GB of available
-memory.
+it fails. The synthesis first waits for 8 GB of available memory
+(``GTOP_MEM_GB``), and every Verilator build of the netlist for 9 GB
+(``GTOP_BUILD_MEM_GB``), which is the channel library's peak and 3 GB to
+spare.
 
 ======================== ================================================================
 Step                     Action
 ======================== ================================================================
 ``gate-top-synth``       ``make synth-netlist SYN_TOP=stk_gate_axi`` with
-                         ``VERILOG_TOP_PARAMS="CFG stk_gate_pkg::STK_CFG_GATE"`` and
-                         ``SYN_CORES=1``, flat, RAMs above 4,096 bits on the
-                         register-file macros, and the cell count of the report
-``gate-top-build``       Verilator build of the testbench, the wrapper, the netlist,
-                         the platform's RVT cell models with empty.v and the
-                         register-file models of dv/ram, with ``--x-initial unique``
-                         and ``--x-assign unique``, C++ at -O1
+                         ``VERILOG_TOP_PARAMS="CFG stk_gate_pkg::STK_CFG_GATE"``,
+                         ``SYN_CORES=1`` and ``SYNTH_HIERARCHICAL=1``, identical
+                         modules shared, RAMs above 4,096 bits on the register-file
+                         macros. The step fails unless ``stk_chan`` is one module
+                         instantiated four times and ``stk_ecc_dec`` one module
+                         instantiated once, and it reports the cell count.
+``gate-top-build``       Verilator libraries of ``stk_chan`` and the four
+                         ``stk_port_axi`` modules, then the build of the testbench, the
+                         wrapper and the rest of the netlist, with the platform's RVT
+                         cell models, empty.v and the register-file models of dv/ram,
+                         ``--x-initial unique`` and ``--x-assign unique``, C++ at -O1
 ``gate-top-run``         ``smoke:1`` and ``random:1`` (``GTOP_RUNS``) by
                          dv/top/run_top.sh, with a limit of four hours per run
 ======================== ================================================================
@@ -1905,9 +1930,10 @@ not show is a fault of the netlist or of the wrapper.
 10.3 Results
 ------------
 
-The runs of this revision are listed below. The machine was shared with two
-whole-block syntheses, a layout run and other builds, and 1 to 4 GB of its
-memory was available during the synthesis.
+The runs below were made on this revision. The machine was shared with two
+whole-block syntheses, layout runs and other builds, and 2 to 10 GB of its
+memory was available. The ``gate-top-rtl`` row was recorded on an earlier
+revision with the same wrapper and configuration and was not run again.
 
 ====================== ================================================= =========================
 Target                 Result                                            Time
@@ -1915,22 +1941,34 @@ Target                 Result                                            Time
 ``make gate-top-rtl``  ``smoke:1`` passed (1,371 cycles), ``random:1``   Build about 6 min, runs
                        passed (8,511 cycles, 4,304 read and 4,236 write  4 s and 18 s
                        lines compared)
-``gate-top-synth``     Failed. Yosys was stopped by the kernel's         Slang elaboration 3 min,
-                       out-of-memory killer at 6.0 GB, in the            Yosys 59 min until stopped
-                       optimization after technology mapping. The
-                       SAT-based resource sharing of the flat design
-                       alone took about 35 minutes.
-``gate-top-build``     Not run, no netlist                               
-``gate-top-run``       Not run, no netlist                               
+``gate-top-synth``     Passed. 1,667,871 cells, of which 200 are         39 min. Yosys peak
+                       register-file macros. ``stk_chan`` is one module  1.6 GB, the flow's
+                       of 239,325 cells instantiated four times, and     database step 4.1 GB
+                       its ``stk_ecc_dec`` holds 126,134 of them
+``gate-top-build``     Not finished (see below)                          Channel library stopped
+                                                                         after 32 min
+``gate-top-run``       Not run, no netlist build
 ====================== ================================================= =========================
 
-No cell count of the reduced netlist exists. The four channel decoders alone
-hold about 484,000 cells (4 x 120,968, ``make synth SYN_TOP=stk_ecc_dec``),
-so with the four channels that the testbench needs the netlist cannot be held
-under 300,000 cells. A hierarchical synthesis (``make gate-top
-SYNTH_HIERARCHICAL=1``) runs the coarse passes module by module. The rest of
-the full block without its channels synthesized that way here with a peak of
-2.9 GB. It has not been tried for this configuration.
+The build of the netlist was tried three ways. A single flat Verilator build
+of the whole netlist was stopped by the kernel's out-of-memory killer at
+8.9 GB after 3 minutes. With ``--hierarchical``, and the channel and ports
+marked as hierarchical blocks, the first pass still read every module and
+was stopped by the build's memory guard at 8.1 GB after 1 minute. The
+library build of ``make gate-top-build`` then spent 20 minutes verilating
+the channel library at 2.1 GB before it rose to a peak of 6.0 GB. After 32
+minutes, still before its C++ compile, the guard stopped it because the
+machine's available memory had fallen to 2.0 GB, and no library was made.
+
+Verilator's time on this netlist grows faster than the cell count. In
+``--stats`` runs by hand of single netlist modules, with the library
+build's flags, module inlining took 14 s of 46 s for ``stk_ecc_chien``
+(14,823 cells) and less than 0.9 s of 13 s for the first
+``stk_ecc_bm_stage`` (7,367 cells).
+
+The synthesis without module sharing was not tried. The flat synthesis of
+the earlier revision was stopped by the out-of-memory killer at 6.0 GB after
+59 minutes.
 
 11 Continuous integration
 =========================
