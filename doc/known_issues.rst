@@ -325,9 +325,16 @@ below with its best figure and the make target that measured it.
 
 The features below are required and not yet built.
 
-* A top-level test of the synthesized netlist. The stk_axi netlist holds about
-  2.7 million cells, and the top-level testbench uses classes, so it runs in
-  Verilator and not in Icarus. Verilator 5.052 lints the platform's cell
-  models with their specify blocks ignored. The test would need the netlist
-  behind a wrapper that rebuilds the struct ports of stk_axi, and a Verilator
-  build of that size is expected to take hours. It was not attempted.
+* A top-level test of the synthesized netlist. ``make gate-top`` synthesizes
+  stk_axi at the reduced configuration ``stk_gate_pkg::STK_CFG_GATE``
+  hierarchically, with identical module copies shared, so the four channels
+  are one module. The synthesis passes in 39 minutes and gives 1,667,871
+  cells. The Verilator build of that netlist has not been completed on the
+  team's machine. A flat build was stopped by the kernel's out-of-memory
+  killer at 8.9 GB, and the first pass of ``--hierarchical`` was stopped by
+  the build's memory guard at 8.1 GB. The library build of the target
+  verilated the channel library for 32 minutes, up to a peak of 6.0 GB, and
+  its guard stopped it when the machine's available memory fell to 2.0 GB.
+  Verilator's time on this netlist grows faster than the cell count
+  (verification plan, section 10.3), so the build is expected to take hours.
+  No smoke or random run has been made on a netlist.
