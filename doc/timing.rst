@@ -539,3 +539,48 @@ The worst path runs from ``timing_shadow_i`` through the restart spacings into
 the PRE timer of a bank. The readiness paths were read from the same netlist
 with an OpenSTA query of the worst path from any register to each output group,
 which is not part of ``make synth``.
+
+8 Timing closure
+================
+
+The block is timed at the slow ASAP7 corner before placement, at 2.78 ns
+(360 MHz), with 30 % of the period as delay at every port and data pins only,
+because resets are unbuffered before placement. ``make -j2 synth-block``
+synthesizes stk_chan once with its hierarchy kept and the rest of the block
+with the channels emptied, and then times the two netlists linked. The
+figures of the block and its largest parts are listed below.
+
+================================ ============ ========= =========== ============ ===================
+Netlist                          Revision     Cells     Area        Worst setup  Register to
+                                                        (um^2)      slack (ps)   register (ps)
+================================ ============ ========= =========== ============ ===================
+stk_chan, stk_axi configuration  0ce73cd      352,320   48,643.4    +157.9       +336.9
+stk_chan, stk_nat configuration  0ce73cd      354,128   48,852.8    +157.9       +336.9
+stk_port_axi with RAM macros     d9ba01f      232,328   37,865.6    +128.1       +320.9
+stk_port_nat with RAM macros     d9ba01f      110,836   21,471.3    +711.2       +773.9
+Whole stk_axi                    earlier      2,733,245 387,209     -526.9       not reported
+Whole stk_nat                    none         none      none        none         none
+================================ ============ ========= =========== ============ ===================
+
+The channel rows are the stk_chan netlists of ``make -j2 synth-block
+SYN_TOP=stk_axi`` and ``SYN_TOP=stk_nat``, timed alone by ``make synth
+SYN_TOP=stk_chan SYN_F=rtl/chan/stk_chan.f SYNTH_HIERARCHICAL=1`` on the same
+netlist (with ``VERILOG_TOP_PARAMS="CFG stk_pkg::STK_CFG_NAT"`` for stk_nat).
+The two channels differ only in the response buffer, which holds eight ports
+in stk_nat. The worst path of both runs from the ``enable_i`` input into the
+RC timer of a bank, and the worst register-to-register path ends in the
+column pick of the scheduler. Hold slack at the fast corner is +1.1 ps. The
+port rows come from ``make synth SYN_TOP=stk_port_axi
+SYN_F=rtl/port/stk_port_axi.f SYNTH_HIERARCHICAL=1`` (and ``stk_port_nat``).
+
+The whole-stk_axi row is from a revision before the channel registered its
+timing set, control and policy fields at its boundary. Its worst paths
+started at one timing register of stk_regs, whose inverter drove 453 bank
+timer inputs of the four channels, and ended at the precharge timers of
+channel 0. Both blocks were synthesized again at revision 0ce73cd. Their
+channels finished in about 2.3 hours on the shared machine. The rest of
+stk_nat, with eight ports each mapped as its own module, had mapped about
+110 modules after 2.6 hours and was stopped so that the other work could
+finish. The rest of stk_axi was still in the technology mapping of Yosys
+when this revision was recorded. No whole-block figure of either block
+exists at this revision.

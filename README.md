@@ -117,25 +117,24 @@ at the slow ASAP7 corner before placement.
 | stk_port_axi with its RAM macros: cells, worst setup slack | 0 ps or more | 232,328 cells, 37,866 um^2, 30 macros, +128.1 ps (register to register +320.9 ps) | `make synth SYN_TOP=stk_port_axi SYN_F=rtl/port/stk_port_axi.f SYNTH_HIERARCHICAL=1` |
 | stk_port_nat with its RAM macros: cells, worst setup slack | 0 ps or more | 110,836 cells, 21,471 um^2, 26 macros, +711.2 ps (register to register +773.9 ps) | `make synth SYN_TOP=stk_port_nat SYN_F=rtl/port/stk_port_nat.f SYNTH_HIERARCHICAL=1` |
 | Whole stk_axi (four channels, four ports, RAMs on register-file macros) | 0 ps or more | 2,733,245 cells, 387,209 um^2, -526.9 ps, missed | `make synth-block SYN_TOP=stk_axi` |
-| stk_chan with the 64-entry scheduler, timing checker, refresh, RMW and decoder, channel control registered at its boundary | 0 ps or more | 347,313 cells, 48,339 um^2, +243.4 ps (register to register +403.0 ps) | `make synth SYN_TOP=stk_chan SYN_F=rtl/chan/stk_chan.f SYNTH_HIERARCHICAL=1` |
+| stk_chan, stk_axi configuration: 64-entry scheduler, timing checker, refresh, RMW and decoder | 0 ps or more | 352,320 cells, 48,643 um^2, +157.9 ps (register to register +336.9 ps) | `make synth SYN_TOP=stk_chan SYN_F=rtl/chan/stk_chan.f SYNTH_HIERARCHICAL=1` |
+| stk_chan, stk_nat configuration (eight ports) | 0 ps or more | 354,128 cells, 48,853 um^2, +157.9 ps (register to register +336.9 ps) | `make synth SYN_TOP=stk_chan SYN_F=rtl/chan/stk_chan.f SYNTH_HIERARCHICAL=1 VERILOG_TOP_PARAMS="CFG stk_pkg::STK_CFG_NAT"` |
 
 The whole-block figure is from an earlier revision. It linked one stk_chan
 netlist four times into the rest of the block, and its worst paths started at
 one timing register of stk_regs, whose inverter drove 453 bank-timer inputs of
-the four channels across the hierarchy, unbuffered before placement. Every
-unit but the channels met inside the block (stk_regs +89.3 ps, the ports
-+383 ps or more). stk_chan now registers the committed timing set, the
-channel control, the power fields and the scheduling-policy fields at its
-boundary, and the stk_chan figure above is of that design, synthesized with
-the stk_axi configuration (before the scheduler was split into modules and
-before the spare-cycle refresh, neither of which was synthesized). Its worst
-path runs from the ``enable_i`` input, given 30 % of the period as input
-delay, into the registered row command. The rest of the block was being
-synthesized again with these changes when this revision was recorded, so no
-block figure of this revision exists, and no stk_nat block figure exists.
-The synthesis of stk_qos alone was run with its inputs given 30 % of the
-period as port delay, although they come from registers in the block.
-doc/known_issues.rst lists these with the open faults.
+the four channels across the hierarchy, unbuffered before placement. stk_chan
+now registers the committed timing set, the channel control, the power fields
+and the scheduling-policy fields at its boundary. The two stk_chan rows are
+the channel netlists of `make -j2 synth-block` at revision 0ce73cd, timed
+alone, and their worst path runs from the `enable_i` input, given 30 % of the
+period as input delay, into a bank timer. The rest of stk_axi and of stk_nat
+was synthesized at the same revision, and neither had left the technology
+mapping of Yosys when this revision was recorded (doc/timing.rst, section
+8), so no whole-block figure of this revision exists. The port rows are of
+the current port RTL. The synthesis of stk_qos alone was run with its inputs
+given 30 % of the period as port delay, although they come from registers in
+the block. doc/known_issues.rst lists these with the open faults.
 
 ### Layout
 
