@@ -568,8 +568,9 @@ SYN_TOP=stk_chan SYN_F=rtl/chan/stk_chan.f SYNTH_HIERARCHICAL=1`` on the same
 netlist (with ``VERILOG_TOP_PARAMS="CFG stk_pkg::STK_CFG_NAT"`` for stk_nat).
 The two channels differ only in the response buffer, which holds eight ports
 in stk_nat. The worst path of both runs from the ``enable_i`` input into the
-RC timer of a bank, and the worst register-to-register path ends in the
-column pick of the scheduler. Hold slack at the fast corner is +1.1 ps. The
+RC timer of a bank. The worst register-to-register paths listed run from
+the entry state of the scheduler into the registered row command of its row
+picker. Hold slack at the fast corner is +1.1 ps. The
 port rows come from ``make synth SYN_TOP=stk_port_axi
 SYN_F=rtl/port/stk_port_axi.f SYNTH_HIERARCHICAL=1`` (and ``stk_port_nat``).
 
