@@ -395,30 +395,35 @@ log entry is not exercised by the log test. Scrub at the top level is run by
 9 Area
 ======
 
-The channel was synthesized with the stk_axi configuration by
-``make synth SYN_TOP=stk_chan SYN_F=rtl/chan/stk_chan.f SYNTH_HIERARCHICAL=1``,
-with its control registered at its boundary and before the scheduler was
-split into modules and the spare-cycle refresh was added. Its cells and area
-by unit, from the hierarchical report of that run, are listed below. RAM
-macros count as one cell each, with their full area.
+The channel was synthesized in both configurations by ``make -j2 synth-block``
+at revision 0ce73cd, which runs ``make synth SYN_TOP=stk_chan
+SYN_F=rtl/chan/stk_chan.f SYNTH_HIERARCHICAL=1`` with the configuration of
+the block. Its cells and area by unit, from the hierarchical report of those
+runs, are listed below. RAM macros count as one cell each, with their full
+area.
 
-=============================== ========= =============
-Unit                            Cells     Area (um^2)
-=============================== ========= =============
-``stk_sched``                   154,219   18,603.4
-``stk_ecc_dec``                 126,120   16,729.3
-``stk_bank``                    39,220    4,501.0
-``stk_rmw`` without its encoder 4,896     3,763.4
-``stk_ecc_enc``                 9,383     1,617.7
-``stk_chan_rsp``                2,467     1,292.5
-Poison record                   3,796     555.7
-``stk_ref``                     1,264     144.2
-``stk_power``                   745       88.4
-Channel glue and read return    5,203     1,043.3
-Whole channel                   347,313   48,338.8
-=============================== ========= =============
+=============================== ========= ============= ========= =============
+Unit                            stk_axi   stk_axi       stk_nat   stk_nat
+                                cells     area (um^2)   cells     area (um^2)
+=============================== ========= ============= ========= =============
+``stk_sched``                   158,563   18,882.9      158,563   18,882.9
+``stk_ecc_dec``                 126,391   16,745.3      126,657   16,790.0
+``stk_bank``                    40,152    4,567.9       40,152    4,567.9
+``stk_ecc_enc``                 9,337     1,604.7       9,337     1,604.7
+``stk_rmw`` without its encoder 4,898     3,763.0       4,898     3,763.0
+Poison record                   3,718     549.2         3,718     549.2
+``stk_chan_rsp``                2,455     1,292.1       3,997     1,456.9
+``stk_ref``                     884       107.8         884       107.8
+``stk_power``                   705       83.5          705       83.5
+Channel glue and read return    5,217     1,046.8       5,217     1,046.8
+Whole channel                   352,320   48,643.4      354,128   48,852.8
+=============================== ========= ============= ========= =============
 
-The scheduler is the largest unit. About 80,000 of its cells are the
+The two configurations differ in the response buffer, which serves eight
+ports in stk_nat, and in the wider tag that the decoder carries for them.
+
+The scheduler is the largest unit. In an earlier synthesis of the channel,
+before the scheduler was split into modules, about 80,000 of its cells were the
 per-entry state of 64 entries and what is computed from it in every cycle:
 the dependency compare of a new entry against every queued one, the row-hit
 and bank views per entry and the bank summaries. The row candidate ranking
@@ -430,6 +435,7 @@ flops and not RAMs. The decoder's cells are mostly the correction stage
 (14,800) and the four key-equation stages (36,300).
 
 The rest of each block (ports, address maps, admission, registers, crossbar
-and core) has no area figure of its own at this revision, because the
-synthesis of the rest of stk_axi had not finished.
+and core) has no area figure of its own at this revision, because its
+synthesis had not finished (Timing Checker, Refresh and Init datasheet, section 8). The
+ports alone are given in the port datasheet.
 

@@ -566,8 +566,9 @@ The channel rows are the stk_chan netlists of ``make -j2 synth-block
 SYN_TOP=stk_axi`` and ``SYN_TOP=stk_nat``, timed alone by ``make synth
 SYN_TOP=stk_chan SYN_F=rtl/chan/stk_chan.f SYNTH_HIERARCHICAL=1`` on the same
 netlist (with ``VERILOG_TOP_PARAMS="CFG stk_pkg::STK_CFG_NAT"`` for stk_nat).
-The two channels differ only in the response buffer, which holds eight ports
-in stk_nat. The worst path of both runs from the ``enable_i`` input into the
+The two channels differ in the response buffer, which serves eight ports in
+stk_nat, and in the tag that the decoder carries (Data Path datasheet,
+section 9, gives both by unit). The worst path of both runs from the ``enable_i`` input into the
 RC timer of a bank. The worst register-to-register paths listed run from
 the entry state of the scheduler into the registered row command of its row
 picker. Hold slack at the fast corner is +1.1 ps. The
