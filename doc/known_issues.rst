@@ -264,32 +264,27 @@ below with its best figure and the make target that measured it.
      - Reason
    * - 360 MHz at the slow ASAP7 corner, whole design
      - -526.9 ps worst setup before placement, 2,733,245 cells,
-       387,209 um^2 (``make synth-block SYN_TOP=stk_axi``)
-     - Second attempt. The first, a single hierarchical run of the whole
-       stk_axi, was stopped by its 170-minute limit with no figure. This one
-       synthesizes stk_chan once and the rest with the channels emptied, and
-       times the linked block. The ten worst paths all started at bit 194 of
-       the timing register output of stk_regs, whose one inverter drove 453
-       inputs of the bank timers in four channels across the hierarchy, and
-       ended at the precharge timers of channel 0 (1.9 ns of the path was that
-       unbuffered net). Every other unit met inside the block (stk_regs
-       +89.3 ps, ports +383.4 ps or more). stk_chan now registers the
-       committed timing set and its commit pulse at its boundary, so that net
-       ends at four registers. The block was synthesized again with that
-       change, but its synthesis had not finished when a revision was
-       recorded, so the figure above is from the revision before it. The
-       channel now also registers its control, power and scheduling-policy
-       fields, and alone it meets with +243.4 ps (worst path from the
-       ``enable_i`` input) and +403.0 ps register to register, 347,313 cells
-       (``make synth SYN_TOP=stk_chan SYN_F=rtl/chan/stk_chan.f
-       SYNTH_HIERARCHICAL=1``, stk_axi configuration, synthesized before the
-       scheduler split and the spare-cycle refresh). The rest of stk_axi was
-       synthesized again with these changes and had not finished after more
-       than three hours on the shared machine, so no block figure of this
-       revision exists. The earlier stk_nat figure (3,154,030 cells,
-       453,178 um^2) linked a channel built for four ports, not the eight of
-       stk_nat, and ``synth-block`` now builds the channel with the top's
-       configuration. No stk_nat block figure exists.
+       387,209 um^2 (``make synth-block SYN_TOP=stk_axi``, earlier revision).
+       No whole-block figure of this revision, and none of stk_nat.
+     - The earlier figure came from the second attempt, which synthesized
+       stk_chan once, the rest with the channels emptied, and timed the linked
+       block. Its ten worst paths started at one timing register of stk_regs,
+       whose inverter drove 453 bank-timer inputs of four channels, unbuffered
+       before placement, and every other unit met inside the block (stk_regs
+       +89.3 ps, ports +383.4 ps or more). stk_chan now registers its timing
+       set, control, power and policy fields at its boundary. Two later
+       attempts at the whole block did not finish on the shared machine: the
+       rest of stk_axi once ran 4.5 hours through Yosys and then stopped at
+       the flow's database step, which needs a layout view of the channel
+       black boxes (``synth-block-rest`` now stops at the Yosys netlist), and
+       at revision 0ce73cd the rest of stk_axi was still in the technology
+       mapping of Yosys after more than three hours, while the rest of stk_nat
+       was stopped after 2.6 hours with about 110 modules mapped (Timing
+       Checker, Refresh and Init datasheet, section 8). The channels of that
+       revision meet alone in both configurations (+157.9 ps, +336.9 ps
+       register to register, ``make synth SYN_TOP=stk_chan ...``), and so do
+       both ports (+128.1 ps and +711.2 ps). Paths between units across the
+       block at this revision are therefore untimed.
    * - Every unit routed with no DRC violation and no negative slack at
        either corner (``make pnr``)
      - stk_power, stk_ref, stk_init, stk_elog, stk_ecc_enc and stk_xbar pass
