@@ -277,9 +277,9 @@ below with its best figure and the make target that measured it.
        rest of stk_axi once ran 4.5 hours through Yosys and then stopped at
        the flow's database step, which needs a layout view of the channel
        black boxes (``synth-block-rest`` now stops at the Yosys netlist), and
-       at revision 0ce73cd the rest of stk_axi was still in the technology
-       mapping of Yosys after more than three hours, while the rest of stk_nat
-       was stopped after 2.6 hours with about 110 modules mapped (Timing
+       at revision 0ce73cd the rest of stk_axi and of stk_nat were stopped in
+       the technology mapping of Yosys after 3.1 and 2.6 hours, so that the
+       other work on the machine could finish (Timing
        Checker, Refresh and Init datasheet, section 8). The channels of that
        revision meet alone in both configurations (+157.9 ps, +336.9 ps
        register to register, ``make synth SYN_TOP=stk_chan ...``), and so do

@@ -129,9 +129,10 @@ and the scheduling-policy fields at its boundary. The two stk_chan rows are
 the channel netlists of `make -j2 synth-block` at revision 0ce73cd, timed
 alone, and their worst path runs from the `enable_i` input, given 30 % of the
 period as input delay, into a bank timer. The rest of stk_axi and of stk_nat
-was synthesized at the same revision, and neither had left the technology
-mapping of Yosys when this revision was recorded (doc/timing.rst, section
-8), so no whole-block figure of this revision exists. The port rows are of
+was synthesized at the same revision, and both were stopped in the
+technology mapping of Yosys after about three hours on the shared machine
+(doc/timing.rst, section 8), so no whole-block figure of this revision
+exists. The port rows are of
 the current port RTL. The synthesis of stk_qos alone was run with its inputs
 given 30 % of the period as port delay, although they come from registers in
 the block. doc/known_issues.rst lists these with the open faults.
