@@ -583,6 +583,6 @@ channel 0. Both blocks were synthesized again at revision 0ce73cd. Their
 channels finished in about 2.3 hours on the shared machine. The rest of
 stk_nat, with eight ports each mapped as its own module, had mapped about
 110 modules after 2.6 hours and was stopped so that the other work could
-finish. The rest of stk_axi had mapped 96 modules of its first mapping pass
+finish. The rest of stk_axi had mapped 96 modules
 after 3.1 hours and was stopped for the same reason. No whole-block figure of either block
 exists at this revision.
