@@ -163,6 +163,7 @@ floorplan to finish, with two threads on the shared machine.
 | stk_regs_conflict (register group of stk_regs) | 5,340 | 652.6 | +587.0 ps | +31.7 ps | 0 | 35 min wall (two layouts at once) | `make pnr SYN_TOP=stk_regs_conflict` |
 | stk_ecc_init (decoder stage of stk_ecc_dec) | 5,887 | 737.3 | +931.4 ps | +87.9 ps | 0 | 30 min wall (two layouts at once) | `make pnr SYN_TOP=stk_ecc_init` |
 | stk_ecc_erasure (decoder stage of stk_ecc_dec) | 7,204 | 928.5 | +1,191.1 ps | +37.3 ps | 0 | 35 min wall | `make pnr SYN_TOP=stk_ecc_erasure` |
+| stk_ecc_bm_stage (decoder stage, FIRST_SLOT 6) | 10,536 | 1,273.0 | +549.7 ps | +73.7 ps | 0 | 56 min wall (two layouts at once) | `make pnr SYN_TOP=stk_ecc_bm_stage` |
 
 Units past about 50,000 cells are laid out by their own submodules (the
 decoder stages of stk_ecc_dec, the register groups of stk_regs and the queues
@@ -182,11 +183,11 @@ check of stk_poison_rec passed when run again after the expected values of
 dv/gate/stk_gate_tb.py were corrected, because its read hit is the head of a
 FIFO without reset and is checked only at a pop with a hit held.
 
-The units not yet laid out are stk_regs_cnt, stk_ecc_syndrome,
-stk_ecc_bm_stage, stk_ecc_chien, stk_ecc_correct, stk_qos, stk_amap, stk_rmw,
-stk_scrub, stk_chan_rsp, stk_bank, stk_sched, stk_port_tq, stk_port_release
-and stk_port_txq. No top-level test has been run on a synthesized netlist
-(doc/known_issues.rst, sections 2 and 3).
+The units not yet laid out are stk_regs_cnt, stk_ecc_syndrome, stk_ecc_chien,
+stk_ecc_correct, stk_qos, stk_amap, stk_rmw, stk_scrub, stk_chan_rsp,
+stk_bank, stk_sched, stk_port_tq, stk_port_release and stk_port_txq. No
+top-level test has been run on a synthesized netlist (doc/known_issues.rst,
+sections 2 and 3).
 
 The top-level test of a synthesized netlist (`make gate-top`, outside CI,
 doc/verification.rst, section 10.2) uses the reduced configuration
