@@ -287,23 +287,29 @@ below with its best figure and the make target that measured it.
        block at this revision are therefore untimed.
    * - Every unit routed with no DRC violation and no negative slack at
        either corner (``make pnr``)
-     - stk_power, stk_ref, stk_init, stk_elog, stk_ecc_enc and stk_xbar pass
-       ``make pnr`` and ``make gate`` (README, Layout)
-     - The block is laid out unit by unit. stk_regs (99,880 cells),
-       stk_ecc_dec (120,968) and stk_chan (347,313) are well past 30,000
-       cells, which take about an hour to route here, and no reduced-size
-       build of them exists. stk_amap (13,587 cells), stk_qos, stk_rmw
-       (14,281 cells with 21 register-file macros), stk_scrub, stk_bank
-       (29,976), stk_sched, the port units, stk_chan_rsp, the poison record
-       and stk_core have not been laid out. stk_xbar stopped at pin placement
-       at the shared utilization of 40 %, because its 4,206 pins need a die
-       edge of about 404 um, and is laid out at 5 % instead. Detailed route alone took about seven minutes for a
-       unit of 900 cells and 22 minutes for stk_elog, and the shared machine
-       ran out of free memory during the runs, which stalled one layout for
-       about 45 minutes. ``make gate`` has expected reset values for the
-       units listed in dv/gate/stk_gate_tb.py, the crossbar, the channel
-       response buffer, the poison record and stk_rmw among them, and fails
-       for any other.
+     - stk_power, stk_ref, stk_init, stk_elog, stk_ecc_enc, stk_xbar,
+       stk_core_wsel, stk_poison_rec, the register groups stk_regs_err,
+       stk_regs_ecc, stk_regs_timing, stk_regs_map, stk_regs_qos and
+       stk_regs_conflict, and the decoder stages stk_ecc_init, stk_ecc_erasure
+       and stk_ecc_bm_stage pass ``make pnr`` and ``make gate`` (README,
+       Layout)
+     - The block is laid out unit by unit. stk_ecc_syndrome (10,172 cells)
+       was killed for lack of memory in its first detailed-route iteration
+       after 33 minutes of route, at a peak of 4.8 GB, while another layout
+       and the other work on the shared machine left 0 to 2 GB free.
+       stk_chan_rsp was killed the same way after 75 minutes of detailed
+       route while two other layouts ran. stk_qos, stk_amap (13,587 cells),
+       stk_rmw (14,281 cells with 21 register-file macros), stk_scrub,
+       stk_ecc_chien, stk_ecc_correct, stk_regs_cnt, stk_bank (29,976),
+       stk_sched and the port units have not been laid out. stk_regs_cnt
+       (69,369 cells) is past the size laid out here and has no reduced
+       configuration. stk_xbar and stk_core_wsel are pin-limited and are laid
+       out at a core utilization of 5 %. Detailed route took about 2.4 GB for
+       units of 5,000 to 7,000 cells and up to 4.8 GB at 10,000 cells. The
+       decoder stages other than the erasure bank have no control output, so
+       their gate check shows only that the outputs are known. ``make gate``
+       has expected reset values for the units listed in
+       dv/gate/stk_gate_tb.py and fails for any other.
    * - CI time of ten minutes for lint, elab and test
      - 53 minutes for lint, elab, test, formal and mutants (``.ci/run`` on a
        clean clone with an empty HOME, 8 cores, sharing the machine with a
