@@ -302,11 +302,10 @@ below with its best figure and the make target that measured it.
        stk_rmw (14,281 cells with 21 register-file macros), stk_scrub,
        stk_ecc_chien, stk_ecc_correct, stk_regs_cnt, stk_bank (29,976),
        stk_sched and stk_port_tq have not been laid out. stk_port_txq (at 32
-       trackers) and stk_port_release (at ``STK_CFG_PNR``) were started and
-       ended unfinished in detailed route after about an hour, txq in its
-       first iteration with 2,980 violations left at 90 % and release in pin
-       access, when their runs were stopped at the end of the working
-       time. stk_regs_cnt
+       trackers) and stk_port_release (at ``STK_CFG_PNR``) were stopped
+       unfinished in detailed route after about an hour, txq in its first
+       iteration with 2,980 violations left at 90 % and release in pin
+       access. stk_regs_cnt
        (69,369 cells) is past the size laid out here and has no reduced
        configuration. stk_xbar and stk_core_wsel are pin-limited and are laid
        out at a core utilization of 5 %. Detailed route took about 2.4 GB for
