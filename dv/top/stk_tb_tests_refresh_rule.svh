@@ -9,29 +9,10 @@
 
 // ---- Refresh rule ----------------------------------------------------------------
 
-// Both conditions of the rule in DRAM clocks: C is the close time, S the
-// longest hold of a restart, and a power-down exit waits T_CKE + T_XP. In
-// per-bank mode each REFPB is charged T_RFC_PB and two cycles (8 clocks) in
-// which a commit drain can make its copy.
+// The rule holds when T_REFI reaches the smallest interval that
+// refresh_rule gives
 function bit rule_met(stk_tb_timing_t timing, bit per_bank);
-  int unsigned close;
-  int unsigned stall;
-  int unsigned exit_wait;
-  int unsigned slowest;
-  close = timing[T_RAS] + timing[T_RD2PRE] + timing[T_WR2PRE] + timing[T_RP];
-  stall = timing[T_RFC_AB];
-  foreach (timing[i])
-  if (i inside {T_RFC_PB, T_RREFD, T_XS, T_XP, T_MOD} && timing[i] > stall) stall = timing[i];
-  exit_wait = timing[T_CKE] + timing[T_XP];
-  if (per_bank) begin
-    slowest = close + timing[T_RREFD];
-    if (timing[T_RFC_PB] + 8 > slowest) slowest = timing[T_RFC_PB] + 8;
-    if (exit_wait > slowest) slowest = exit_wait;
-    return timing[T_REFI] >= 16 * (slowest + 16) && timing[T_REFI] >= 8 * (stall + close + 16);
-  end
-  slowest = (exit_wait > close) ? exit_wait : close;
-  return timing[T_REFI] >= slowest + timing[T_RFC_AB] + 16 &&
-      2 * timing[T_REFI] >= stall + close + 16;
+  return timing[T_REFI] >= refresh_rule(timing, per_bank);
 endfunction
 
 function int unsigned field_max(int unsigned field);
