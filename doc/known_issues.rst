@@ -314,16 +314,16 @@ below with its best figure and the make target that measured it.
        their gate check shows only that the outputs are known. ``make gate``
        has expected reset values for the units listed in
        dv/gate/stk_gate_tb.py and fails for any other.
-   * - CI time of ten minutes for lint, elab and test
-     - 53 minutes for lint, elab, test, formal and mutants (``.ci/run`` on a
-       clean clone with an empty HOME, 8 cores, sharing the machine with a
-       synthesis and a layout run). That run stopped at the mutants, because
-       the statements of m30 and m39 had been reformatted. Their rows were
-       updated and run again (killed), and ``make coverage`` then took
-       26 minutes alone beside that mutant run. The whole of ``.ci/run`` was
-       not run again, and it was not measured on two cores.
-     - The decoders make large C++ models, and both top-level testbenches and
-       several unit testbenches build them.
+   * - CI time of about half an hour for the six targets
+     - 83 minutes on 8 cores and 224 minutes on 2 (``.ci/run`` on clean
+       clones with an empty HOME, verification plan, section 11.3)
+     - Both runs shared the machine with block syntheses, layouts and other
+       tests at a load average of 12 to 22, so the time of an idle machine was
+       not measured. The two-core run ended at one failing top-level run, a
+       fault of the testbench fixed since, and did not reach ``make
+       coverage``. The decoders make large C++ models, both top-level
+       testbenches and several unit testbenches build them, and on two cores
+       the 37 mutant rows take most of the time.
 
 3 Features not yet built
 ========================

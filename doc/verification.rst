@@ -2086,16 +2086,23 @@ The row m04 of the unchanged tree ran past the 600 s time-out of that
 revision on the loaded machine, which would fail ``make mutants`` as a row
 that is no kill, and the time-out is now 1,200 s (section 11.1).
 
-The whole of ``.ci/run`` was started on a clean clone with an empty HOME,
-restricted to two of the eight cores by ``taskset``, on the machine shared
-with two block syntheses, a layout run and other work (load average 15 to
-21, free memory at times below 1 GB). After 74 minutes it had passed
-``lint``, ``elab``, ``mutants-equiv``, ``formal-sched``, ``formal-port``,
-``formal-chan-rsp``, ``formal-rmw``, ``test-amap``, ``test-amap-rule-rows``,
-``test-bank``, ``test-chan``, ``test-ecc``, ``test-port-nat``, ``test-regs``,
-``test-scrub`` and ``test-top-nat`` (15 runs), and ``test-top``,
-``test-port``, ``test-sched``, ``test-qos``, ``test-ram``, the mutant rows
-and ``coverage`` had not ended. A run of ``lc_isolation`` took 464 s there
-against 155 s in an earlier CI run on eight cores. The elapsed time of the
-whole run is to be recorded here when it ends. The time on eight cores is to
-be measured.
+The whole of ``.ci/run`` was then timed twice, each time on a clean clone
+with an empty HOME, while block syntheses, layouts and other tests shared the
+machine (load average 12 to 22, free memory at times below 1 GB). The
+results are listed below.
+
+========= ========== ========== =======================================================
+Cores     Revision   Elapsed    Result
+========= ========== ========== =======================================================
+2         0ce73cd    224 min    Failed at one top-level run, ``commit_rule_edges``, whose
+(taskset)                       copy of the refresh rule in the testbench lacked the 8
+                                clocks of the per-bank copy window (fixed since). Every
+                                other target passed. ``test-top`` ended after 119 min,
+                                the mutant rows ran on to the end, and ``coverage`` was
+                                not started.
+8         e4a8d6e    83 min     Passed
+========= ========== ========== =======================================================
+
+Neither run had the machine to itself, so neither shows the time of an idle
+machine, and the target of about 30 minutes on eight cores is not shown. On
+two cores the mutant rows, two at a time, took the last 105 minutes.
