@@ -323,7 +323,7 @@ below with its best figure and the make target that measured it.
        fault of the testbench fixed since, and did not reach ``make
        coverage``. The decoders make large C++ models, both top-level
        testbenches and several unit testbenches build them, and on two cores
-       the 37 mutant rows take most of the time.
+       the 37 mutant rows ran on for 105 minutes after the tests had ended.
 
 3 Features not yet built
 ========================

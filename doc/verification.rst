@@ -2105,4 +2105,5 @@ Cores     Revision   Elapsed    Result
 
 Neither run had the machine to itself, so neither shows the time of an idle
 machine, and the target of about 30 minutes on eight cores is not shown. On
-two cores the mutant rows, two at a time, took the last 105 minutes.
+two cores the mutant rows, two at a time, ran on for 105 minutes after
+``test-top`` had ended.
