@@ -1051,11 +1051,10 @@ in that list stands in the known issues.
 8.6 Results
 -----------
 
-The figures below were measured by ``make coverage`` on the revision of this
-landing, run alone after ``.ci/run`` had run the other targets on a clean
-clone, merging 50 ``stk_axi`` runs and 15 ``stk_nat`` runs. The target passed
-with ``COVERAGE_KNOWN_MISS`` empty. The coverage of each unit folder is listed
-below.
+The figures below were measured by ``make coverage`` inside ``.ci/run`` at
+revision e4a8d6e (section 11.3), merging 63 ``stk_axi`` runs and 15
+``stk_nat`` runs. The target passed with ``COVERAGE_KNOWN_MISS`` empty. The
+coverage of each unit folder is listed below.
 
 ========== =========== ======== ============== ========
 Unit       Lines       Lines    Branches       Branches
@@ -1063,19 +1062,19 @@ Unit       Lines       Lines    Branches       Branches
 ========== =========== ======== ============== ========
 amap       56 / 56     100.0    24 / 24        100.0
 bank       470 / 470   100.0    85 / 85        100.0
-chan       90 / 90     100.0    58 / 58        100.0
+chan       91 / 91     100.0    60 / 60        100.0
 common     22 / 22     100.0    25 / 25        100.0
 core       41 / 41     100.0    30 / 30        100.0
 ecc        168 / 168   100.0    36 / 36        100.0
-init       35 / 39     89.7     21 / 25        84.0
+init       34 / 38     89.5     23 / 27        85.2
 port       261 / 261   100.0    280 / 283      98.9
 qos        99 / 99     100.0    33 / 33        100.0
-ref        108 / 118   91.5     77 / 84        91.7
+ref        119 / 119   100.0    85 / 88        96.6
 regs       538 / 551   97.6     338 / 353      95.8
 rmw        29 / 29     100.0    39 / 39        100.0
 sched      368 / 368   100.0    172 / 173      99.4
 scrub      62 / 64     96.9     61 / 67        91.0
-Total      2347 / 2376 98.8     1279 / 1315    97.3
+Total      2358 / 2377 99.2     1291 / 1323    97.6
 ========== =========== ======== ============== ========
 
 All 66 cover points were hit. ``c_record_overflow`` is reached only by
