@@ -31,11 +31,12 @@ clock.
 ## Features
 
 The features below are built and covered by the tests named in the
-verification plan (doc/verification.rst).
+verification plan (Stikine-HBMC Top-Level Verification) and in the unit
+datasheets.
 
 | Feature | Units |
 |---|---|
-| stk_axi: four AXI4 slave ports of 512 bits, INCR, WRAP and FIXED bursts of every size, 128 reads and 64 writes outstanding per port, per-ID in-order read release in which a read starts on R only once all its lines are admitted, B after admission | stk_port_axi |
+| stk_axi: four AXI4 slave ports of 512 bits, INCR, WRAP and FIXED bursts of every size, 128 reads outstanding per port, per-ID in-order read release in which a read starts on R only once all its lines are admitted, B after admission | stk_port_axi |
 | stk_nat: eight native ports of 512 bits with request and response credits, tagged out-of-order responses and a poison status | stk_port_nat |
 | Queues per channel and tenant in every port, per-tenant response-slot and write-line caps, one tenant per AXI ID at a time | stk_port_tq, stk_port_txq |
 | Address map with bit selects, XOR hashing, tenant windows, confinement to channels and banks, per-tenant row base and a map conflict check | stk_amap, stk_regs |
@@ -43,7 +44,7 @@ verification plan (doc/verification.rst).
 | 64-entry channel queue with same-address ordering, age caps per class, column and row priorities, write batching on watermarks, an activate held for latency-class misses and a bank reservation that bounds an age-capped entry's wait | stk_sched |
 | Every DRAM timing a register, checked per bank, bank group and channel with the four-activate window, readiness published from registers with an exact bypass, committed through shadows at a safe point | stk_bank |
 | All-bank and per-bank refresh with postponement and pull-in and a per-bank choice that prefers idle banks, per-bank refresh of idle banks in row-lane cycles left empty, urgent refresh that blocks the affected banks | stk_ref |
-| Power-down and self-refresh, entered after programmed idle times or on request | stk_power |
+| Power-down and self-refresh, entered after programmed idle times, and self-refresh on request (POWER_CTRL.SR_REQ) | stk_power |
 | Programmable mode-register sequence and PHY training handshake | stk_init |
 | Partial writes by read-modify-write, poisoned lines never re-encoded as good, a per-channel poison record that holds at eight erased lanes | stk_rmw, stk_poison_rec |
 | RS(72,64) errors-and-erasures decoder, fixed latency, reformulated inversionless Berlekamp-Massey with two iterations per stage, poison recognition | stk_ecc_enc, stk_ecc_dec |
@@ -52,9 +53,14 @@ verification plan (doc/verification.rst).
 | APB registers with PSLVERR checks, a refresh rule on every timing commit, interrupts, ECC and PHY error counters, per-tenant line counters and 16-bin read-latency histograms with snapshot and clear, C header (rtl/regs/stk_hbmc_regs.h) | stk_regs |
 | RAM wrappers that map arrays above 4,096 bits to the ASAP7 register-file macros in synthesis | stk_ram_1r1w, stk_ram_tiles |
 
-Not yet built: the layout of the larger units and a top-level test of the
-synthesized netlist. doc/known_issues.rst lists these, every open fault and
-every missed target.
+The stk_axi port is built for 64 outstanding writes (`wr_outstanding`),
+but no test holds 64 writes of one port outstanding, so the table claims only
+the read count. Which units are laid out, and the state of the top-level test
+of the synthesized netlist, are given under Layout. The known issues list every
+open fault, every missed or unmeasured target and every check not yet run.
+A whole scrub pass is tested at a reduced geometry (`make test-scrub`, run
+`complete`). The whole pass at the shipped geometry runs only in
+`make test-top-pending`, and no result of it is recorded.
 
 ## Layout
 
@@ -92,35 +98,48 @@ Icarus Verilog.
 
 ## Measured results
 
-Every figure below names the make target that measured it, on the team's
-reference timing set (doc/interface.rst, section 12.3). Synthesis figures are
-at the slow ASAP7 corner before placement.
+Every figure below names the make target that measured it and the revision at
+which it was recorded. Simulation figures use the reference timing set
+(interface specification, section 12.3) and seed 1. Synthesis figures are at
+the slow ASAP7 corner before placement, with a clock of 2.78 ns. The runs of
+`make test-ecc`, `make test-top` and `make test-top-nat` fail when their figure
+misses its target, and those targets passed in `.ci/run` at revision e4a8d6e,
+whose RTL is that of this revision. A figure recorded earlier was not printed
+again by that run. The runs of `make test-top-long` and
+`make test-top-nat-long` are not part of CI.
 
-| Figure | Target | Measured | Make target |
-|---|---|---|---|
-| ECC decoder latency | at most 12 cycles | 8 cycles | `make test-ecc` |
-| Streaming-read data-bus utilization, lowest channel | 85 % | 91.1 % | `make test-top` (r10_stream) |
-| Shares of four saturating tenants at quanta 4:3:2:1 over 200,000 cycles, at the data bus | within 5 % | 40.00 / 30.00 / 20.00 / 10.00 % | `make test-top-long` (fair_share) |
-| Latency-class p99 read latency, idle against three row-thrashing writers | rise of at most 20 % | 82 to 89 cycles, 8.5 % | `make test-top` (lc_isolation) |
-| Random 64-byte 2:1 read/write traffic, lowest channel | 60 % | 60.1 % (mean 60.7 %) | `make test-top` (random_util) |
-| Shares at quanta 1:1, then 3:1 after a QoS commit under traffic | within 5 % | 50.04 / 49.96 %, 75.00 / 25.00 % | `make test-top` (qos_commit) |
-| p99 read latency of a tenant beside a throttled tenant on its AXI port, against the same tenant alone | rise of at most 20 % | 157 to 156 cycles, -0.6 % | `make test-top` (tenant_r_isolation) |
-| stk_nat shares at quanta 4:3:2:1, reads only, 20,000 cycles | within 5 % | 39.82 / 29.85 / 20.06 / 10.27 % | `make test-top-nat` (fair_share_read_short) |
-| stk_nat shares at quanta 4:3:2:1, half writes, over 200,000 cycles | within 5 % | 40.03 / 29.85 / 19.97 / 10.15 % | `make test-top-nat-long` (fair_share) |
-| stk_nat shares at quanta 4:3:2:1, half writes, 20,000 cycles | within 5 % | 39.66 / 29.96 / 20.25 / 10.13 % | `make test-top-nat` (fair_share_short) |
-| stk_ecc_dec: cells, worst setup slack at 2.78 ns | 0 ps or more | 120,968 cells, +1,047 ps | `make synth SYN_TOP=stk_ecc_dec` |
-| stk_ecc_enc: cells, worst setup slack | 0 ps or more | 9,271 cells, +1,368 ps | `make synth SYN_TOP=stk_ecc_enc` |
-| stk_bank: cells, worst setup slack | 0 ps or more | 29,976 cells, +1,056 ps | `make synth SYN_TOP=stk_bank SYN_F=rtl/bank/stk_bank.f` |
-| stk_regs: cells, worst setup slack | 0 ps or more | 99,880 cells, +177.8 ps | `make synth SYN_TOP=stk_regs SYN_F=rtl/regs/stk_regs.f` |
-| stk_qos at four ports (stk_axi): cells, worst setup slack | 0 ps or more | 10,473 cells, 1,282 um^2, +226.0 ps (register to register +1,664.9 ps) | `make synth SYN_TOP=stk_qos SYN_F=rtl/qos/stk_qos.f` |
-| stk_qos at eight ports (stk_nat): cells, worst setup slack | 0 ps or more | 17,990 cells, 2,240 um^2, +223.2 ps (register to register +1,635.3 ps) | `make synth SYN_TOP=stk_qos SYN_F=rtl/qos/stk_qos.f VERILOG_TOP_PARAMS="CFG stk_pkg::STK_CFG_NAT"` |
-| stk_port_axi with its RAM macros: cells, worst setup slack | 0 ps or more | 232,328 cells, 37,866 um^2, 30 macros, +128.1 ps (register to register +320.9 ps) | `make synth SYN_TOP=stk_port_axi SYN_F=rtl/port/stk_port_axi.f SYNTH_HIERARCHICAL=1` |
-| stk_port_nat with its RAM macros: cells, worst setup slack | 0 ps or more | 110,836 cells, 21,471 um^2, 26 macros, +711.2 ps (register to register +773.9 ps) | `make synth SYN_TOP=stk_port_nat SYN_F=rtl/port/stk_port_nat.f SYNTH_HIERARCHICAL=1` |
-| Whole stk_axi (four channels, four ports, RAMs on register-file macros) | 0 ps or more | 2,733,245 cells, 387,209 um^2, -526.9 ps, missed | `make synth-block SYN_TOP=stk_axi` |
-| stk_chan, stk_axi configuration: 64-entry scheduler, timing checker, refresh, RMW and decoder | 0 ps or more | 352,320 cells, 48,643 um^2, +157.9 ps (register to register +336.9 ps) | `make synth SYN_TOP=stk_chan SYN_F=rtl/chan/stk_chan.f SYNTH_HIERARCHICAL=1` |
-| stk_chan, stk_nat configuration (eight ports) | 0 ps or more | 354,128 cells, 48,853 um^2, +157.9 ps (register to register +336.9 ps) | `make synth SYN_TOP=stk_chan SYN_F=rtl/chan/stk_chan.f SYNTH_HIERARCHICAL=1 VERILOG_TOP_PARAMS="CFG stk_pkg::STK_CFG_NAT"` |
+| Figure | Target | Measured | Make target | Revision and conditions |
+|---|---|---|---|---|
+| ECC decoder latency | at most 12 cycles | 8 cycles | `make test-ecc` | 94cb77c, 8,700 decoder vectors. rtl/ecc is unchanged since. |
+| Streaming-read data-bus utilization, lowest channel | 85 % | 91.1 % | `make test-top` (r10_stream) | 25c0323, 6,000 cycles |
+| Shares of four saturating tenants at quanta 4:3:2:1 over 200,000 cycles, at the data bus | within 5 % | 40.00 / 30.00 / 20.00 / 10.00 % | `make test-top-long` (fair_share) | 1700ea8, tenants confined to channel 0. No later run is recorded, although the admission arbiter and the scheduler have changed. |
+| Latency-class p99 read latency, idle against three row-thrashing writers | rise of at most 20 % | 82 to 89 cycles, 8.5 % | `make test-top` (lc_isolation) | 57928f9, 3,000 reads per phase, per-bank refresh |
+| Random 64-byte 2:1 read/write traffic, lowest channel | 60 % | 60.1 % (mean 60.7 %) | `make test-top` (random_util) | dfc62c0, 20,000 cycles, per-bank refresh |
+| Shares at quanta 1:1, then 3:1 after a QoS commit under traffic | within 5 % | 50.04 / 49.96 %, 75.00 / 25.00 % | `make test-top` (qos_commit) | 1700ea8, 15,000 cycles per phase |
+| p99 read latency of a tenant beside a throttled tenant on its AXI port, against the same tenant alone | rise of at most 20 % | 157 to 156 cycles, -0.6 % | `make test-top` (tenant_r_isolation) | e1cb769, two windows of 10,000 cycles |
+| stk_nat shares at quanta 4:3:2:1, reads only, 20,000 cycles | within 5 % | 39.82 / 29.85 / 20.06 / 10.27 % | `make test-top-nat` (fair_share_read_short) | fff227b |
+| stk_nat shares at quanta 4:3:2:1, half writes, over 200,000 cycles | within 5 % | 40.03 / 29.85 / 19.97 / 10.15 % | `make test-top-nat-long` (fair_share) | 7e3ca29. No later run is recorded, although the scheduler and refresh have changed. |
+| stk_nat shares at quanta 4:3:2:1, half writes, 20,000 cycles | within 5 % | 39.66 / 29.96 / 20.25 / 10.13 % | `make test-top-nat` (fair_share_short) | fff227b |
+| Line coverage of rtl/, both top-level testbenches | 90 % | 99.2 % (2,358 of 2,377) | `make coverage` | e4a8d6e inside `.ci/run`, 63 stk_axi and 15 stk_nat runs, no exclusion besides assertions |
+| Branch coverage of rtl/, both top-level testbenches | 90 % | 97.6 % (1,291 of 1,323) | `make coverage` | As above |
+| Cover points | every point hit | 66 of 66 | `make coverage` | As above |
+| Mutants of dv/mutants/mutants.tsv | every row killed or proved equivalent | 34 of 37 killed, m03, m37 and m44 proved equivalent | `make mutants` | e4a8d6e inside `.ci/run`. The proofs hold at the stk_axi configuration and the default parameters. |
+| Formal proofs of `make formal` | every task proved or its cover points reached | every task passed | `make formal` | e4a8d6e inside `.ci/run`. The bounded wait is proved at two entries only, and `make formal-sched-live` (abc pdr) is undecided after 45 minutes and fails. |
+| CI time of the six targets on 8 cores | about 30 minutes | 83 minutes, not measured on an idle machine | `.ci/run` (`make ci`) | e4a8d6e, clean clone, 8 cores shared at a load average of 12 to 22 |
+| stk_ecc_dec: cells, worst setup slack | 0 ps or more | 120,968 cells, +1,047 ps | `make synth SYN_TOP=stk_ecc_dec` | 94cb77c. rtl/ecc is unchanged since. |
+| stk_ecc_enc: cells, worst setup slack | 0 ps or more | 9,271 cells, +1,368 ps | `make synth SYN_TOP=stk_ecc_enc` | 94cb77c |
+| stk_bank: cells, worst setup slack | 0 ps or more | 29,976 cells, +1,056 ps | `make synth SYN_TOP=stk_bank SYN_F=rtl/bank/stk_bank.f` | bb3cc5a. stk_bank has changed since and was synthesized again only inside stk_chan. |
+| stk_regs: cells, worst setup slack | 0 ps or more | 99,880 cells, +177.8 ps | `make synth SYN_TOP=stk_regs SYN_F=rtl/regs/stk_regs.f` | f7e5b4d. The refresh rule has been added to stk_regs since, and the unit was not synthesized alone again. |
+| stk_qos at four ports (stk_axi): cells, worst setup slack | 0 ps or more | 10,473 cells, 1,282 um^2, +226.0 ps (register to register +1,664.9 ps) | `make synth SYN_TOP=stk_qos SYN_F=rtl/qos/stk_qos.f` | 0d9fab3. rtl/qos is unchanged since. |
+| stk_qos at eight ports (stk_nat): cells, worst setup slack | 0 ps or more | 17,990 cells, 2,240 um^2, +223.2 ps (register to register +1,635.3 ps) | `make synth SYN_TOP=stk_qos SYN_F=rtl/qos/stk_qos.f VERILOG_TOP_PARAMS="CFG stk_pkg::STK_CFG_NAT"` | As above |
+| stk_port_axi with its RAM macros: cells, worst setup slack | 0 ps or more | 232,328 cells, 37,866 um^2, 30 macros, +128.1 ps (register to register +320.9 ps) | `make synth SYN_TOP=stk_port_axi SYN_F=rtl/port/stk_port_axi.f SYNTH_HIERARCHICAL=1` | 9482b4d. The port RTL has since gained only an assertion outside synthesis. |
+| stk_port_nat with its RAM macros: cells, worst setup slack | 0 ps or more | 110,836 cells, 21,471 um^2, 26 macros, +711.2 ps (register to register +773.9 ps) | `make synth SYN_TOP=stk_port_nat SYN_F=rtl/port/stk_port_nat.f SYNTH_HIERARCHICAL=1` | As above |
+| Whole stk_axi (four channels, four ports, RAMs on register-file macros) | 0 ps or more | 2,733,245 cells, 387,209 um^2, -526.9 ps, missed | `make synth-block SYN_TOP=stk_axi` | 9a169db, an earlier channel boundary (below) |
+| Whole stk_nat | 0 ps or more | not measured | `make synth-block SYN_TOP=stk_nat` | Stopped in technology mapping at 0ce73cd (below) |
+| stk_chan, stk_axi configuration: 64-entry scheduler, timing checker, refresh, RMW and decoder | 0 ps or more | 352,320 cells, 48,643 um^2, +157.9 ps (register to register +336.9 ps) | `make synth SYN_TOP=stk_chan SYN_F=rtl/chan/stk_chan.f SYNTH_HIERARCHICAL=1` | 0ce73cd |
+| stk_chan, stk_nat configuration (eight ports) | 0 ps or more | 354,128 cells, 48,853 um^2, +157.9 ps (register to register +336.9 ps) | `make synth SYN_TOP=stk_chan SYN_F=rtl/chan/stk_chan.f SYNTH_HIERARCHICAL=1 VERILOG_TOP_PARAMS="CFG stk_pkg::STK_CFG_NAT"` | As above |
 
-The whole-block figure is from an earlier revision. It linked one stk_chan
+The whole-block figure is from revision 9a169db. It linked one stk_chan
 netlist four times into the rest of the block, and its worst paths started at
 one timing register of stk_regs, whose inverter drove 453 bank-timer inputs of
 the four channels across the hierarchy, unbuffered before placement. stk_chan
@@ -131,7 +150,7 @@ alone, and their worst path runs from the `enable_i` input, given 30 % of the
 period as input delay, into a bank timer. The rest of stk_axi and of stk_nat
 was synthesized at the same revision, and both were stopped in the
 technology mapping of Yosys after about three hours on the shared machine
-(doc/timing.rst, section 8), so no whole-block figure of this revision
+(Timing Checker, Refresh and Init datasheet, section 8), so no whole-block figure of this revision
 exists. The port rows are of
 the current port RTL. The synthesis of stk_qos alone was run with its inputs
 given 30 % of the period as port delay, although they come from registers in
