@@ -12,15 +12,23 @@ Stikine-HBMC Known Issues
 
 The faults and weaknesses below are known at this revision. Failing tests
 stay in the suite and are named in the known-failure lists of their make
-targets, so they run and report without failing CI.
+targets, so they run and report without failing CI. The kind of each entry is
+given beside it. A weakness has an effect that ends, at the latest when
+software changes a setting or the cause stops. A verification gap is a check
+that is limited or not run. No entry is a known data corruption or a known
+hang, that is a request that never completes or a channel or port that stops
+for good. The entries whose wording names a stall are bounded as their kind
+states.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 70
+   :widths: 25 15 60
 
    * - Issue
+     - Kind
      - Reason
    * - Random 2:1 traffic meets 60 % of the data bus by a small margin
+     - Weakness, target met by 0.1 %
      - ``random_util`` measures 60.1 % on the lowest channel and 60.7 % mean
        on seed 1 (``make test-top``, target 60 %). Seeds 2 and 3 give 60.5 %
        and 60.6 % on the lowest channel (60.8 % and 61.0 % mean). Nearly every access is a
@@ -45,13 +53,16 @@ targets, so they run and report without failing CI.
        a read also waits for all its lines to be admitted before it starts on
        R. The cause of either step was not traced.
    * - Tenants that share an AXI ID stall the port
+     - Weakness, bounded by the other tenant's transactions
      - A port holds an AR or AW while its ID has outstanding transactions of
        another tenant (interface specification, section 4.2). AXI accepts
        requests in order, so a master that picks IDs and tenants independently
-       stalls often: ``random_util`` with IDs drawn from 16 for every tenant
-       measured 16.9 %, with about 2.4 entries per channel queue. The test
-       gives each tenant its own IDs.
+       stalls often: ``random_util`` of ``make test-top`` with IDs drawn from
+       16 for every tenant measured 16.9 %, with about 2.4 entries per channel
+       queue (recorded at revision f7e5b4d). The test now gives each tenant
+       its own IDs.
    * - Shares of a tenant with one port and writes
+     - Weakness, share limited by the port
      - A port shows one write head per cycle, so a tenant that sends from a
        single port over four channels can be limited by that port before
        admission limits it. The ``stk_qos`` unit model of this presentation
@@ -63,6 +74,7 @@ targets, so they run and report without failing CI.
        requests full writes. No top-level test has a single port per tenant
        over several channels.
    * - RMW proof only for WL 4 to 7 and at the encoder input
+     - Verification gap
      - ``formal-rmw`` proves the old-data slot and poison properties of
        ``stk_rmw`` unboundedly for every static WL from 4 to 7. With WL up to
        31 the induction step did not end within the task's 600-second limit,
@@ -72,6 +84,7 @@ targets, so they run and report without failing CI.
        only in the same simulation, because a free 512-bit line made each
        solver step take minutes (verification plan, section 9.9).
    * - Bounded-wait proof only at two entries
+     - Verification gap
      - The bound of 33 cycles at two entries and one old-data slot is
        proved without a depth bound by ``live_k`` of dv/sched/stk_sched.sby
        (k-induction, k = 22) in ``make formal``, for every request. No formal
@@ -89,6 +102,7 @@ targets, so they run and report without failing CI.
        same properties by abc pdr (``live``, ``make formal-sched-live``)
        timed out after 45 minutes with the bound open, so that target fails.
    * - Mutants proved equivalent, and m11 caught only inside the buffer
+     - Verification gap
      - No mutant survives unexplained. m03, m37 and m44 survive their tests
        and ``make mutants-equiv`` proves each equivalent to the original
        (Mutants README, Equivalence proofs): m03 and m44 by eqy, m37 by an
@@ -104,10 +118,14 @@ targets, so they run and report without failing CI.
        of its model (Data Path, section 4). By reasoning, m11 changes no
        output of ``stk_chan_rsp`` while pushes respect the read credits. No
        proof of that was run.
-   * - Writes of a stuck or throttled tenant stall the port's later writes
+   * - Writes of a throttled or unadmitted tenant stall the port's later writes
+     - Failing check (``write_isolation``), bounded by the tenant's token rate or settings
      - W beats follow AW order, so write bursts are split in AW order. A
-       tenant whose writes are never admitted stops every later write of its
-       port once its next write is the oldest one without lines. A throttled
+       tenant whose writes are not admitted holds every later write of its
+       port once its next write is the oldest one without lines. This lasts
+       only while its settings admit nothing (for example TOKEN_RATE 0 with
+       WORK_CONSERVING clear and STARVE_CAP 0), and a COMMIT.QOS that gives it
+       tokens or a starvation cap ends it. A throttled
        tenant that offers writes faster than its tokens does the same at its
        token rate, because its next write waits at the head of the AW order
        for room under PORT_CAP.WR_LINES, or for free write buffer lines when
@@ -118,6 +136,7 @@ targets, so they run and report without failing CI.
        tenant 0 at one line per 256 cycles, against at most 1.2 times the
        first. Reads are split per tenant and are not affected.
    * - A read longer than the response slots waits on R for admission
+     - Weakness, bounded by the token rate, only for bursts that AXI4 forbids
      - A read starts on R only once every one of its lines is admitted
        (interface specification, section 4.4), except a read of more than
        128 line requests, which only an INCR burst crossing 4 KiB or a FIXED
@@ -126,6 +145,7 @@ targets, so they run and report without failing CI.
        it is on R, so R of the whole port waits with them if its tenant is
        throttled.
    * - Response slots held by a throttled tenant
+     - Weakness, bounded by the token rate
      - A read line holds its response slot from the split until its last
        beat is sent. With PORT_CAP.RD_SLOTS at its reset value, a tenant
        whose lines wait for admission can take all 128 slots of a port, and
@@ -136,6 +156,7 @@ targets, so they run and report without failing CI.
        sets a cap of 64 slots, and the read isolation of section 4.4 of the
        interface specification holds only with such a cap.
    * - Poison record capacity
+     - Weakness, eight-lane commit refused until reset
      - Each channel records 16 poisoned lines. An overflow clears
        RECORD_COMPLETE until reset, so an eight-lane erasure commit is then
        refused until reset. A complete record needs either a scrub pass over
@@ -145,36 +166,48 @@ targets, so they run and report without failing CI.
        ``poison_record`` in ``make test-top-pending``. It takes about 8.4
        million cycles, and the top-level testbench simulated 200 to 300
        cycles a second on a loaded 8-core machine, so the run takes hours.
+       No result of that run is recorded. A whole pass is checked at a
+       reduced geometry by the ``complete`` run of ``make test-scrub``.
    * - Starvation caps serve throttled heads
+     - Weakness, bounded leak
      - A head that waits STARVE_CAP cycles is served whether or not its
        tenant has tokens. The leak is at most one line per head per
        STARVE_CAP cycles (Admission Arbiter Datasheet, section 5).
    * - Native tenant line counts under traffic are bounded, not exact
+     - Verification gap
      - The stk_nat testbench cannot see when a line is admitted, so a
        snapshot taken under traffic is held between the lines surely inside
-       its interval and those that may be. In ``counters_snap`` the band is
+       its interval and those that may be. In ``counters_snap``
+       (``make test-top-nat``) the band is
        1,400 to 2,000 lines per snapshot, summed over the tenants and both
        kinds, on seeds 1 to 3. The histograms and the sums over all
        intervals are exact. Saturation of the counts is never reached in
        simulation and is not tested at the stk_nat top.
    * - Native per-tenant caps through credits
+     - Weakness, bounded by the tightest cap
      - When a native port takes its tenant from the request field, the unused
        credits are limited by the smallest room among all eight tenants, so
        one tightly capped tenant throttles the port. A lowered cap applies to
        credits granted after COMMIT.QOS.
    * - The refresh rule is derived by reasoning, not proved
+     - Verification gap
      - The refresh rule (interface specification, section 8.3) holds the
        restart after a timing commit, the exit from power-down and
        self-refresh, the first REFPB of a per-bank round and, in per-bank
        mode, two cycles in which a commit drain can copy between a REFPB and
        the next credit. It is derived by reasoning in DRAM clocks, with 16
        clocks of pipeline per refresh as the only margin for the rounding of
-       credit and commands to controller cycles, and no proof covers it. The
-       drain that never copies (per-bank, T_RFC_PB 232, T_REFI 3,968 under
-       the earlier rule) was found by reasoning and not reproduced. The
-       ``stk_power`` test of ``make test-bank`` applies every commit of that
-       set at 3,968 as well as at 4,096, because its drain issues each REFPB
-       sooner than the hang needs. ``refresh_overrun`` (``make test-top``)
+       credit and commands to controller cycles, and no proof covers it. An
+       error in the rule could let refresh fall behind, which loses DRAM
+       data, or let a commit drain never find its copy cycle, which stops
+       every command of the channel. Neither is known for any set that the
+       rule accepts. The second case was found by reasoning for a per-bank
+       set (T_RFC_PB 232, T_REFI 3,968) under the earlier rule, which the
+       present rule refuses, and it was not reproduced. The ``stk_power``
+       test of ``make test-bank`` applies every commit of that set at 3,968
+       as well as at 4,096, and its drain issues each REFPB sooner than the
+       stop needs, so the test would not show it either.
+       ``refresh_overrun`` (``make test-top``)
        commits the longest T_XS that the rule accepts at the all-bank edge
        (T_REFI 623, T_XS 1,127) four times under a row flood at
        POSTPONE_MAX 1 and checks the PHY model's owed count. The ``stk_power``
@@ -198,6 +231,7 @@ targets, so they run and report without failing CI.
        second COMMIT, and that rule of section 8.4 is checked only through
        TIMING_PENDING and the commands after it clears.
    * - A commit that shortens T_REFI drops the part of an interval past the new value
+     - Weakness, within the device's postponement
      - When a commit shortens T_REFI to or below the credit phase already
        reached, ``stk_ref`` earns one credit and starts the phase again from
        zero (interface specification, section 8.3). The clocks by which the
@@ -207,6 +241,7 @@ targets, so they run and report without failing CI.
        postponement the device allows. Checked by the ``stk_ref`` test of
        ``make test-bank``.
    * - A throttled tenant can hold every read tracker of a port
+     - Weakness, bounded by the token rate
      - A read holds its tracker from the AR handshake, and AR is one
        in-order channel per port. A throttled tenant with 128 outstanding
        reads, 64 of them holding response slots under its PORT_CAP.RD_SLOTS
@@ -221,7 +256,8 @@ targets, so they run and report without failing CI.
        cycles on average and at most 31 on seeds 1 and 2, against 0 alone,
        and its p99 latency from the AR handshake did not rise (145 and 158
        cycles alone, 59 and 57 beside).
-   * - A channel held in self-refresh by SR_REQ holds R of a shared port
+   * - A read into a channel held in self-refresh by SR_REQ holds R of its port until SR_REQ is cleared
+     - Weakness, bounded by software
      - Requests are still admitted into a channel held in self-refresh by
        POWER_CTRL.SR_REQ and wait for the exit. A read of one tenant with a
        line admitted into such a channel starts on R once its other lines
@@ -234,11 +270,19 @@ targets, so they run and report without failing CI.
        stack had read before SR_REQ was set, sent their first R beat 3,865 and
        3,879 cycles after their AR on seeds 1 and 2, 811 and 828 cycles after
        SR_REQ was cleared, and returned their data.
-   * - Scrub pass without a result
-     - The scrub walker waits for every result of a pass before counting it
-       and has no time-out. A missing read-valid still returns a result, so
-       this needs a lost tag, which the design does not produce.
+   * - A scrub pass waits for every result without a time-out
+     - Weakness, needs a fault the design does not produce
+     - After the last line of a pass, a channel's scrub walker raises no
+       request until every scrub of the pass has its decoder result, and it
+       has no time-out. A scrub that is granted is a channel queue entry whose
+       read always returns a decoder result, a missing read-valid included
+       (Data Path, section 3.1). Only a lost queue entry or decoder result
+       would stop the walker, and with it the scrub of that channel, and the
+       design loses neither. This rests on reasoning. The ``complete`` run of
+       ``make test-scrub`` sends missing read-valids but never drops a
+       result. Host traffic would not be affected.
    * - The gate random phase of stk_port_release reaches few later states
+     - Verification gap
      - ``make gate SYN_TOP=stk_port_release`` keeps only the rule that a
        grant or refusal names a slot with a line split and not yet granted
        or refused. Allocation, links and beat counts stay random, so every
@@ -248,6 +292,12 @@ targets, so they run and report without failing CI.
        ``rd_en_o`` was high in 78 of the 500 random cycles, ``free_o`` in 1,
        ``r_valid_o`` in 157 and ``lat_sample_o.valid`` in none, so the
        known-value check of ``lat_sample_o`` never ran.
+   * - No test fills the 64 write trackers of an stk_axi port
+     - Verification gap
+     - The port holds up to 64 outstanding writes (``wr_outstanding``).
+       No test keeps 64 writes of one stk_axi port outstanding, so the count
+       and the AW stall at a full tracker set are not checked. The stk_nat
+       testbench checks that each native port grants 64 write credits.
 
 2 Missed or unmeasured targets
 ==============================
@@ -284,7 +334,12 @@ below with its best figure and the make target that measured it.
        revision meet alone in both configurations (+157.9 ps, +336.9 ps
        register to register, ``make synth SYN_TOP=stk_chan ...``), and so do
        both ports (+128.1 ps and +711.2 ps). Paths between units across the
-       block at this revision are therefore untimed.
+       block at this revision are therefore untimed. stk_bank and stk_regs
+       were last synthesized alone before their latest changes (README,
+       Measured results). stk_bank is timed at this revision inside stk_chan.
+       stk_regs as a whole is timed only inside the whole block of the
+       earlier revision, and its register groups in their layouts (README,
+       Layout).
    * - Every unit routed with no DRC violation and no negative slack at
        either corner (``make pnr``)
      - stk_power, stk_ref, stk_init, stk_elog, stk_ecc_enc, stk_xbar,
@@ -324,22 +379,37 @@ below with its best figure and the make target that measured it.
        coverage``. The decoders make large C++ models, both top-level
        testbenches and several unit testbenches build them, and on two cores
        the 37 mutant rows ran on for 105 minutes after the tests had ended.
+   * - Shares of four saturating tenants at 4:3:2:1 within 5 % over 200,000
+       cycles, at the current revision
+     - 40.00 / 30.00 / 20.00 / 10.00 % (``fair_share`` of
+       ``make test-top-long``, revision 1700ea8) and 40.03 / 29.85 / 19.97 /
+       10.15 % for stk_nat (``fair_share`` of ``make test-top-nat-long``,
+       revision 7e3ca29)
+     - Both runs are outside CI, and no later run of either is recorded,
+       although the admission arbiter, the scheduler and refresh have changed
+       since. The 20,000-cycle share runs of stk_nat pass in
+       ``make test-top-nat`` at this revision, and ``qos_commit`` checks 1:1
+       and 3:1 shares in ``make test-top``, but no stk_axi run checks the
+       4:3:2:1 shares at this revision.
+   * - A top-level test of the synthesized netlist (``make gate-top``)
+     - Synthesis passed, 1,667,871 cells at ``stk_gate_pkg::STK_CFG_GATE``
+       (``gate-top-synth``). No netlist build and no run.
+     - ``make gate-top`` synthesizes stk_axi at the reduced configuration
+       hierarchically, with identical module copies shared, so the four
+       channels are one module. The synthesis passes in 39 minutes. The
+       Verilator build of that netlist has not been completed on the team's
+       machine. A flat build was stopped by the kernel's out-of-memory killer
+       at 8.9 GB, and the first pass of ``--hierarchical`` was stopped by the
+       build's memory guard at 8.1 GB. The library build of the target
+       verilated the channel library for 32 minutes, up to a peak of 6.0 GB,
+       and its guard stopped it when the machine's available memory fell to
+       2.0 GB. Verilator's time on this netlist grows faster than the cell
+       count (verification plan, section 10.3), so the build is expected to
+       take hours. No smoke or random run has been made on a netlist.
 
 3 Features not yet built
 ========================
 
-The features below are required and not yet built.
-
-* A top-level test of the synthesized netlist. ``make gate-top`` synthesizes
-  stk_axi at the reduced configuration ``stk_gate_pkg::STK_CFG_GATE``
-  hierarchically, with identical module copies shared, so the four channels
-  are one module. The synthesis passes in 39 minutes and gives 1,667,871
-  cells. The Verilator build of that netlist has not been completed on the
-  team's machine. A flat build was stopped by the kernel's out-of-memory
-  killer at 8.9 GB, and the first pass of ``--hierarchical`` was stopped by
-  the build's memory guard at 8.1 GB. The library build of the target
-  verilated the channel library for 32 minutes, up to a peak of 6.0 GB, and
-  its guard stopped it when the machine's available memory fell to 2.0 GB.
-  Verilator's time on this netlist grows faster than the cell count
-  (verification plan, section 10.3), so the build is expected to take hours.
-  No smoke or random run has been made on a netlist.
+Every required feature is built. Features whose tests are limited are listed
+in section 1, and the top-level test of the synthesized netlist, which is a
+check and not a feature of the block, in section 2.
