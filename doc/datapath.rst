@@ -360,7 +360,7 @@ against its own model in the testbench.
 Test         Contents
 ============ ================================================================================
 ``elog``     Four directed cases, each with the log drained and compared with entries in
-             an order worked out by hand. Both groups on all four channels in two cycles: all eight
+             a fixed expected order. Both groups on all four channels in two cycles: all eight
              logged, first group in turn, no drop. Six cycles of first-group events on all
              channels: 22 logged, the two arrivals at full queues dropped. A correction on
              channel 0 under a first-group event on channel 1 in every cycle: the

@@ -189,7 +189,7 @@ the architecture as first written.
 3 Ordering model
 ================
 
-The ordering model (ordering_model.rst) found one more fault in the
+The ordering model (Ordering Model Datasheet) found one more fault in the
 architecture, listed below.
 
 .. list-table::
@@ -443,7 +443,7 @@ closed is listed in the known issues.
      - ``pwr_down``, ``pwr_self``
 
 6 Review of the commit drain and refresh rule
-============================================
+=============================================
 
 The specification text of the commit drain, the extended refresh rule and the
 MRS hold was read on its own and worked through in DRAM clocks (Q1 to Q8). Each

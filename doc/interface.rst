@@ -1084,7 +1084,7 @@ datasheet (section 8.4).
 
 Lines are protected by a shortened RS(72,64) code over GF(2^8). The code, the
 byte order of the 576-bit codeword, the decoder status and the poison pattern
-are specified in the ECC section (ecc.rst). Each channel has a 72-bit erasure
+are specified in the ECC datasheet (Stikine-HBMC ECC). Each channel has a 72-bit erasure
 mask (ERASURE_MASK), applied by COMMIT.ERASURE. A commit of a mask with more than
 8 bits set is refused with PSLVERR and the active mask is unchanged. A commit
 made while the decoder is still computing the previous mask is held and applied

@@ -409,12 +409,13 @@ The four-port runs with one write shown per port are reported and not checked.
 Each tenant then has a single port, whose one shown write is granted only when
 its channel is ready in that cycle, and at ``enq_ready_i`` of 35 % this limits
 the tenant of quantum 4 to about 36 % whatever the arbiter does. The same runs
-under the rule of the previous revision (deficits set at replenishment and no
+under the rule before revision d0ebe6d (deficits set at replenishment and no
 write-first pick) gave 34.79 / 30.37 / 22.36 / 12.48 % at 8 ports and ready 100 %.
 
-Note that the model and the tests were written alongside the RTL from this
-document, not by a separate author. The 40/30/20/10 target of the requirements
-is measured at the arbiter, not at the top level.
+Note that the model and the tests were written from this document alongside
+the RTL, so an error in the document would reach both. The 40/30/20/10 target
+of the requirements is measured here at the arbiter, and at the data bus by
+``fair_share`` of the top-level testbenches (README, Measured results).
 
 9 Synthesis
 ===========
@@ -439,7 +440,9 @@ stk_qos_tokens   4 channels 8,908  977 um2   +896.1 ps  not recorded ``charge_i`
                                                                      registers
 ================ ========== ====== ========= ========== ============ ==============================
 
-Both arbiter rows are of this revision. The AXI row is measured by
+Both arbiter rows were recorded at revision 0d9fab3 and the
+``stk_qos_tokens`` row at revision ff4fd1d, and rtl/qos is unchanged since. The
+AXI row is measured by
 ``make synth SYN_TOP=stk_qos SYN_F=rtl/qos/stk_qos.f``
 and the native row by the same command with
 ``VERILOG_TOP_PARAMS="CFG stk_pkg::STK_CFG_NAT"`` in a separate ``BUILD``

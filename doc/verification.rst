@@ -647,13 +647,13 @@ README. The limits are those of the requirements. ``qos_commit`` and
 
 With the four tenants of ``fair_share`` spread over channels 0 and 1 instead
 of channel 0 alone, tenant 0 received 37.3 %, tenant 2 21.5 % and tenant 3
-11.2 % over 200,000 cycles on the previous revision. Each port then holds its
-128 response slots for thousands of cycles, so the port rather than the
+11.2 % over 200,000 cycles on a revision before 1700ea8. Each port then
+holds its 128 response slots for thousands of cycles, so the port rather than the
 arbiter limits the tenant of the largest share. That run is not part of any
 target.
 
 Runs that fail at this revision are named in ``TOP_KNOWN_FAIL``
-(dv/top/unit.mk) and listed in the known issues (known_issues.rst).
+(dv/top/unit.mk) and listed in the known issues.
 ``make test-top`` reports them as XFAIL and fails on any other failure.
 
 Under ``+verilator+rand+reset+2`` Verilator gives class members and static
@@ -1099,16 +1099,19 @@ also a concurrent assertion that Verilator checks in ``make test-sched``
 response crossbar (section 9.8), and ``formal-rmw`` the old-data slots and
 poison of ``stk_rmw`` (section 9.9).
 
-The tasks are listed below. The times are from one run of ``make formal``,
-as processor time with the elapsed time in parentheses. Other jobs held the
-machine at a load average of 29 to 45 during the run, and its memory was full
+The tasks are listed below, with the results and times of one run of
+``make formal`` at revision 9dc80b2, as processor time with the elapsed time
+in parentheses. ``make formal`` also passed as a whole inside ``.ci/run`` at
+revision e4a8d6e (section 11.3), whose RTL is that of this revision. Other
+jobs held the machine at a load average of 29 to 45 during the 9dc80b2 run,
+and its memory was full
 while ``live_cover`` ran, which stretched the elapsed time of that task. The
 whole run took 21.4 minutes elapsed and 9.1 minutes of processor time. An
 earlier run at a load average of 26 to 28, with RESV_LIMIT 20 (section 9.3),
 took 8.0 minutes elapsed and 6.8 minutes of processor time.
 
 ============== ==================== =================== ============ ============== ============================ =============== ==========================
-Task           Harness              Size                Engine       Depth          Result at this revision      Time            Target
+Task           Harness              Size                Engine       Depth          Result at 9dc80b2            Time            Target
 ============== ==================== =================== ============ ============== ============================ =============== ==========================
 ``prove``      stk_sched_fv         4 entries, 2        abc pdr      Unbounded      Proved                       26 s (34 s)     ``make formal``
                                     old-data slots,
@@ -1276,7 +1279,7 @@ Cover point          Shows
 ``c_last_cycle``     A final command in state 50
 ==================== ================================================================
 
-At this revision ``c_resv_blocks`` and ``c_resv_served`` are reached in step
+At revision 856a32e ``c_resv_blocks`` and ``c_resv_served`` are reached in step
 25, ``c_long_wait`` in step 28 and ``c_last_cycle`` in step 51. Before the
 change of section 9.6 the cover point asked for a 25-cycle wait, which was
 reached in step 35. After the change no 25-cycle wait was reached up to step
@@ -1424,8 +1427,8 @@ one enqueue in four, so the chosen request changes through the run, and it is
 held high in the directed cases. Every property of sections 9.1 and 9.2 is a
 concurrent assertion checked in every cycle, the properties stated for two
 entries only at that size, and a run fails with fewer than 1,000 final
-commands. The results at this revision are listed below. The longest wait is
-taken from the age counters of all entries.
+commands. The results recorded at revision 9dc80b2 are listed below. The
+longest wait is taken from the age counters of all entries.
 
 ======= ============================= ============== =====
 Entries Final commands per run        Longest wait   W
@@ -1602,7 +1605,7 @@ fails on any assertion, if the port is not idle after the drain, with fewer
 than 1,000 transactions, or if a line landing ahead of an earlier line, a full
 slot set, a start part way through a split or one ID passing the other does
 not occur. It is a prerequisite of ``test-port`` and ``formal-port``. The counts
-at this revision are listed below.
+recorded at revision 5235368 are listed below.
 
 ==== ============ ======= ============== ================= =========== =========
 Seed Transactions R beats Early landings Cycles slots full Part starts ID passes
@@ -1681,9 +1684,9 @@ turns until its channel is first plus ``num_channels`` for every port ahead
 of it in the channel's pointer order by 7 (``h_wait``). None of them is
 assumed.
 
-The results of one run of ``make formal-chan-rsp`` are listed below, as
-elapsed time with processor time in parentheses. The machine ran at a load
-average of about 30 during the run.
+The results of one run of ``make formal-chan-rsp`` at revision 4325a79 are
+listed below, as elapsed time with processor time in parentheses. The machine
+ran at a load average of about 30 during the run.
 
 ============== ================= ============ ============================================ ===============
 Task           Harness           Engine       Result                                       Time
@@ -1779,8 +1782,9 @@ slots, every stage of the issue delay line and the buffer read register to
 the written entry of the right age, and the entry and slot records to each
 other. None of them is assumed.
 
-The results of one run of ``make formal-rmw`` are listed below, as elapsed
-time with processor time in parentheses, at a load average of about 30.
+The results of one run of ``make formal-rmw`` at revision 4325a79 are listed
+below, as elapsed time with processor time in parentheses, at a load average
+of about 30.
 With WL from 4 to 31 the induction step had not ended when the 600-second
 limit stopped it, so the proof is limited to WL 4 to 7 and WL 8 to 31 is
 checked only in simulation (known issues).
@@ -1960,8 +1964,8 @@ minutes, still before its C++ compile, the guard stopped it because the
 machine's available memory had fallen to 2.0 GB, and no library was made.
 
 Verilator's time on this netlist grows faster than the cell count. In
-``--stats`` runs by hand of single netlist modules, with the library
-build's flags, module inlining took 14 s of 46 s for ``stk_ecc_chien``
+``--stats`` runs of single netlist modules outside the target, with the
+library build's flags, module inlining took 14 s of 46 s for ``stk_ecc_chien``
 (14,823 cells) and less than 0.9 s of 13 s for the first
 ``stk_ecc_bm_stage`` (7,367 cells).
 
