@@ -42,7 +42,7 @@ GTOP_MEM_WAIT     ?= 60
 # The netlist makes one very large model, so the C++ is split finely and
 # built at -O1.
 GTOP_VFLAGS := --binary --timing --assert --x-assign unique --x-initial unique \
-  -Wno-fatal -Wno-lint -Wno-style $(LINT_WAIVERS) --build-jobs 2 \
+  -Wno-fatal -Wno-lint -Wno-style $(LINT_WAIVERS) --build-jobs 4 --output-groups 0 \
   --output-split-cfuncs 2000 --output-split 20000 \
   -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
   -Idv/top --top-module stk_tb_top
@@ -114,28 +114,46 @@ gate-top-synth: $(GTOP_SOURCES)
 # -y, so each build reads only the modules below its top. Every build runs
 # under dv/gate/stk_gate_guard.sh, which stops it when less than
 # GTOP_MIN_AVAIL_GB remains available.
+#
+# Every C++ file is compiled on its own (--output-groups 0). Verilator
+# otherwise joins the files into one unit per build job, and one such unit
+# of the channel took cc1plus past 3 GB within two minutes. A library whose
+# archive exists is kept, and one whose C++ was written but not compiled is
+# only compiled, so a stopped build goes on where it stopped. The netlist is
+# split again only when it is newer than the split.
 
 GTOP_BLOCKS       ?= stk_chan stk_port_axi
 GTOP_MIN_AVAIL_GB ?= 2
 GTOP_SPLIT        := $(GTOP_BUILD)/gate/netlist
 GTOP_LIBS         := $(GTOP_BUILD)/gate/lib
 GTOP_LIB_VFLAGS   := --cc --build --x-assign unique --x-initial unique \
-  -Wno-fatal -Wno-lint -Wno-style $(LINT_WAIVERS) --build-jobs 2 \
+  -Wno-fatal -Wno-lint -Wno-style $(LINT_WAIVERS) --build-jobs 4 --output-groups 0 \
   --output-split-cfuncs 2000 --output-split 20000 \
   -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0" --timescale 1ps/1ps
 
 gate-top-build:
 	@test -f $(GTOP_NETLIST) || { echo "FAIL: gate-top: no netlist $(GTOP_NETLIST) (run make gate-top-synth)"; exit 1; }
-	@rm -rf $(GTOP_SPLIT) $(GTOP_LIBS)
+	@if test ! $(GTOP_SPLIT)/blocks.txt -nt $(GTOP_NETLIST); then \
+	   rm -rf $(GTOP_SPLIT) $(GTOP_LIBS); \
+	   $(PYTHON) dv/gate/stk_gate_split.py $(GTOP_NETLIST) $(GTOP_SPLIT) $(GTOP_BLOCKS) || exit 1; \
+	 fi
 	@mkdir -p $(GTOP_LIBS)
-	@$(PYTHON) dv/gate/stk_gate_split.py $(GTOP_NETLIST) $(GTOP_SPLIT) $(GTOP_BLOCKS)
 	@start=$$(date +%s); \
 	 for block in $$(cat $(GTOP_SPLIT)/blocks.txt); do \
+	   dir=$(GTOP_LIBS)/$$block; \
+	   if test -f $$dir/lib$$block.a; then echo "gate-top: $$block library kept"; continue; fi; \
 	   $(call GTOP_WAIT_MEMORY,$(GTOP_BUILD_MEM_GB)); \
-	   dv/gate/stk_gate_guard.sh $(GTOP_MIN_AVAIL_GB) $(GTOP_LIBS)/$$block.log \
-	     $(VERILATOR) $(GTOP_LIB_VFLAGS) --lib-create $$block --top-module $$block \
-	     -Mdir $(GTOP_LIBS)/$$block -y $(GTOP_SPLIT) $(GTOP_SPLIT)/$$block.v \
-	     $(GTOP_CELLS) $(GTOP_MACROS) || exit 1; \
+	   makefile=$$(ls $$dir/V*.mk 2>/dev/null | grep -v '_classes[.]mk$$'); \
+	   if test -n "$$makefile"; then \
+	     dv/gate/stk_gate_guard.sh $(GTOP_MIN_AVAIL_GB) $(GTOP_LIBS)/$$block.cxx.log \
+	       $(MAKE) -C $$dir -f $$(basename $$makefile) -j4 OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0 \
+	       || exit 1; \
+	   else \
+	     dv/gate/stk_gate_guard.sh $(GTOP_MIN_AVAIL_GB) $(GTOP_LIBS)/$$block.log \
+	       $(VERILATOR) $(GTOP_LIB_VFLAGS) --lib-create $$block --top-module $$block \
+	       -Mdir $$dir -y $(GTOP_SPLIT) $(GTOP_SPLIT)/$$block.v \
+	       $(GTOP_CELLS) $(GTOP_MACROS) || exit 1; \
+	   fi; \
 	 done; \
 	 $(call GTOP_WAIT_MEMORY,$(GTOP_BUILD_MEM_GB)); \
 	 libs=$$(for block in $$(cat $(GTOP_SPLIT)/blocks.txt); do \
