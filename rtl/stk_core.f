@@ -44,6 +44,7 @@ rtl/regs/stk_regs_map.sv
 rtl/regs/stk_regs_timing.sv
 rtl/regs/stk_regs_qos.sv
 rtl/regs/stk_regs_err.sv
+rtl/regs/stk_regs_cnt_tenant.sv
 rtl/regs/stk_regs_cnt.sv
 rtl/regs/stk_regs.sv
 rtl/rmw/stk_rmw.sv

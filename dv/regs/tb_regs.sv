@@ -108,16 +108,16 @@ module tb_regs;
 
   task automatic test_count_saturation(regs_test test);
     @(negedge clk);
-    force u_dut.u_cnt.hist_live_q[3][9] = 32'hFFFF_FFFD;
-    force u_dut.u_cnt.rd_live_q[6] = 48'hFFFF_FFFF_FFFD;
-    force u_dut.u_cnt.wr_live_q[6] = 48'h0000_FFFF_FFFF;
+    force u_dut.u_cnt.g_tenant[3].u_tenant.hist_live_q[9] = 32'hFFFF_FFFD;
+    force u_dut.u_cnt.g_tenant[6].u_tenant.rd_live_q = 48'hFFFF_FFFF_FFFD;
+    force u_dut.u_cnt.g_tenant[6].u_tenant.wr_live_q = 48'h0000_FFFF_FFFF;
     test.counters.hist_live[3][9] = 64'hFFFF_FFFD;
     test.counters.rd_live[6] = 64'hFFFF_FFFF_FFFD;
     test.counters.wr_live[6] = 64'h0000_FFFF_FFFF;
     @(posedge clk);
-    release u_dut.u_cnt.hist_live_q[3][9];
-    release u_dut.u_cnt.rd_live_q[6];
-    release u_dut.u_cnt.wr_live_q[6];
+    release u_dut.u_cnt.g_tenant[3].u_tenant.hist_live_q[9];
+    release u_dut.u_cnt.g_tenant[6].u_tenant.rd_live_q;
+    release u_dut.u_cnt.g_tenant[6].u_tenant.wr_live_q;
     repeat (3) begin
       @(negedge clk);
       for (int p = 0; p < CFG.num_ports; p++) begin

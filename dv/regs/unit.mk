@@ -14,6 +14,7 @@ REGS_RTL   := rtl/common/stk_pkg.sv \
               rtl/regs/stk_regs_timing.sv \
               rtl/regs/stk_regs_qos.sv \
               rtl/regs/stk_regs_err.sv \
+              rtl/regs/stk_regs_cnt_tenant.sv \
               rtl/regs/stk_regs_cnt.sv \
               rtl/regs/stk_regs.sv
 REGS_TB    := dv/regs/stk_regs_if.sv \

@@ -111,45 +111,6 @@ module stk_regs_cnt #(
     end
   end
 
-  // ---- Line counters ---------------------------------------------------------
-
-  logic [NUM_TENANTS-1:0][LINE_COUNT_W-1:0] rd_live_q;
-  logic [NUM_TENANTS-1:0][LINE_COUNT_W-1:0] wr_live_q;
-  logic [NUM_TENANTS-1:0][LINE_COUNT_W-1:0] rd_snap_q;
-  logic [NUM_TENANTS-1:0][LINE_COUNT_W-1:0] wr_snap_q;
-
-  function automatic logic [LINE_COUNT_W-1:0] add_lines(input logic [LINE_COUNT_W-1:0] count,
-                                                        input logic [LINE_INC_W-1:0] inc);
-    logic [LINE_COUNT_W:0] sum;
-    sum = {1'b0, count} + (LINE_COUNT_W + 1)'(inc);
-    return sum[LINE_COUNT_W] ? '1 : sum[LINE_COUNT_W-1:0];
-  endfunction
-
-  for (genvar t = 0; t < NUM_TENANTS; t++) begin : g_lines
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        rd_live_q[t] <= '0;
-        wr_live_q[t] <= '0;
-      end else if (clear_q) begin
-        rd_live_q[t] <= LINE_COUNT_W'(rd_inc_q[t]);
-        wr_live_q[t] <= LINE_COUNT_W'(wr_inc_q[t]);
-      end else begin
-        rd_live_q[t] <= add_lines(rd_live_q[t], rd_inc_q[t]);
-        wr_live_q[t] <= add_lines(wr_live_q[t], wr_inc_q[t]);
-      end
-    end
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        rd_snap_q[t] <= '0;
-        wr_snap_q[t] <= '0;
-      end else if (snapshot_q) begin
-        rd_snap_q[t] <= rd_live_q[t];
-        wr_snap_q[t] <= wr_live_q[t];
-      end
-    end
-  end
-
   // ---- Latency binning -------------------------------------------------------
   // Tenant and bin are registered one-hot, so the increment stage needs only
   // an AND per port ahead of its adder.
@@ -194,54 +155,56 @@ module stk_regs_cnt #(
     end
   end
 
-  // ---- Histogram bins --------------------------------------------------------
+  // ---- Histogram increments --------------------------------------------------
 
-  logic [NUM_TENANTS-1:0][HIST_BINS-1:0][HIST_COUNT_W-1:0] hist_live_q;
-  logic [NUM_TENANTS-1:0][HIST_BINS-1:0][HIST_COUNT_W-1:0] hist_snap_q;
-  logic [NUM_TENANTS-1:0][HIST_BINS-1:0][  HIST_INC_W-1:0] hist_inc;
+  logic [NUM_TENANTS-1:0][HIST_BINS-1:0][HIST_INC_W-1:0] hist_inc;
 
-  for (genvar t = 0; t < NUM_TENANTS; t++) begin : g_hist_tenant
-    for (genvar b = 0; b < HIST_BINS; b++) begin : g_hist_bin
-      logic [HIST_COUNT_W:0] sum;
-
-      always_comb begin
-        hist_inc[t][b] = '0;
+  always_comb begin
+    hist_inc = '0;
+    for (int unsigned t = 0; t < NUM_TENANTS; t++) begin
+      for (int unsigned b = 0; b < HIST_BINS; b++) begin
         for (int unsigned p = 0; p < NUM_PORTS; p++) begin
           hist_inc[t][b] = hist_inc[t][b] +
               HIST_INC_W'(sample_tenant_q[p][t] && sample_bin_q[p][b]);
         end
       end
-
-      assign sum = {1'b0, hist_live_q[t][b]} + (HIST_COUNT_W + 1)'(hist_inc[t][b]);
-
-      always_ff @(posedge clk_i or negedge rst_ni) begin
-        if (!rst_ni) begin
-          hist_live_q[t][b] <= '0;
-        end else if (clear_q) begin
-          hist_live_q[t][b] <= HIST_COUNT_W'(hist_inc[t][b]);
-        end else begin
-          hist_live_q[t][b] <= sum[HIST_COUNT_W] ? '1 : sum[HIST_COUNT_W-1:0];
-        end
-      end
-
-      always_ff @(posedge clk_i or negedge rst_ni) begin
-        if (!rst_ni) begin
-          hist_snap_q[t][b] <= '0;
-        end else if (snapshot_q) begin
-          hist_snap_q[t][b] <= hist_live_q[t][b];
-        end
-      end
     end
+  end
+
+  // ---- Tenant counter banks --------------------------------------------------
+
+  logic [NUM_TENANTS-1:0][LINE_COUNT_W-1:0] rd_lines;
+  logic [NUM_TENANTS-1:0][LINE_COUNT_W-1:0] wr_lines;
+  logic [NUM_TENANTS-1:0][HIST_COUNT_W-1:0] hist_count;
+  logic [ HIST_BIN_W-1:0]                   hist_bin;
+
+  for (genvar t = 0; t < NUM_TENANTS; t++) begin : g_tenant
+    stk_regs_cnt_tenant #(
+        .NUM_CH   (NUM_CH),
+        .NUM_PORTS(NUM_PORTS)
+    ) u_tenant (
+        .clk_i     (clk_i),
+        .rst_ni    (rst_ni),
+        .snapshot_i(snapshot_q),
+        .clear_i   (clear_q),
+        .rd_inc_i  (rd_inc_q[t]),
+        .wr_inc_i  (wr_inc_q[t]),
+        .hist_inc_i(hist_inc[t]),
+        .bin_i     (hist_bin),
+        .rd_lines_o(rd_lines[t]),
+        .wr_lines_o(wr_lines[t]),
+        .hist_o    (hist_count[t])
+    );
   end
 
   // ---- Read data -------------------------------------------------------------
   // PADDR is stable from the setup phase on, so the read data is registered
-  // one cycle ahead of the access phase. A snapshot taken in that cycle is
-  // forwarded, because the access can follow the CNT_CTRL write directly.
+  // one cycle ahead of the access phase. The tenant banks forward a snapshot
+  // taken in that cycle, because the access can follow the CNT_CTRL write
+  // directly.
 
   logic [TENANT_W-1:0] line_tenant;
   logic [TENANT_W-1:0] hist_tenant;
-  logic [HIST_BIN_W-1:0] hist_bin;
   logic [LINE_COUNT_W-1:0] rd_snap_next;
   logic [LINE_COUNT_W-1:0] wr_snap_next;
   logic [HIST_COUNT_W-1:0] hist_snap_next;
@@ -252,10 +215,9 @@ module stk_regs_cnt #(
   assign hist_tenant = {page == PAGE_HIST1, word[5:4]};
   assign hist_bin = word[3:0];
 
-  assign rd_snap_next = snapshot_q ? rd_live_q[line_tenant] : rd_snap_q[line_tenant];
-  assign wr_snap_next = snapshot_q ? wr_live_q[line_tenant] : wr_snap_q[line_tenant];
-  assign hist_snap_next = snapshot_q ? hist_live_q[hist_tenant][hist_bin] :
-      hist_snap_q[hist_tenant][hist_bin];
+  assign rd_snap_next = rd_lines[line_tenant];
+  assign wr_snap_next = wr_lines[line_tenant];
+  assign hist_snap_next = hist_count[hist_tenant];
 
   always_comb begin
     rdata_d = '0;
@@ -313,14 +275,6 @@ module stk_regs_cnt #(
     a_no_bin_when_idle :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      !sample_valid_q[p] |-> sample_bin_q[p] == '0 && sample_tenant_q[p] == '0);
-  end
-  for (genvar t = 0; t < NUM_TENANTS; t++) begin : g_saturate_check
-    a_hist_saturates :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     (hist_live_q[t][0] == '1 && !clear_q) |=> hist_live_q[t][0] == '1);
-    a_lines_saturate :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     (rd_live_q[t] == '1 && !clear_q) |=> rd_live_q[t] == '1);
   end
 `endif
 
