@@ -27,10 +27,13 @@ PNR_SOURCES_stk_core_wsel  := rtl/common/stk_pkg.sv rtl/core/stk_core_wsel.sv
 
 # Units with a file list of their own. The decoder stages and the register
 # groups are laid out as separate units from the lists of their parents.
+# stk_regs_cnt holds eight identical tenant banks beside its event adders,
+# latency binning and read select, so the bank stk_regs_cnt_tenant stands
+# for it. The group itself is synthesized whole from the same list.
 PNR_ECC_UNITS  := stk_ecc_syndrome stk_ecc_erasure stk_ecc_init stk_ecc_bm_stage \
                   stk_ecc_chien stk_ecc_correct
 PNR_REGS_UNITS := stk_regs_timing stk_regs_map stk_regs_qos stk_regs_ecc stk_regs_err \
-                  stk_regs_cnt stk_regs_conflict
+                  stk_regs_cnt_tenant stk_regs_conflict
 PNR_PORT_UNITS := stk_port_tq stk_port_release stk_port_txq
 
 SYN_F_stk_bank  := rtl/bank/stk_bank.f
@@ -39,6 +42,7 @@ SYN_F_stk_qos   := rtl/qos/stk_qos.f
 SYN_F_stk_amap  := rtl/amap/stk_amap.f
 $(foreach unit,$(PNR_ECC_UNITS),$(eval SYN_F_$(unit) := rtl/ecc/stk_ecc.f))
 $(foreach unit,$(PNR_REGS_UNITS),$(eval SYN_F_$(unit) := rtl/regs/stk_regs.f))
+SYN_F_stk_regs_cnt := rtl/regs/stk_regs.f
 $(foreach unit,$(PNR_PORT_UNITS),$(eval SYN_F_$(unit) := syn/stk_port_pnr.f))
 
 # ---- Reduced configurations --------------------------------------------------

@@ -374,6 +374,14 @@ UNITS = {
             "rdata_o": 0,
         },
     },
+    # Every count of the tenant bank is zero after reset, whatever bin is read.
+    "stk_regs_cnt_tenant": {
+        "reset": {
+            "rd_lines_o": 0,
+            "wr_lines_o": 0,
+            "hist_o": 0,
+        },
+    },
     # The map input is held at zero, so its selects are equal and the
     # conflict is set (interface specification, section 3.4). The check is
     # pipelined over two cycles that reset clear, the value of the reset map.
