@@ -300,15 +300,17 @@ below with its best figure and the make target that measured it.
        stk_chan_rsp was killed the same way after 75 minutes of detailed
        route while two other layouts ran. stk_qos, stk_amap (13,587 cells),
        stk_rmw (14,281 cells with 21 register-file macros), stk_scrub,
-       stk_ecc_chien, stk_ecc_correct, stk_regs_cnt, stk_bank (29,976),
-       stk_sched and stk_port_tq have not been laid out. stk_port_txq (at 32
-       trackers) and stk_port_release (at ``STK_CFG_PNR``) were stopped
+       stk_ecc_chien, stk_ecc_correct, stk_regs_cnt_tenant, stk_bank
+       (29,976), stk_sched and stk_port_tq have not been laid out.
+       stk_port_txq (at 32 trackers) and stk_port_release (at
+       ``STK_CFG_PNR``) were stopped
        unfinished in detailed route after about an hour, txq in its first
        iteration with 2,980 violations left at 90 % and release in pin
-       access. stk_regs_cnt
-       (69,369 cells) is past the size laid out here and has no reduced
-       configuration. stk_xbar and stk_core_wsel are pin-limited and are laid
-       out at a core utilization of 5 %. Detailed route took about 2.4 GB for
+       access. stk_regs_cnt (69,369 cells) is laid out by one of its eight
+       identical tenant banks, stk_regs_cnt_tenant (7,498 cells), and the
+       logic it keeps beside the banks is not laid out. stk_xbar and
+       stk_core_wsel are pin-limited and are laid out at a core utilization
+       of 5 %. Detailed route took about 2.4 GB for
        units of 5,000 to 7,000 cells and up to 4.8 GB at 10,000 cells. The
        decoder stages other than the erasure bank have no control output, so
        their gate check shows only that the outputs are known. ``make gate``

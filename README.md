@@ -169,12 +169,20 @@ floorplan to finish, with two threads on the shared machine.
 | stk_ecc_bm_stage (decoder stage, FIRST_SLOT 6) | 10,536 | 1,273.0 | +549.7 ps | +73.7 ps | 0 | 56 min wall (two layouts at once) | `make pnr SYN_TOP=stk_ecc_bm_stage` |
 
 Units past about 50,000 cells are laid out by their own submodules (the
-decoder stages of stk_ecc_dec, the register groups of stk_regs and the queues
-of the port) or from the same RTL at the reduced depths of syn/stk_pnr_pkg.sv
-(queue_depth 16, rd_outstanding 32, wr_outstanding 16). The file lists and
-parameters of these units are set in syn/pnr.mk, so the make targets need no
-further arguments. The decoder's Berlekamp-Massey stages are represented by
-the last of the four (FIRST_SLOT 6), which holds the most multipliers.
+decoder stages of stk_ecc_dec, the register groups of stk_regs, the tenant
+banks of stk_regs_cnt and the queues of the port) or from the same RTL at the
+reduced depths of syn/stk_pnr_pkg.sv (queue_depth 16, rd_outstanding 32,
+wr_outstanding 16). The file lists and parameters of these units are set in
+syn/pnr.mk, so the make targets need no further arguments. The decoder's
+Berlekamp-Massey stages are represented by the last of the four (FIRST_SLOT
+6), which holds the most multipliers. The counter group stk_regs_cnt holds
+eight identical banks (stk_regs_cnt_tenant), each with the line counters and
+the 16 histogram bins of one tenant and their snapshot copies, so one bank
+stands for all eight (`make pnr SYN_TOP=stk_regs_cnt_tenant`). A bank
+synthesizes at 7,498 cells with +706.9 ps setup slack at WC before placement
+(`make synth SYN_TOP=stk_regs_cnt_tenant`, revision 7217655). The event adders,
+latency binning, histogram edges and read select that stk_regs_cnt keeps
+beside its banks are not laid out.
 
 The logic that stk_core holds beside its units is laid out as stk_core_wsel,
 the write-data steering and bandwidth event register of one channel. The
@@ -197,11 +205,11 @@ check of stk_poison_rec passed when run again after the expected values of
 dv/gate/stk_gate_tb.py were corrected, because its read hit is the head of a
 FIFO without reset and is checked only at a pop with a hit held.
 
-The units not yet laid out are stk_regs_cnt, stk_ecc_syndrome, stk_ecc_chien,
-stk_ecc_correct, stk_qos, stk_amap, stk_rmw, stk_scrub, stk_chan_rsp,
-stk_bank, stk_sched, stk_port_tq, stk_port_release and stk_port_txq. No
-top-level test has been run on a synthesized netlist (doc/known_issues.rst,
-sections 2 and 3).
+The units not yet laid out are stk_regs_cnt_tenant, stk_ecc_syndrome,
+stk_ecc_chien, stk_ecc_correct, stk_qos, stk_amap, stk_rmw, stk_scrub,
+stk_chan_rsp, stk_bank, stk_sched, stk_port_tq, stk_port_release and
+stk_port_txq. No top-level test has been run on a synthesized netlist
+(doc/known_issues.rst, sections 2 and 3).
 
 The top-level test of a synthesized netlist (`make gate-top`, outside CI,
 doc/verification.rst, section 10.2) uses the reduced configuration
