@@ -143,7 +143,7 @@ gate-top-build:
 	   dir=$(GTOP_LIBS)/$$block; \
 	   if test -f $$dir/lib$$block.a; then echo "gate-top: $$block library kept"; continue; fi; \
 	   $(call GTOP_WAIT_MEMORY,$(GTOP_BUILD_MEM_GB)); \
-	   makefile=$$(ls $$dir/V*.mk 2>/dev/null | grep -v '_classes[.]mk$$'); \
+	   makefile=$$(ls $$dir/V*.mk 2>/dev/null | grep -v '_classes[.]mk$$' || true); \
 	   if test -n "$$makefile"; then \
 	     dv/gate/stk_gate_guard.sh $(GTOP_MIN_AVAIL_GB) $(GTOP_LIBS)/$$block.cxx.log \
 	       $(MAKE) -C $$dir -f $$(basename $$makefile) -j4 OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0 \
