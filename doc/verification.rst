@@ -588,6 +588,50 @@ own.
 
 Finding R4 is covered by the decoder testbench.
 
+The rules of the interface specification below had no top-level test of
+their own and have the tests below. Each expected outcome is taken from the
+rule, never from the design's output.
+
+=========================== ====================================================== ==========
+Test                        Stimulus and checks                                    Section
+=========================== ====================================================== ==========
+``map_settle``              Every map register of tenants 0 and 1, the global map  3.4
+                            registers and every PORT_CFG rewritten with its value
+                            at rest, twice. STATUS is read at W + 2 and W + 4 of
+                            the write access W, and an AR or AW is presented from
+                            W + 1. MAP_CONFLICT must read 1 at W + 2 and 0 at
+                            W + 4, and the request must not be taken before
+                            W + 3.
+``init_start_repeat``       CTRL.INIT_START written again during a training of     12.1, 11
+                            400 cycles, four times under random traffic and once
+                            at rest. No PSLVERR, CTRL reads 0, STATUS keeps
+                            INIT_BUSY and then INIT_DONE, one training request
+                            in the whole run, and the PHY model fails any MRS
+                            after the sequence.
+``id_tenant_switch``        Port 0 with R (then B) stalled for 1,500 cycles holds  4.2
+                            a 4-line read (write) of tenant 0 on one ID. A second
+                            request of that ID and tenant must be taken in the
+                            stall. One of tenant 1 on the ID must not be taken
+                            earlier than two cycles before the first response of
+                            the ID is valid. Four rounds of each kind, and the
+                            three complete in order with their data.
+``erasure_commit_held``     Two COMMIT.ERASURE of channel 0 four cycles apart      9, 9.2,
+                            (lane 3, then lane 9, and lane 5, then none), then 16  12.2
+                            reads with garbage in one lane. A lane of the last
+                            mask gives corrections and no log entry, any other
+                            lane one log entry (corrected, one error) per line.
+                            Then eight-lane masks on channels 0 and 1:
+                            IRQ_STATUS.ERASURE_FULL is set by each rising flag,
+                            not again while a flag is held after a clear, and
+                            not by a falling flag.
+``window_straddle``         Tenant 5 with a window of 16 lines. 24 INCR bursts,    4.1
+                            half writes with 20 % partial lines, from a line of
+                            the window past its end. Read beats are OKAY inside
+                            the window and DECERR outside, writes are answered
+                            DECERR, and read-backs of the window check through
+                            the scoreboard that the lines inside were written.
+=========================== ====================================================== ==========
+
 5 Running
 =========
 

@@ -1340,11 +1340,13 @@ class stk_tb_phy_stack;
   bit          hang_training;
   bit          done_pulse;
   bit          error_pulse;
+  int unsigned train_requests;
 
   function new(stk_tb_setup setup, stk_tb_rng rng);
     this.setup = setup;
     foreach (chan[c]) chan[c] = new(c, rng.seed_for(100 + c), setup);
     train_state = TR_IDLE;
+    train_requests = 0;
   endfunction
 
   function void host_reset();
@@ -1379,6 +1381,7 @@ class stk_tb_phy_stack;
         if (init_req) begin
           train_state = TR_BUSY;
           train_count = 0;
+          train_requests++;
           stk_tb_log::info("PHY: training requested");
           foreach (chan[c]) chan[c].phase = stk_tb_phy_chan::PH_OFF;
         end

@@ -215,6 +215,11 @@ class stk_tb_tests;
       "pullin_zero_per_bank":     pullin_zero(1);
       "pullin_zero_all_bank":     pullin_zero(0);
       "commit_while_pending":     commit_while_pending();
+      "map_settle":               map_settle();
+      "init_start_repeat":        init_start_repeat();
+      "id_tenant_switch":         id_tenant_switch();
+      "erasure_commit_held":      erasure_commit_held();
+      "window_straddle":          window_straddle();
       default: begin
         stk_tb_log::error({"unknown test ", name});
       end
@@ -949,4 +954,5 @@ class stk_tb_tests;
   `include "stk_tb_tests_refresh.svh"
   `include "stk_tb_tests_refresh_rule.svh"
   `include "stk_tb_tests_review.svh"
+  `include "stk_tb_tests_rules.svh"
 endclass

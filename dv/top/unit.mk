@@ -42,7 +42,9 @@ TOP_CI_RUNS := \
   commit_before_init:1 self_refresh_long_xs:1 self_refresh_long_xs_all_bank:1 \
   self_refresh_quiet_entry:1 tracker_hold:1 self_refresh_hold:1 pullin_zero_per_bank:1 \
   pullin_zero_all_bank:1 commit_while_pending:1 \
-  commit_urgent_copy_window:1
+  commit_urgent_copy_window:1 map_settle:1 map_settle:2 init_start_repeat:1 init_start_repeat:2 \
+  id_tenant_switch:1 id_tenant_switch:2 erasure_commit_held:1 erasure_commit_held:2 \
+  window_straddle:1 window_straddle:2
 
 # Runs that fail at this revision, each listed in doc/known_issues.rst
 TOP_KNOWN_FAIL :=
