@@ -238,16 +238,6 @@ targets, so they run and report without failing CI.
      - The scrub walker waits for every result of a pass before counting it
        and has no time-out. A missing read-valid still returns a result, so
        this needs a lost tag, which the design does not produce.
-   * - The gate random phase of stk_port_release reaches few later states
-     - ``make gate SYN_TOP=stk_port_release`` keeps only the rule that a
-       grant or refusal names a slot with a line split and not yet granted
-       or refused. Allocation, links and beat counts stay random, so every
-       read tracker is soon allocated and few transactions finish. At this
-       revision, on the netlist of ``make synth`` at ``STK_CFG_PNR`` (no
-       layout, testbench seed 1),
-       ``rd_en_o`` was high in 78 of the 500 random cycles, ``free_o`` in 1,
-       ``r_valid_o`` in 157 and ``lat_sample_o.valid`` in none, so the
-       known-value check of ``lat_sample_o`` never ran.
 
 2 Missed or unmeasured targets
 ==============================

@@ -1821,18 +1821,62 @@ zero. The expected values are kept in dv/gate/stk_gate_tb.py, and ``make pnr``
 runs the check after every layout (README, Layout).
 
 The inputs are random after 20 idle cycles, except that two units keep the
-rules of their parent that guard storage without reset. ``stk_port_txq`` is
-pushed a tracker only while that tracker is not queued, and the burst carries
-its own tracker. ``stk_port_release`` is granted or refused only a slot whose
-line was split in an earlier cycle and has had no grant or refusal since. With
-wholly random inputs both units read list links, slot owners or burst RAM
-entries that were never written, and the unknown value reaches ``head_o`` and
-``data_o`` of ``stk_port_txq`` and ``rd_en_o`` and ``free_o`` of
-``stk_port_release``. Their other input rules, such as the order of links and
-allocation only while a tracker is free, are not kept. The testbench prints
-the number of random inputs that the rules refused, and for every qualifier
-of a data output the number of random cycles in which it was high, because a
-qualified output is checked only in those cycles.
+rules of their parent. With wholly random inputs both units read list links,
+slot owners or burst RAM entries that were never written, and the unknown
+value reaches ``head_o`` and ``data_o`` of ``stk_port_txq`` and ``rd_en_o``
+and ``free_o`` of ``stk_port_release``. ``stk_port_txq`` is pushed a tracker
+only while that tracker is not queued, and the burst carries its own tracker.
+Its other inputs stay random. ``stk_port_release`` is driven by a model of
+its parent's read path in the testbench, so that reads are allocated, split,
+granted, returned and sent on R, and its later outputs are checked as well.
+The rules of that model are listed below (AXI host port datasheet, sections
+6.4 and 7).
+
+============================== =========================================================
+Inputs                         Rule in the random phase
+============================== =========================================================
+``alloc_*``                    An AR is attempted at a rate drawn every 100 cycles (2 to
+                               31 %) and taken only while ``alloc_avail_o`` is high and
+                               its ID, one of four, has no read outstanding of another
+                               tenant. Seven in eight ARs of an ID with a read
+                               outstanding carry that read's tenant. Bursts are of 1 to
+                               8 beats of a random size and start, one in eight of up
+                               to 16 one-beat lines (FIXED) and one in 32 of up to 64
+                               one-beat lines, more than the 32 response slots
+``link_*``                     One burst is split at a time, the oldest waiting burst of
+                               a random tenant first. A line is linked in four of five
+                               cycles while a slot is free, into the lowest free slot
+``admit_*``                    Each channel grants at 40 % a line that is split and has
+                               not been granted or refused
+``arrive_b_*``                 A line of the same kind is refused at 4 % and lands as
+                               DECERR
+``arrive_a_*``                 A granted line that has not landed lands at 60 %, in
+                               random order
+``arrived_i``, ``decerr_i``    Kept as the response buffer keeps them, from the links,
+                               landings and refusals
+``r_ready_i``                  Asserted at a rate drawn every 100 cycles (30 to 100 %)
+``rd_resp_i``, ``rd_data_i``   Random
+============================== =========================================================
+
+The testbench prints the number of random inputs that the rules refused, and
+for every qualifier of a data output the number of random cycles in which it
+was high, because a qualified output is checked only in those cycles.
+``GATE_SEED`` sets the seed of the random phase (1 by default). The counts of
+``stk_port_release`` are given below for the netlist of ``make synth
+SYN_TOP=stk_port_release`` at ``STK_CFG_PNR`` (34,647 cells, no layout),
+measured by ``make gate SYN_TOP=stk_port_release GATE_NETLIST=<that netlist>
+GATE_SEED=<seed>`` at this revision. Both runs passed.
+
+==== ============ =========== ============== ======================= =========
+Seed ``rd_en_o``  ``free_o``  ``r_valid_o``  ``lat_sample_o.valid``  Refused
+==== ============ =========== ============== ======================= =========
+1    253          185         446            34                      195
+2    287          201         470            60                      102
+==== ============ =========== ============== ======================= =========
+
+The counts are cycles of the 500 random cycles. A refused input of
+``stk_port_release`` is an AR held back for want of a tracker or for its ID's
+tenant, or a line held back for want of a slot.
 
 10.2 Top-level test of the synthesized netlist
 ----------------------------------------------

@@ -75,6 +75,7 @@ PNR_REPORT         = $(SYN_WORK)/pnr.rpt
 PNR_DRC            = $(SYN_REPORTS)/5_route_drc.rpt
 GATE_NETLIST      ?= $(PNR_RESULTS)/6_final.v
 GATE_WORK          = $(abspath $(BUILD)/gate/$(SYN_TOP))
+GATE_SEED         ?= 1
 GATE_CELLS         = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
                      $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v \
                      dv/ram/stk_regfile_model.sv $(wildcard dv/ram/fakeregfile_*.sv)
@@ -139,11 +140,12 @@ pnr-report:
 	 echo "PASS: pnr $(SYN_TOP) layout"
 
 # ---- Gate-level reset check ----------------------------------------------------
-# make gate SYN_TOP=<module> [GATE_NETLIST=<netlist>]
+# make gate SYN_TOP=<module> [GATE_NETLIST=<netlist>] [GATE_SEED=<seed>]
 # The routed netlist runs in Icarus from X through reset with the platform's
 # cell models and the register-file models of dv/ram. dv/gate/stk_gate_tb.py
-# reads the ports from the netlist and holds the expected reset values and
-# the data outputs that may stay unknown while their valid is low.
+# reads the ports from the netlist and holds the expected reset values, the
+# data outputs that may stay unknown while their valid is low and the input
+# rules of the random phase, whose seed is GATE_SEED.
 
 gate:
 	@test -n "$(FLOW_HOME)" || { echo "FAIL: gate needs FLOW_HOME"; exit 1; }
@@ -151,7 +153,7 @@ gate:
 	@test -n "$(PNR_F)" -a -f "$(PNR_F)" || { echo "FAIL: gate has no file list for $(SYN_TOP) (set SYN_F)"; exit 1; }
 	@mkdir -p $(GATE_WORK)
 	@$(PYTHON) dv/gate/stk_gate_tb.py --netlist $(GATE_NETLIST) --top $(SYN_TOP) \
-	  --sources $(PNR_F) --out $(GATE_WORK)/stk_gate_tb.sv
+	  --sources $(PNR_F) --seed $(GATE_SEED) --out $(GATE_WORK)/stk_gate_tb.sv
 	@$(IVERILOG) -g2012 -o $(GATE_WORK)/sim -s stk_gate_tb $(GATE_WORK)/stk_gate_tb.sv \
 	  $(GATE_NETLIST) $(GATE_CELLS) > $(GATE_WORK)/build.log 2>&1 \
 	  || { tail -20 $(GATE_WORK)/build.log; echo "FAIL: gate $(SYN_TOP) build"; exit 1; }

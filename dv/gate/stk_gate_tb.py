@@ -34,7 +34,9 @@ RANDOM_CYCLES = 500
 # A unit with a "stimulus" entry keeps the input rules of that set (STIMULUS
 # below) in the random phase. Such a unit reads list or owner storage without
 # reset, which its interface never lets it read before writing, and wholly
-# random inputs would read it unwritten.
+# random inputs would read it unwritten. The rules of stk_port_release model
+# its whole read environment, because reads must also finish for its later
+# outputs to be checked.
 # An internal FIFO that no port shows is counted in the testbench under
 # "fifo", as the push input seen after a delay, the pop input and the depth,
 # so that a qualifier can leave out the pops of an empty FIFO that random
@@ -400,7 +402,7 @@ UNITS = {
         },
     },
     "stk_port_release": {
-        "stimulus": "line_events",
+        "stimulus": "read_release",
         "types": {"lat_sample_o": "stk_pkg::stk_lat_sample_t"},
         "reset": {
             "alloc_conflict_o": 0,
@@ -466,37 +468,271 @@ def tracker_queue_rules(widths, ranges):
     return declarations, constrain, observe
 
 
-# A grant or a refusal names a slot whose line was split in an earlier cycle
-# and has not yet been granted or refused (AXI host port datasheet, section
-# 7.1), the rule that the release proof assumes of its environment. The admit
-# slots arrive flattened with channel 0 at the top.
-def line_event_rules(widths, ranges):
+# A read is handled as its parent port handles it (AXI host port datasheet,
+# sections 6.4 and 7). Its tracker is allocated only while one is free and
+# its ID carries no read of another tenant. Bursts are split one at a time,
+# each tenant's in acceptance order, into lines of the beats of an INCR or
+# FIXED burst, and each line takes the lowest free response slot. A line is
+# granted by one channel or refused once, a granted line lands once, and the
+# slot state follows the response buffer. Burst lengths, sizes, IDs and
+# tenants and the cycles of every event are random, and the AR and R ready
+# rates are drawn anew every READ_PHASE cycles, so that the phase passes
+# through light and saturated traffic. An AR or a line that the rules hold
+# back is counted as refused. The admit slots arrive flattened with channel 0
+# at the top.
+READ_IDS = 4
+READ_PHASE = 100
+READ_RATES = {
+    "link": 80,
+    "grant": 40,
+    "refuse": 4,
+    "land": 60,
+}
+
+
+def random_pick(count, condition, target):
+    return [
+        "    env_count = 0;",
+        f"    for (env_i = 0; env_i < {count}; env_i = env_i + 1) begin",
+        f"      if ({condition}) begin",
+        "        env_count = env_count + 1;",
+        f"        if ($unsigned($random(seed)) % env_count == 0) {target} = env_i;",
+        "      end",
+        "    end",
+    ]
+
+
+def chance(rate):
+    return f"($unsigned($random(seed)) % 100 < {rate})"
+
+
+def read_release_rules(widths, ranges):
+    trackers = 1 << widths["alloc_index_o"]
+    slots = widths["arrived_i"]
     slot_width = widths["link_slot_i"]
-    slots = 1 << slot_width
     channels = widths["admit_i"]
+    beats_width = widths["alloc_beats_i"]
+    line_width = widths["link_beats_i"]
+    id_width = widths["alloc_id_i"]
+    tenant_width = widths["alloc_tenant_i"]
+    if slots != 1 << slot_width or widths["decerr_i"] != slots:
+        sys.exit("FAIL: gate: arrived_i and decerr_i do not hold one bit per slot")
+    if widths["link_tracker_i"] != widths["alloc_index_o"]:
+        sys.exit("FAIL: gate: link_tracker_i and alloc_index_o differ in width")
     if widths["admit_slot_i"] != channels * slot_width:
         sys.exit("FAIL: gate: admit_slot_i does not hold one slot per bit of admit_i")
-    events = []
+    if (1 << (line_width - 1)) < 64:
+        sys.exit("FAIL: gate: link_beats_i cannot hold the 64 beats of a line")
+    grants = []
     for channel in range(channels):
         low = (channels - 1 - channel) * slot_width
-        events.append((f"admit_i[{channel}]", f"admit_slot_i[{low + slot_width - 1}:{low}]"))
-    events.append(("arrive_b_i", "arrive_b_slot_i"))
+        grants.append((f"admit_i[{channel}]", f"admit_slot_i[{low + slot_width - 1}:{low}]"))
+
     declarations = [
-        f"  reg [{slots - 1}:0] line_pending = '0;",
-        f"  reg [{slots - 1}:0] line_claimed;",
+        f"  reg [{trackers - 1}:0] trk_live = '0;",
+        f"  reg [{trackers - 1}:0] trk_waiting = '0;",
+        f"  reg [{id_width - 1}:0] trk_id [0:{trackers - 1}];",
+        f"  reg [{tenant_width - 1}:0] trk_tenant [0:{trackers - 1}];",
+        f"  reg [{beats_width - 1}:0] trk_beats [0:{trackers - 1}];",
+        f"  reg [{beats_width - 1}:0] trk_sent [0:{trackers - 1}];",
+        f"  reg [{line_width - 1}:0] trk_line [0:{trackers - 1}];",
+        f"  reg [{line_width - 1}:0] trk_first [0:{trackers - 1}];",
+        f"  integer trk_order [0:{trackers - 1}];",
+        "  integer accepted = 0;",
+        "  reg split_busy = 1'b0;",
+        "  reg split_first;",
+        f"  reg [{widths['alloc_index_o'] - 1}:0] split_trk;",
+        f"  reg [{beats_width - 1}:0] split_left;",
+        f"  reg [{line_width - 1}:0] split_line;",
+        f"  reg [{slots - 1}:0] slot_used = '0;",
+        f"  reg [{slots - 1}:0] slot_pending = '0;",
+        f"  reg [{slots - 1}:0] slot_granted = '0;",
+        f"  reg [{slots - 1}:0] slot_arrived = '0;",
+        f"  reg [{slots - 1}:0] slot_decerr = '0;",
+        f"  reg [{slots - 1}:0] slot_claimed;",
+        f"  reg [{widths['alloc_index_o'] - 1}:0] slot_owner [0:{slots - 1}];",
+        f"  reg [{line_width - 1}:0] new_line;",
+        f"  reg [{line_width - 1}:0] new_first;",
+        "  reg env_held;",
+        "  integer env_i;",
+        "  integer env_j;",
+        "  integer env_count;",
+        "  integer env_pick;",
+        "  integer env_size;",
+        "  integer env_cycle = 0;",
+        "  integer ar_rate;",
+        "  integer ready_rate;",
     ]
-    constrain = ["    line_claimed = '0;"]
-    for enable, slot in events:
-        constrain += [
-            f"    if ({enable} && (!line_pending[{slot}] || line_claimed[{slot}])) begin",
-            f"      {enable} = 1'b0;",
-            "      refused = refused + 1;",
+
+    constrain = []
+    add = constrain.extend
+
+    # Traffic phase
+    add([
+        f"    if (env_cycle % {READ_PHASE} == 0) begin",
+        "      ar_rate = 2 + $unsigned($random(seed)) % 30;",
+        "      ready_rate = 30 + $unsigned($random(seed)) % 71;",
+        "    end",
+        "    env_cycle = env_cycle + 1;",
+        f"    r_ready_i = {chance('ready_rate')};",
+    ])
+
+    # AR
+    add([
+        f"    alloc_id_i = $unsigned($random(seed)) % {READ_IDS};",
+        "    env_pick = -1;",
+        f"    for (env_i = 0; env_i < {trackers}; env_i = env_i + 1) begin",
+        "      if (trk_live[env_i] && trk_id[env_i] == alloc_id_i) env_pick = env_i;",
+        "    end",
+        "    if (env_pick >= 0 && $unsigned($random(seed)) % 8 != 0) alloc_tenant_i = trk_tenant[env_pick];",
+        "    env_held = env_pick >= 0 && alloc_tenant_i != trk_tenant[env_pick];",
+        "    case ($unsigned($random(seed)) % 32)",
+        "      0: begin",
+        "        alloc_beats_i = 1 + $unsigned($random(seed)) % 64;",
+        "        new_line = 1;",
+        "        new_first = 1;",
+        "      end",
+        "      1, 2, 3: begin",
+        "        alloc_beats_i = 1 + $unsigned($random(seed)) % 16;",
+        "        new_line = 1;",
+        "        new_first = 1;",
+        "      end",
+        "      default: begin",
+        "        alloc_beats_i = 1 + $unsigned($random(seed)) % 8;",
+        "        env_size = ($unsigned($random(seed)) % 4 == 0) ? $unsigned($random(seed)) % 7 :",
+        "                   6 - $unsigned($random(seed)) % 4;",
+        "        new_line = 64 >> env_size;",
+        "        new_first = new_line - $unsigned($random(seed)) % new_line;",
+        "      end",
+        "    endcase",
+        f"    alloc_i = {chance('ar_rate')};",
+        "    if (alloc_i && (alloc_avail_o !== 1'b1 || env_held)) begin",
+        "      alloc_i = 1'b0;",
+        "      refused = refused + 1;",
+        "    end",
+    ])
+
+    # Splitter, oldest waiting burst of a tenant
+    add([
+        "    if (!split_busy) begin",
+        "      env_pick = -1;",
+    ])
+    add(["  " + line for line in random_pick(
+        trackers, "trk_waiting[env_i] && oldest_of_tenant(env_i)", "env_pick")])
+    add([
+        "      if (env_pick >= 0) begin",
+        "        split_busy = 1'b1;",
+        "        split_first = 1'b1;",
+        "        split_trk = env_pick;",
+        "        split_left = trk_beats[env_pick];",
+        "        split_line = trk_first[env_pick];",
+        "        trk_waiting[env_pick] = 1'b0;",
+        "      end",
+        "    end",
+        "    link_i = 1'b0;",
+        "    if (split_busy) begin",
+        "      env_pick = -1;",
+        f"      for (env_i = {slots - 1}; env_i >= 0; env_i = env_i - 1) begin",
+        "        if (!slot_used[env_i]) env_pick = env_i;",
+        "      end",
+        f"      link_i = {chance(READ_RATES['link'])};",
+        "      if (link_i && env_pick < 0) begin",
+        "        link_i = 1'b0;",
+        "        refused = refused + 1;",
+        "      end",
+        "      if (link_i) begin",
+        "        link_slot_i = env_pick;",
+        "        link_tracker_i = split_trk;",
+        "        link_first_i = split_first;",
+        "        link_beats_i = (split_left < split_line) ? split_left : split_line;",
+        "        link_last_i = (split_left == link_beats_i);",
+        "      end",
+        "    end",
+    ])
+
+    # Grants, refusals and landings
+    add(["    slot_claimed = '0;"])
+    for enable, slot in grants + [("arrive_b_i", "arrive_b_slot_i")]:
+        rate = READ_RATES["refuse" if enable == "arrive_b_i" else "grant"]
+        add(["    env_pick = -1;"])
+        add(random_pick(slots, "slot_pending[env_i] && !slot_claimed[env_i]", "env_pick"))
+        add([
+            f"    {enable} = env_pick >= 0 && {chance(rate)};",
+            f"    if ({enable}) begin",
+            f"      {slot} = env_pick;",
+            "      slot_claimed[env_pick] = 1'b1;",
             "    end",
-            f"    if ({enable}) line_claimed[{slot}] = 1'b1;",
+        ])
+    add(["    env_pick = -1;"])
+    add(random_pick(slots, "slot_granted[env_i] && !slot_arrived[env_i]", "env_pick"))
+    add([
+        f"    arrive_a_i = env_pick >= 0 && {chance(READ_RATES['land'])};",
+        "    if (arrive_a_i) arrive_a_slot_i = env_pick;",
+        "    arrived_i = slot_arrived;",
+        "    decerr_i = slot_decerr;",
+    ])
+
+    # Events of the cycle, once the outputs have settled
+    observe = [
+        "    if (alloc_i) begin",
+        "      trk_live[alloc_index_o] = 1'b1;",
+        "      trk_waiting[alloc_index_o] = 1'b1;",
+        "      trk_id[alloc_index_o] = alloc_id_i;",
+        "      trk_tenant[alloc_index_o] = alloc_tenant_i;",
+        "      trk_beats[alloc_index_o] = alloc_beats_i;",
+        "      trk_sent[alloc_index_o] = 0;",
+        "      trk_line[alloc_index_o] = new_line;",
+        "      trk_first[alloc_index_o] = new_first;",
+        "      trk_order[alloc_index_o] = accepted;",
+        "      accepted = accepted + 1;",
+        "    end",
+        "    if (link_i) begin",
+        "      slot_used[link_slot_i] = 1'b1;",
+        "      slot_pending[link_slot_i] = 1'b1;",
+        "      slot_granted[link_slot_i] = 1'b0;",
+        "      slot_arrived[link_slot_i] = 1'b0;",
+        "      slot_decerr[link_slot_i] = 1'b0;",
+        "      slot_owner[link_slot_i] = link_tracker_i;",
+        "      split_left = split_left - link_beats_i;",
+        "      split_line = trk_line[split_trk];",
+        "      split_first = 1'b0;",
+        "      if (link_last_i) split_busy = 1'b0;",
+        "    end",
+    ]
+    for enable, slot in grants:
+        observe += [
+            f"    if ({enable}) begin",
+            f"      slot_pending[{slot}] = 1'b0;",
+            f"      slot_granted[{slot}] = 1'b1;",
+            "    end",
         ]
-    observe = [f"    if ({enable}) line_pending[{slot}] = 1'b0;" for enable, slot in events]
-    observe.append("    if (link_i) line_pending[link_slot_i] = 1'b1;")
-    return declarations, constrain, observe
+    observe += [
+        "    if (arrive_b_i) begin",
+        "      slot_pending[arrive_b_slot_i] = 1'b0;",
+        "      slot_arrived[arrive_b_slot_i] = 1'b1;",
+        "      slot_decerr[arrive_b_slot_i] = 1'b1;",
+        "    end",
+        "    if (arrive_a_i) slot_arrived[arrive_a_slot_i] = 1'b1;",
+        "    if (rd_en_o === 1'b1) begin",
+        "      env_j = slot_owner[rd_slot_o];",
+        "      trk_sent[env_j] = trk_sent[env_j] + 1;",
+        "      if (trk_sent[env_j] == trk_beats[env_j]) trk_live[env_j] = 1'b0;",
+        "    end",
+        "    if (free_o === 1'b1) slot_used[free_slot_o] = 1'b0;",
+    ]
+    functions = [
+        "  function automatic oldest_of_tenant(input integer tracker);",
+        "    integer other;",
+        "    begin",
+        "      oldest_of_tenant = 1'b1;",
+        f"      for (other = 0; other < {trackers}; other = other + 1) begin",
+        "        if (trk_waiting[other] && trk_tenant[other] == trk_tenant[tracker] &&",
+        "            trk_order[other] < trk_order[tracker]) oldest_of_tenant = 1'b0;",
+        "      end",
+        "    end",
+        "  endfunction",
+    ]
+    return declarations + functions, constrain, observe
 
 
 STIMULUS = {
@@ -504,9 +740,9 @@ STIMULUS = {
         "fields": ["push_data_i.tracker", "data_o.tracker"],
         "rules": tracker_queue_rules,
     },
-    "line_events": {
+    "read_release": {
         "fields": [],
-        "rules": line_event_rules,
+        "rules": read_release_rules,
     },
 }
 
