@@ -281,17 +281,6 @@ states.
        design loses neither. This rests on reasoning. The ``complete`` run of
        ``make test-scrub`` sends missing read-valids but never drops a
        result. Host traffic would not be affected.
-   * - The gate random phase of stk_port_release reaches few later states
-     - Verification gap
-     - ``make gate SYN_TOP=stk_port_release`` keeps only the rule that a
-       grant or refusal names a slot with a line split and not yet granted
-       or refused. Allocation, links and beat counts stay random, so every
-       read tracker is soon allocated and few transactions finish. At this
-       revision, on the netlist of ``make synth`` at ``STK_CFG_PNR`` (no
-       layout, testbench seed 1),
-       ``rd_en_o`` was high in 78 of the 500 random cycles, ``free_o`` in 1,
-       ``r_valid_o`` in 157 and ``lat_sample_o.valid`` in none, so the
-       known-value check of ``lat_sample_o`` never ran.
    * - No test fills the 64 write trackers of an stk_axi port
      - Verification gap
      - The port holds up to 64 outstanding writes (``wr_outstanding``).
