@@ -10,6 +10,7 @@ YOSYS      ?= yosys
 SLANG      ?= slang
 PYTHON     ?= python3
 BUILD      := build
+FLIST      := syn/stk_flist.sh
 export TMPDIR ?= /tmp
 
 # ---- C++ builds --------------------------------------------------------------
@@ -29,6 +30,11 @@ export CCACHE_MAXSIZE ?= 20G
 # Unit models compile every C++ file of Verilator on its own instead of in
 # groups. A mutant then changes a few files, and ccache supplies the rest.
 UNIT_VFLAGS := --output-groups 0
+
+# File lists name one path a line, and a line "-f <list>" includes another
+# list. Paths are relative to the repository root. Verilator, slang and
+# read_slang follow -f themselves, and every other reader expands a list
+# through $(FLIST).
 
 SHIPPED_BUILDS := $(patsubst rtl/%.f,%,$(filter rtl/stk_axi.f rtl/stk_nat.f,$(wildcard rtl/*.f)))
 

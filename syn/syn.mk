@@ -7,7 +7,8 @@
 # RAM wrappers above 4,096 bits map to the register-file macros
 # (STK_RAM_MACROS), whose views are added to every run.
 # The file list names the sources in dependency order, and rtl/common/stk_pkg.sv
-# is put first when the list does not name it. Hold slack before placement is
+# is put first when the list does not name it. A line "-f <list>" includes
+# another list (syn/stk_flist.sh). Hold slack before placement is
 # reported but not enforced, because the clock is still ideal.
 
 SYN_TOP           ?= stk_axi
@@ -18,7 +19,7 @@ SYN_F_stk_ecc_enc := rtl/ecc/stk_ecc.f
 SYN_F             ?= $(SYN_F_$(SYN_TOP))
 SYN_CORES         ?= 2
 SYN_WORK           = $(abspath $(BUILD)/syn/$(SYN_TOP))
-SYN_LIST           = $(if $(SYN_F),$(shell cat $(SYN_F)))
+SYN_LIST           = $(if $(SYN_F),$(shell $(FLIST) $(SYN_F)))
 SYN_PKG            = $(if $(filter rtl/common/stk_pkg.sv,$(SYN_LIST)),,rtl/common/stk_pkg.sv)
 SYN_FILES          = $(abspath $(SYN_PKG) $(SYN_LIST) rtl/common/stk_ram_tiles.sv)
 SYN_MACROS         = fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
@@ -42,6 +43,7 @@ synth: synth-netlist
 synth-netlist:
 	@test -n "$(FLOW_HOME)" || { echo "FAIL: synth needs FLOW_HOME"; exit 1; }
 	@test -n "$(SYN_F)" -a -f "$(SYN_F)" || { echo "FAIL: synth has no file list for $(SYN_TOP) (set SYN_F)"; exit 1; }
+	@test -n "$(SYN_LIST)" || { echo "FAIL: synth cannot expand $(SYN_F)"; exit 1; }
 	@mkdir -p $(SYN_WORK)
 	@rm -f $(SYN_TIMING)
 	@echo "synth: $(SYN_TOP) from $(SYN_F), log in $(SYN_WORK)/synth.log"

@@ -6,7 +6,7 @@
 UNIT_TESTS += test-amap test-amap-rule-rows
 
 AMAP_BUILD := $(BUILD)/amap
-AMAP_SRCS  := rtl/common/stk_pkg.sv $(shell cat rtl/amap/stk_amap.f) dv/amap/tb_amap.sv
+AMAP_SRCS  := rtl/common/stk_pkg.sv $(shell $(FLIST) rtl/amap/stk_amap.f) dv/amap/tb_amap.sv
 AMAP_BIN   := $(AMAP_BUILD)/obj/Vtb_amap
 
 .PHONY: test-amap test-amap-rule-rows

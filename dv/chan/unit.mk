@@ -6,8 +6,8 @@
 UNIT_TESTS += test-chan
 
 CHAN_BUILD := $(BUILD)/chan
-CHAN_RTL   := $(shell grep -v -e stk_rst_sync -e /amap/ -e /port/ -e /regs/ -e /qos/ \
-                -e /init/ -e /core/stk_core -e /top/ rtl/stk_axi.f 2>/dev/null)
+CHAN_RTL   := $(shell $(FLIST) rtl/stk_axi.f | grep -v -e stk_rst_sync -e /amap/ -e /port/ -e /regs/ \
+                -e /qos/ -e /init/ -e /core/stk_core -e /top/)
 CHAN_TB    := dv/chan/tb_chan_rsp.sv dv/chan/tb_rmw.sv dv/chan/tb_chan.sv dv/chan/tb_xbar.sv \
               dv/chan/tb_chan_top.sv
 CHAN_SIM   := $(CHAN_BUILD)/Vtb_chan_top

@@ -64,8 +64,8 @@ else
 coverage: coverage-tools
 	@mkdir -p $(COV_BUILD)
 	@echo "coverage: building and running both tops from $(COV_RTL_ROOT) in $(COV_BUILD)"
-	@top_rtl="$$(sed 's|^|$(COV_RTL_ROOT)/|' $(COV_RTL_ROOT)/rtl/stk_axi.f | tr '\n' ' ')"; \
-	  nat_rtl="$$(sed 's|^|$(COV_RTL_ROOT)/|' $(COV_RTL_ROOT)/rtl/stk_nat.f | tr '\n' ' ')"; \
+	@top_rtl="$$($(FLIST) -r $(COV_RTL_ROOT) rtl/stk_axi.f | tr '\n' ' ')"; \
+	  nat_rtl="$$($(FLIST) -r $(COV_RTL_ROOT) rtl/stk_nat.f | tr '\n' ' ')"; \
 	  $(MAKE) --no-print-directory BUILD=$(COV_BUILD) COV_RTL_ROOT=. TOP_RTL="$$top_rtl" \
 	    TOP_NAT_RTL="$$nat_rtl" coverage-data
 endif

@@ -7,7 +7,7 @@ UNIT_TESTS += test-ecc
 LONG_TESTS += test-ecc-long
 
 ECC_BUILD      := $(BUILD)/ecc
-ECC_RTL        := rtl/common/stk_pkg.sv $(shell cat rtl/ecc/stk_ecc.f)
+ECC_RTL        := rtl/common/stk_pkg.sv $(shell $(FLIST) rtl/ecc/stk_ecc.f)
 ECC_TB         := dv/ecc/stk_ecc_tb_if.sv dv/ecc/stk_ecc_tb_pkg.sv dv/ecc/stk_ecc_tb.sv
 ECC_PY         := dv/ecc/rs_code.py dv/ecc/gen_ecc_tables.py dv/ecc/gen_vectors.py
 ECC_BIN        := $(ECC_BUILD)/obj/Vstk_ecc_tb

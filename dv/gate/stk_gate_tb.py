@@ -779,7 +779,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--netlist", required=True)
     parser.add_argument("--top", required=True)
-    parser.add_argument("--sources", required=True, help="file list of the unit")
+    parser.add_argument("--sources", required=True, help="file list of the unit, expanded by syn/stk_flist.sh")
     parser.add_argument("--out", required=True)
     parser.add_argument("--seed", type=int, default=1)
     args = parser.parse_args()
@@ -788,7 +788,11 @@ def main():
         sys.exit(f"FAIL: gate: no expected reset values for {args.top} in dv/gate/stk_gate_tb.py")
     unit = UNITS[args.top]
     ports = read_ports(args.netlist, args.top)
-    listed = [line.strip() for line in open(args.sources) if line.strip()]
+    flist = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "syn", "stk_flist.sh")
+    expanded = subprocess.run([flist, args.sources], capture_output=True, text=True)
+    if expanded.returncode != 0:
+        sys.exit(f"FAIL: gate: cannot expand {args.sources}: {expanded.stderr.strip()}")
+    listed = expanded.stdout.split()
     sources = ["rtl/common/stk_pkg.sv"] + [name for name in listed
                                          if name.endswith("_pkg.sv") and name != "rtl/common/stk_pkg.sv"]
     named = list(unit.get("reset", {})) + list(unit.get("when", {}).values()) + \

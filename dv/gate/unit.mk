@@ -75,7 +75,7 @@ gate-top:
 
 $(GTOP_SOURCES): rtl/stk_axi.f dv/gate/unit.mk
 	@mkdir -p $(GTOP_BUILD)
-	@{ cat rtl/stk_axi.f; echo dv/gate/stk_gate_pkg.sv; echo dv/gate/stk_gate_axi.sv; } > $@
+	@{ $(FLIST) rtl/stk_axi.f; echo dv/gate/stk_gate_pkg.sv; echo dv/gate/stk_gate_axi.sv; } > $@
 
 gate-top-synth: $(GTOP_SOURCES)
 	@$(call GTOP_WAIT_MEMORY,$(GTOP_MEM_GB))

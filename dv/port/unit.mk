@@ -8,7 +8,7 @@ UNIT_TESTS += test-port
 PORT_BUILD := $(BUILD)/port
 PORT_SRCS  := rtl/common/stk_pkg.sv rtl/common/stk_fifo.sv rtl/common/stk_ram_1r1w.sv \
               rtl/common/stk_find_first.sv rtl/common/stk_rr_arb.sv \
-              $(shell cat rtl/amap/stk_amap.f rtl/port/stk_port.f) \
+              $(shell $(FLIST) rtl/amap/stk_amap.f rtl/port/stk_port.f) \
               dv/port/tb_port_if.sv dv/port/tb_port_pkg.sv dv/port/tb_port.sv
 PORT_BIN   := $(PORT_BUILD)/obj/Vtb_port
 

@@ -4,7 +4,7 @@
 # ============================================================================
 
 SCHED_BUILD := $(BUILD)/sched
-SCHED_RTL   := rtl/common/stk_pkg.sv $(shell cat rtl/sched/stk_sched.f)
+SCHED_RTL   := rtl/common/stk_pkg.sv $(shell $(FLIST) rtl/sched/stk_sched.f)
 SCHED_TB    := dv/sched/stk_sched_tb_if.sv dv/sched/stk_sched_tb_pkg.sv dv/sched/tb_sched.sv
 SCHED_SEED  ?= 1
 

@@ -7,7 +7,7 @@ UNIT_TESTS += test-top
 LONG_TESTS += test-top-long
 
 TOP_BUILD := $(BUILD)/top
-TOP_RTL   := $(shell cat rtl/stk_axi.f 2>/dev/null)
+TOP_RTL   := $(shell $(FLIST) rtl/stk_axi.f)
 TOP_TB    := dv/top/stk_tb_pkg.sv dv/top/stk_tb_top.sv $(COV_TOP_FILES)
 TOP_INC   := $(wildcard dv/top/*.svh)
 TOP_SIM   := $(TOP_BUILD)/Vstk_tb_top

@@ -7,7 +7,7 @@ UNIT_TESTS += test-top-nat
 LONG_TESTS += test-top-nat-long
 
 TOP_NAT_BUILD := $(BUILD)/top_nat
-TOP_NAT_RTL   := $(shell cat rtl/stk_nat.f 2>/dev/null)
+TOP_NAT_RTL   := $(shell $(FLIST) rtl/stk_nat.f)
 TOP_NAT_TB    := dv/top_nat/stk_nat_tb_pkg.sv dv/top_nat/stk_nat_tb_top.sv $(COV_NAT_FILES)
 TOP_NAT_INC   := $(wildcard dv/top_nat/*.svh) dv/top/stk_tb_util.svh dv/top/stk_tb_rs.svh \
   dv/top/stk_tb_regs.svh dv/top/stk_tb_map.svh dv/top/stk_tb_phy.svh dv/top/stk_tb_apb.svh
