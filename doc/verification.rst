@@ -1647,8 +1647,8 @@ Reset                      Held in the first cycle, free afterwards
 ========================== ==================================================================
 
 The environment rules are assumptions in the proof and assertions
-(``a_env_legal``, ``a_env_take``) in simulation. The properties are listed
-below. Every one is proved unboundedly.
+(``a_env_legal``, with the take rule when the crossbar is absent) in
+simulation. The properties are listed below. Every one is proved unboundedly.
 
 ==================================== ================================================================
 Property                             Statement

@@ -166,42 +166,18 @@ module stk_chan_rsp_fv
     take_legal   = !take_i || avail[take_port_i];
   end
 
-  // The proof assumes the environment, and simulation checks the testbench
-  // against the same rules
-`ifdef FORMAL
-  always_comb begin
-    if (rst_ni) begin
-      assume (env_legal == '1);
-      if (!XBAR_TAKES) begin
-        assume (take_legal);
-      end
-    end
-  end
-
-  logic first_cycle_q = 1'b1;
-
-  always_ff @(posedge clk_i) begin
-    first_cycle_q <= 1'b0;
-  end
-
-  always_comb begin
-    if (first_cycle_q) begin
-      assume (!rst_ni);
-    end
-  end
-`else
-  a_env_legal :
-  assert property (@(posedge clk_i) !rst_ni || (env_legal == '1));
-`endif
+  // The take rule belongs to the environment only without the crossbar
+  stk_fv_env #(
+      .WIDTH($bits(env_legal) + 1)
+  ) u_env (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .legal_i({XBAR_TAKES || take_legal, env_legal})
+  );
 
   if (XBAR_TAKES) begin : g_xbar_take
     a_take_legal :
     assert property (@(posedge clk_i) !rst_ni || take_legal);
-  end else begin : g_env_take
-`ifndef FORMAL
-    a_env_take :
-    assert property (@(posedge clk_i) !rst_ni || take_legal);
-`endif
   end
 
   // ==========================================================================

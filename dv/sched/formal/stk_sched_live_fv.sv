@@ -385,33 +385,13 @@ module stk_sched_live_fv
     env_legal[6] = !free_overdue || wbuf_free_valid_i;
   end
 
-  // The proof assumes the environment, and simulation checks the testbench
-  // against the same rules.
-`ifdef FORMAL
-  always_comb begin
-    if (rst_ni) begin
-      assume (env_legal == '1);
-    end
-  end
-`else
-  a_env_legal :
-  assert property (@(posedge clk_i) !rst_ni || (env_legal == '1));
-`endif
-
-  // The run starts in reset
-  logic first_cycle_q = 1'b1;
-
-  always_ff @(posedge clk_i) begin
-    first_cycle_q <= 1'b0;
-  end
-
-`ifdef FORMAL
-  always_comb begin
-    if (first_cycle_q) begin
-      assume (!rst_ni);
-    end
-  end
-`endif
+  stk_fv_env #(
+      .WIDTH($bits(env_legal))
+  ) u_env (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .legal_i(env_legal)
+  );
 
   // ==========================================================================
   // Bounded wait
