@@ -18,25 +18,7 @@ module stk_xbar_fv
     input logic [NUM_CHANNELS-1:0][PORT_IDX_W-1:0] push_port_i
 );
 
-  localparam stk_cfg_t CFG = '{
-      num_ports        : NUM_PORTS,
-      num_channels     : NUM_CHANNELS,
-      num_bank_groups  : 4,
-      banks_per_group  : 4,
-      row_bits         : 15,
-      col_bits         : 4,
-      queue_depth      : 4,
-      rd_outstanding   : 128,
-      wr_outstanding   : 64,
-      num_tenants      : 8,
-      id_width         : 8,
-      user_width       : 8,
-      addr_width       : 40,
-      nat_tag_width    : 8,
-      chan_rsp_depth   : DEPTH,
-      rmw_depth        : 2,
-      init_table_depth : 32
-  };
+  localparam stk_cfg_t CFG = stk_chan_fv_pkg::rsp_fv_cfg(NUM_PORTS, NUM_CHANNELS, DEPTH);
 
   localparam int unsigned CHAN_IDX_W = stk_clog2(NUM_CHANNELS);
   localparam int unsigned SEQ_W = $clog2(DEPTH) + 1;
