@@ -3,22 +3,5 @@ rtl/common/stk_fifo.sv
 rtl/common/stk_ram_1r1w.sv
 rtl/common/stk_find_first.sv
 rtl/common/stk_rr_arb.sv
-rtl/amap/stk_amap_pkg.sv
-rtl/amap/stk_amap.sv
-rtl/port/stk_port_pkg.sv
-rtl/port/stk_port_alloc.sv
-rtl/port/stk_port_ram_fifo.sv
-rtl/port/stk_port_split.sv
-rtl/port/stk_port_txq.sv
-rtl/port/stk_port_id_order.sv
-rtl/port/stk_port_tracker.sv
-rtl/port/stk_port_stamp.sv
-rtl/port/stk_port_rbuf.sv
-rtl/port/stk_port_wbuf.sv
-rtl/port/stk_port_wmerge.sv
-rtl/port/stk_port_tq.sv
-rtl/port/stk_port_map.sv
-rtl/port/stk_port_admit.sv
-rtl/port/stk_port_release.sv
-rtl/port/stk_port_bresp.sv
-rtl/port/stk_port_axi.sv
+-f rtl/amap/stk_amap.f
+-f rtl/port/stk_port.f

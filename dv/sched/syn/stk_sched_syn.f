@@ -1,23 +1,7 @@
 rtl/common/stk_pkg.sv
 rtl/bank/stk_bank_pkg.sv
 rtl/common/stk_fifo.sv
-rtl/bank/stk_bank_timers.sv
-rtl/bank/stk_bank_chan_timers.sv
-rtl/bank/stk_bank_ready.sv
-rtl/bank/stk_bank.sv
-rtl/sched/stk_sched_pkg.sv
-rtl/sched/stk_sched_age.sv
-rtl/sched/stk_sched_rdret.sv
-rtl/sched/stk_sched_row.sv
-rtl/sched/stk_sched_policy.sv
-rtl/sched/stk_sched_resv.sv
-rtl/sched/stk_sched_cand.sv
-rtl/sched/stk_sched_pick.sv
-rtl/sched/stk_sched_entry.sv
-rtl/sched/stk_sched_view.sv
-rtl/sched/stk_sched_select.sv
-rtl/sched/stk_sched_issue.sv
-rtl/sched/stk_sched_policies.sv
-rtl/sched/stk_sched.sv
+-f rtl/bank/stk_bank.f
+-f rtl/sched/stk_sched.f
 dv/sched/syn/stk_sched_syn.sv
 dv/sched/syn/stk_sched_syn_small.sv
