@@ -59,12 +59,12 @@ CHAN_FV_VFLAGS   := --binary --timing --assert -O2 --x-assign unique --x-initial
 CHAN_FV_SEEDS    := 1 2 3
 CHAN_RSP_RTL     := rtl/common/stk_pkg.sv rtl/common/stk_ram_1r1w.sv rtl/chan/stk_chan_rsp.sv \
   rtl/core/stk_xbar.sv
-CHAN_RSP_FV      := $(CHAN_FV_DIR)/stk_chan_fv_pkg.sv dv/formal/stk_fv_env.sv \
+CHAN_RSP_FV      := dv/formal/stk_fv_pkg.sv dv/formal/stk_fv_env.sv \
   $(CHAN_FV_DIR)/stk_chan_rsp_fv.sv $(CHAN_FV_DIR)/stk_xbar_fv.sv
 CHAN_RSP_TASKS   ?= rsp rsp_cover xbar xbar_cover
 RMW_FV_RTL       := rtl/common/stk_pkg.sv rtl/ecc/stk_ecc_pkg.sv rtl/common/stk_ram_1r1w.sv \
   rtl/ecc/stk_ecc_enc.sv rtl/rmw/stk_rmw.sv
-RMW_FV           := $(CHAN_FV_DIR)/stk_rmw_fv.sv
+RMW_FV           := dv/formal/stk_fv_pkg.sv $(CHAN_FV_DIR)/stk_rmw_fv.sv
 RMW_TASKS        ?= prove cover
 
 # Run the tasks of one .sby file: $(1) file, $(2) tasks, $(3) build folder,

@@ -42,7 +42,7 @@ PORT_FV_RTL   := rtl/common/stk_pkg.sv rtl/common/stk_find_first.sv rtl/common/s
                  rtl/port/stk_port_id_order.sv rtl/port/stk_port_tracker.sv \
                  rtl/port/stk_port_stamp.sv rtl/port/stk_port_rbuf.sv rtl/port/stk_port_admit.sv \
                  rtl/port/stk_port_release.sv
-PORT_FV_TB    := dv/formal/stk_fv_env.sv dv/port/formal/stk_port_release_fv.sv \
+PORT_FV_TB    := dv/formal/stk_fv_pkg.sv dv/formal/stk_fv_env.sv dv/port/formal/stk_port_release_fv.sv \
                  dv/port/formal/tb_port_release_fv.sv
 PORT_FV_BIN   := $(PORT_FV_BUILD)/Vtb_port_release_fv
 PORT_FV_SEEDS := 1 2 3

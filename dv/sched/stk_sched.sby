@@ -63,11 +63,11 @@ live_k: smtbmc yices
 live_cover: btor btormc
 
 [script]
-prove: read_slang stk_pkg.sv stk_fifo.sv stk_sched_pkg.sv stk_sched_age.sv stk_sched_rdret.sv stk_sched_row.sv stk_sched_policy.sv stk_sched_resv.sv stk_sched_cand.sv stk_sched_pick.sv stk_sched_entry.sv stk_sched_view.sv stk_sched_select.sv stk_sched_issue.sv stk_sched_policies.sv stk_sched.sv stk_sched_fv.sv --top stk_sched_fv
-cover: read_slang stk_pkg.sv stk_fifo.sv stk_sched_pkg.sv stk_sched_age.sv stk_sched_rdret.sv stk_sched_row.sv stk_sched_policy.sv stk_sched_resv.sv stk_sched_cand.sv stk_sched_pick.sv stk_sched_entry.sv stk_sched_view.sv stk_sched_select.sv stk_sched_issue.sv stk_sched_policies.sv stk_sched.sv stk_sched_fv.sv --top stk_sched_fv
-live: read_slang -D FORMAL stk_pkg.sv stk_fifo.sv stk_sched_pkg.sv stk_sched_age.sv stk_sched_rdret.sv stk_sched_row.sv stk_sched_policy.sv stk_sched_resv.sv stk_sched_cand.sv stk_sched_pick.sv stk_sched_entry.sv stk_sched_view.sv stk_sched_select.sv stk_sched_issue.sv stk_sched_policies.sv stk_sched.sv stk_fv_env.sv stk_sched_live_fv.sv --top stk_sched_live_fv -G QUEUE_DEPTH=2 -G RMW_SLOTS=1 -G RSP_CREDITS=1
-live_k: read_slang -D FORMAL stk_pkg.sv stk_fifo.sv stk_sched_pkg.sv stk_sched_age.sv stk_sched_rdret.sv stk_sched_row.sv stk_sched_policy.sv stk_sched_resv.sv stk_sched_cand.sv stk_sched_pick.sv stk_sched_entry.sv stk_sched_view.sv stk_sched_select.sv stk_sched_issue.sv stk_sched_policies.sv stk_sched.sv stk_fv_env.sv stk_sched_live_fv.sv --top stk_sched_live_fv -G QUEUE_DEPTH=2 -G RMW_SLOTS=1 -G RSP_CREDITS=1
-live_cover: read_slang -D FORMAL stk_pkg.sv stk_fifo.sv stk_sched_pkg.sv stk_sched_age.sv stk_sched_rdret.sv stk_sched_row.sv stk_sched_policy.sv stk_sched_resv.sv stk_sched_cand.sv stk_sched_pick.sv stk_sched_entry.sv stk_sched_view.sv stk_sched_select.sv stk_sched_issue.sv stk_sched_policies.sv stk_sched.sv stk_fv_env.sv stk_sched_live_fv.sv stk_sched_live_cover.sv --top stk_sched_live_cover -G QUEUE_DEPTH=2 -G RMW_SLOTS=1 -G RSP_CREDITS=1 -G COVER_WAIT=20 -G COVER_CYCLE=49
+prove: read_slang stk_pkg.sv stk_fifo.sv stk_sched_pkg.sv stk_sched_age.sv stk_sched_rdret.sv stk_sched_row.sv stk_sched_policy.sv stk_sched_resv.sv stk_sched_cand.sv stk_sched_pick.sv stk_sched_entry.sv stk_sched_view.sv stk_sched_select.sv stk_sched_issue.sv stk_sched_policies.sv stk_sched.sv stk_fv_pkg.sv stk_sched_fv.sv --top stk_sched_fv
+cover: read_slang stk_pkg.sv stk_fifo.sv stk_sched_pkg.sv stk_sched_age.sv stk_sched_rdret.sv stk_sched_row.sv stk_sched_policy.sv stk_sched_resv.sv stk_sched_cand.sv stk_sched_pick.sv stk_sched_entry.sv stk_sched_view.sv stk_sched_select.sv stk_sched_issue.sv stk_sched_policies.sv stk_sched.sv stk_fv_pkg.sv stk_sched_fv.sv --top stk_sched_fv
+live: read_slang -D FORMAL stk_pkg.sv stk_fifo.sv stk_sched_pkg.sv stk_sched_age.sv stk_sched_rdret.sv stk_sched_row.sv stk_sched_policy.sv stk_sched_resv.sv stk_sched_cand.sv stk_sched_pick.sv stk_sched_entry.sv stk_sched_view.sv stk_sched_select.sv stk_sched_issue.sv stk_sched_policies.sv stk_sched.sv stk_fv_pkg.sv stk_fv_env.sv stk_sched_live_fv.sv --top stk_sched_live_fv -G QUEUE_DEPTH=2 -G RMW_SLOTS=1 -G RSP_CREDITS=1
+live_k: read_slang -D FORMAL stk_pkg.sv stk_fifo.sv stk_sched_pkg.sv stk_sched_age.sv stk_sched_rdret.sv stk_sched_row.sv stk_sched_policy.sv stk_sched_resv.sv stk_sched_cand.sv stk_sched_pick.sv stk_sched_entry.sv stk_sched_view.sv stk_sched_select.sv stk_sched_issue.sv stk_sched_policies.sv stk_sched.sv stk_fv_pkg.sv stk_fv_env.sv stk_sched_live_fv.sv --top stk_sched_live_fv -G QUEUE_DEPTH=2 -G RMW_SLOTS=1 -G RSP_CREDITS=1
+live_cover: read_slang -D FORMAL stk_pkg.sv stk_fifo.sv stk_sched_pkg.sv stk_sched_age.sv stk_sched_rdret.sv stk_sched_row.sv stk_sched_policy.sv stk_sched_resv.sv stk_sched_cand.sv stk_sched_pick.sv stk_sched_entry.sv stk_sched_view.sv stk_sched_select.sv stk_sched_issue.sv stk_sched_policies.sv stk_sched.sv stk_fv_pkg.sv stk_fv_env.sv stk_sched_live_fv.sv stk_sched_live_cover.sv --top stk_sched_live_cover -G QUEUE_DEPTH=2 -G RMW_SLOTS=1 -G RSP_CREDITS=1 -G COVER_WAIT=20 -G COVER_CYCLE=49
 prove: prep -top stk_sched_fv
 cover: prep -top stk_sched_fv
 live: prep -top stk_sched_live_fv
@@ -92,6 +92,7 @@ stk_sched_issue.sv      rtl/sched/stk_sched_issue.sv
 stk_sched_policies.sv   rtl/sched/stk_sched_policies.sv
 stk_sched.sv            rtl/sched/stk_sched.sv
 stk_sched_fv.sv         dv/sched/stk_sched_fv.sv
+stk_fv_pkg.sv           dv/formal/stk_fv_pkg.sv
 stk_fv_env.sv           dv/formal/stk_fv_env.sv
 stk_sched_live_fv.sv    dv/sched/formal/stk_sched_live_fv.sv
 stk_sched_live_cover.sv dv/sched/formal/stk_sched_live_cover.sv

@@ -28,25 +28,7 @@ module stk_sched_fv
   // Four entries, two RMW slots and two response credits. Bank state,
   // readiness, refresh, hold and enable are left free, so the checks hold
   // for every behaviour of the timing checker and refresh unit.
-  localparam stk_cfg_t CFG = '{
-      num_ports        : 4,
-      num_channels     : 4,
-      num_bank_groups  : 4,
-      banks_per_group  : 4,
-      row_bits         : 15,
-      col_bits         : 4,
-      queue_depth      : 4,
-      rd_outstanding   : 128,
-      wr_outstanding   : 64,
-      num_tenants      : 8,
-      id_width         : 8,
-      user_width       : 8,
-      addr_width       : 40,
-      nat_tag_width    : 8,
-      chan_rsp_depth   : 2,
-      rmw_depth        : 2,
-      init_table_depth : 32
-  };
+  localparam stk_cfg_t CFG = stk_fv_pkg::fv_cfg(.queue_depth(4), .chan_rsp_depth(2), .rmw_depth(2));
 
   localparam int unsigned DEPTH = CFG.queue_depth;
   localparam int unsigned IDX_W = 2;

@@ -56,7 +56,7 @@ formal-sched:
 # entries (the proof's size) and at three, each with one old-data slot, and
 # the directed old-data slot case.
 
-SCHED_LIVE_FV     := dv/formal/stk_fv_env.sv dv/sched/formal/stk_sched_live_fv.sv
+SCHED_LIVE_FV     := dv/formal/stk_fv_pkg.sv dv/formal/stk_fv_env.sv dv/sched/formal/stk_sched_live_fv.sv
 SCHED_LIVE_ENV    := dv/sched/formal/stk_sched_live_tb_env.svh
 SCHED_LIVE_DEPTHS := 2 3
 SCHED_LIVE_SEEDS  := 1 2 3

@@ -38,10 +38,10 @@ xbar_cover: timeout 600
 smtbmc yices
 
 [script]
-rsp:        read_slang -D FORMAL stk_pkg.sv stk_ram_1r1w.sv stk_chan_rsp.sv stk_chan_fv_pkg.sv stk_fv_env.sv stk_chan_rsp_fv.sv --top stk_chan_rsp_fv
-rsp_cover:  read_slang -D FORMAL stk_pkg.sv stk_ram_1r1w.sv stk_chan_rsp.sv stk_chan_fv_pkg.sv stk_fv_env.sv stk_chan_rsp_fv.sv --top stk_chan_rsp_fv
-xbar:       read_slang -D FORMAL stk_pkg.sv stk_ram_1r1w.sv stk_chan_rsp.sv stk_xbar.sv stk_chan_fv_pkg.sv stk_fv_env.sv stk_chan_rsp_fv.sv stk_xbar_fv.sv --top stk_xbar_fv -G DEPTH=4
-xbar_cover: read_slang -D FORMAL stk_pkg.sv stk_ram_1r1w.sv stk_chan_rsp.sv stk_xbar.sv stk_chan_fv_pkg.sv stk_fv_env.sv stk_chan_rsp_fv.sv stk_xbar_fv.sv --top stk_xbar_fv -G DEPTH=4
+rsp:        read_slang -D FORMAL stk_pkg.sv stk_ram_1r1w.sv stk_chan_rsp.sv stk_fv_pkg.sv stk_fv_env.sv stk_chan_rsp_fv.sv --top stk_chan_rsp_fv
+rsp_cover:  read_slang -D FORMAL stk_pkg.sv stk_ram_1r1w.sv stk_chan_rsp.sv stk_fv_pkg.sv stk_fv_env.sv stk_chan_rsp_fv.sv --top stk_chan_rsp_fv
+xbar:       read_slang -D FORMAL stk_pkg.sv stk_ram_1r1w.sv stk_chan_rsp.sv stk_xbar.sv stk_fv_pkg.sv stk_fv_env.sv stk_chan_rsp_fv.sv stk_xbar_fv.sv --top stk_xbar_fv -G DEPTH=4
+xbar_cover: read_slang -D FORMAL stk_pkg.sv stk_ram_1r1w.sv stk_chan_rsp.sv stk_xbar.sv stk_fv_pkg.sv stk_fv_env.sv stk_chan_rsp_fv.sv stk_xbar_fv.sv --top stk_xbar_fv -G DEPTH=4
 rsp:        prep -top stk_chan_rsp_fv
 rsp_cover:  prep -top stk_chan_rsp_fv
 xbar:       prep -top stk_xbar_fv
@@ -52,7 +52,7 @@ stk_pkg.sv         rtl/common/stk_pkg.sv
 stk_ram_1r1w.sv    rtl/common/stk_ram_1r1w.sv
 stk_chan_rsp.sv    rtl/chan/stk_chan_rsp.sv
 stk_xbar.sv        rtl/core/stk_xbar.sv
-stk_chan_fv_pkg.sv dv/chan/formal/stk_chan_fv_pkg.sv
+stk_fv_pkg.sv      dv/formal/stk_fv_pkg.sv
 stk_fv_env.sv      dv/formal/stk_fv_env.sv
 stk_chan_rsp_fv.sv dv/chan/formal/stk_chan_rsp_fv.sv
 stk_xbar_fv.sv     dv/chan/formal/stk_xbar_fv.sv

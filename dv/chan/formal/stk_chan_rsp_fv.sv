@@ -28,7 +28,11 @@ module stk_chan_rsp_fv
     output logic [    LINE_W-1:0] rsp_o
 );
 
-  localparam stk_cfg_t CFG = stk_chan_fv_pkg::rsp_fv_cfg(NUM_PORTS, NUM_CHANNELS, DEPTH);
+  localparam stk_cfg_t CFG = stk_fv_pkg::fv_cfg(.num_ports(NUM_PORTS),
+                                                .num_channels(NUM_CHANNELS),
+                                                .queue_depth(4),
+                                                .chan_rsp_depth(DEPTH),
+                                                .rmw_depth(2));
 
   localparam int unsigned CHAN_IDX_W = stk_clog2(NUM_CHANNELS);
   localparam int unsigned COUNT_W = $clog2(DEPTH + 1);

@@ -28,7 +28,7 @@ prove: smtbmc yices
 cover: smtbmc yices
 
 [script]
-read_slang -D FORMAL stk_pkg.sv stk_ecc_pkg.sv stk_ram_1r1w.sv stk_ecc_enc.sv stk_rmw.sv stk_rmw_fv.sv --top stk_rmw_fv -G WL_HIGH=7 -G WORD_CHECK=0
+read_slang -D FORMAL stk_pkg.sv stk_ecc_pkg.sv stk_ram_1r1w.sv stk_ecc_enc.sv stk_rmw.sv stk_fv_pkg.sv stk_rmw_fv.sv --top stk_rmw_fv -G WL_HIGH=7 -G WORD_CHECK=0
 prep -top stk_rmw_fv
 
 [files]
@@ -37,4 +37,5 @@ stk_ecc_pkg.sv rtl/ecc/stk_ecc_pkg.sv
 stk_ram_1r1w.sv rtl/common/stk_ram_1r1w.sv
 stk_ecc_enc.sv rtl/ecc/stk_ecc_enc.sv
 stk_rmw.sv     rtl/rmw/stk_rmw.sv
+stk_fv_pkg.sv  dv/formal/stk_fv_pkg.sv
 stk_rmw_fv.sv  dv/chan/formal/stk_rmw_fv.sv

@@ -40,25 +40,9 @@ module stk_rmw_fv
     input logic           [     IDX_W-1:0] write_entry_i
 );
 
-  localparam stk_cfg_t CFG = '{
-      num_ports        : 4,
-      num_channels     : 4,
-      num_bank_groups  : 4,
-      banks_per_group  : 4,
-      row_bits         : 15,
-      col_bits         : 4,
-      queue_depth      : QUEUE_DEPTH,
-      rd_outstanding   : 128,
-      wr_outstanding   : 64,
-      num_tenants      : 8,
-      id_width         : 8,
-      user_width       : 8,
-      addr_width       : 40,
-      nat_tag_width    : 8,
-      chan_rsp_depth   : 2,
-      rmw_depth        : RMW_SLOTS,
-      init_table_depth : 32
-  };
+  localparam stk_cfg_t CFG = stk_fv_pkg::fv_cfg(.queue_depth(QUEUE_DEPTH),
+                                                .chan_rsp_depth(2),
+                                                .rmw_depth(RMW_SLOTS));
 
   localparam int unsigned WL_MAX = 31;
   localparam int unsigned AGE_W = 6;

@@ -18,7 +18,11 @@ module stk_xbar_fv
     input logic [NUM_CHANNELS-1:0][PORT_IDX_W-1:0] push_port_i
 );
 
-  localparam stk_cfg_t CFG = stk_chan_fv_pkg::rsp_fv_cfg(NUM_PORTS, NUM_CHANNELS, DEPTH);
+  localparam stk_cfg_t CFG = stk_fv_pkg::fv_cfg(.num_ports(NUM_PORTS),
+                                                .num_channels(NUM_CHANNELS),
+                                                .queue_depth(4),
+                                                .chan_rsp_depth(DEPTH),
+                                                .rmw_depth(2));
 
   localparam int unsigned CHAN_IDX_W = stk_clog2(NUM_CHANNELS);
   localparam int unsigned SEQ_W = $clog2(DEPTH) + 1;

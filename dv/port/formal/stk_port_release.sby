@@ -30,7 +30,7 @@ prove: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
-read_slang --no-implicit-memories -D FORMAL stk_pkg.sv stk_find_first.sv stk_rr_arb.sv stk_fifo.sv stk_ram_1r1w.sv stk_port_pkg.sv stk_port_alloc.sv stk_port_split.sv stk_port_id_order.sv stk_port_tracker.sv stk_port_stamp.sv stk_port_rbuf.sv stk_port_admit.sv stk_port_release.sv stk_fv_env.sv stk_port_release_fv.sv --top stk_port_release_fv
+read_slang --no-implicit-memories -D FORMAL stk_pkg.sv stk_find_first.sv stk_rr_arb.sv stk_fifo.sv stk_ram_1r1w.sv stk_port_pkg.sv stk_port_alloc.sv stk_port_split.sv stk_port_id_order.sv stk_port_tracker.sv stk_port_stamp.sv stk_port_rbuf.sv stk_port_admit.sv stk_port_release.sv stk_fv_pkg.sv stk_fv_env.sv stk_port_release_fv.sv --top stk_port_release_fv
 prep -top stk_port_release_fv
 
 [files]
@@ -48,5 +48,6 @@ stk_port_stamp.sv       rtl/port/stk_port_stamp.sv
 stk_port_rbuf.sv        rtl/port/stk_port_rbuf.sv
 stk_port_admit.sv       rtl/port/stk_port_admit.sv
 stk_port_release.sv     rtl/port/stk_port_release.sv
+stk_fv_pkg.sv           dv/formal/stk_fv_pkg.sv
 stk_fv_env.sv           dv/formal/stk_fv_env.sv
 stk_port_release_fv.sv  dv/port/formal/stk_port_release_fv.sv

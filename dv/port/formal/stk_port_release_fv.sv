@@ -31,25 +31,10 @@ module stk_port_release_fv
     input logic                                                     r_ready_i
 );
 
-  localparam stk_cfg_t CFG = '{
-      num_ports        : 1,
-      num_channels     : 2,
-      num_bank_groups  : 4,
-      banks_per_group  : 4,
-      row_bits         : 15,
-      col_bits         : 4,
-      queue_depth      : 64,
-      rd_outstanding   : SLOTS,
-      wr_outstanding   : 4,
-      num_tenants      : 8,
-      id_width         : 8,
-      user_width       : 8,
-      addr_width       : 40,
-      nat_tag_width    : 8,
-      chan_rsp_depth   : 32,
-      rmw_depth        : 16,
-      init_table_depth : 32
-  };
+  localparam stk_cfg_t CFG = stk_fv_pkg::fv_cfg(.num_ports(1),
+                                                .num_channels(2),
+                                                .rd_outstanding(SLOTS),
+                                                .wr_outstanding(4));
 
   // ---- Sizes -------------------------------------------------------------------
 

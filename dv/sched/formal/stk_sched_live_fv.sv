@@ -28,25 +28,9 @@ module stk_sched_live_fv
     input logic track_i
 );
 
-  localparam stk_cfg_t CFG = '{
-      num_ports        : 4,
-      num_channels     : 4,
-      num_bank_groups  : 4,
-      banks_per_group  : 4,
-      row_bits         : 15,
-      col_bits         : 4,
-      queue_depth      : QUEUE_DEPTH,
-      rd_outstanding   : 128,
-      wr_outstanding   : 64,
-      num_tenants      : 8,
-      id_width         : 8,
-      user_width       : 8,
-      addr_width       : 40,
-      nat_tag_width    : 8,
-      chan_rsp_depth   : RSP_CREDITS,
-      rmw_depth        : RMW_SLOTS,
-      init_table_depth : 32
-  };
+  localparam stk_cfg_t CFG = stk_fv_pkg::fv_cfg(.queue_depth(QUEUE_DEPTH),
+                                                .chan_rsp_depth(RSP_CREDITS),
+                                                .rmw_depth(RMW_SLOTS));
 
   localparam int unsigned DEPTH = QUEUE_DEPTH;
   localparam int unsigned IDX_W = stk_clog2(DEPTH);
