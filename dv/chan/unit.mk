@@ -6,8 +6,8 @@
 UNIT_TESTS += test-chan
 
 CHAN_BUILD := $(BUILD)/chan
-CHAN_RTL   := $(shell grep -v -e stk_rst_sync -e /amap/ -e /port/ -e /regs/ -e /qos/ \
-                -e /init/ -e /core/stk_core -e /top/ rtl/stk_axi.f 2>/dev/null)
+CHAN_RTL   := $(shell $(FLIST) rtl/stk_axi.f | grep -v -e stk_rst_sync -e /amap/ -e /port/ -e /regs/ \
+                -e /qos/ -e /init/ -e /core/stk_core -e /top/)
 CHAN_TB    := dv/chan/tb_chan_rsp.sv dv/chan/tb_rmw.sv dv/chan/tb_chan.sv dv/chan/tb_xbar.sv \
               dv/chan/tb_chan_top.sv
 CHAN_SIM   := $(CHAN_BUILD)/Vtb_chan_top
@@ -59,11 +59,12 @@ CHAN_FV_VFLAGS   := --binary --timing --assert -O2 --x-assign unique --x-initial
 CHAN_FV_SEEDS    := 1 2 3
 CHAN_RSP_RTL     := rtl/common/stk_pkg.sv rtl/common/stk_ram_1r1w.sv rtl/chan/stk_chan_rsp.sv \
   rtl/core/stk_xbar.sv
-CHAN_RSP_FV      := $(CHAN_FV_DIR)/stk_chan_rsp_fv.sv $(CHAN_FV_DIR)/stk_xbar_fv.sv
+CHAN_RSP_FV      := dv/formal/stk_fv_pkg.sv dv/formal/stk_fv_env.sv \
+  $(CHAN_FV_DIR)/stk_chan_rsp_fv.sv $(CHAN_FV_DIR)/stk_xbar_fv.sv
 CHAN_RSP_TASKS   ?= rsp rsp_cover xbar xbar_cover
 RMW_FV_RTL       := rtl/common/stk_pkg.sv rtl/ecc/stk_ecc_pkg.sv rtl/common/stk_ram_1r1w.sv \
   rtl/ecc/stk_ecc_enc.sv rtl/rmw/stk_rmw.sv
-RMW_FV           := $(CHAN_FV_DIR)/stk_rmw_fv.sv
+RMW_FV           := dv/formal/stk_fv_pkg.sv $(CHAN_FV_DIR)/stk_rmw_fv.sv
 RMW_TASKS        ?= prove cover
 
 # Run the tasks of one .sby file: $(1) file, $(2) tasks, $(3) build folder,

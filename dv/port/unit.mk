@@ -8,7 +8,7 @@ UNIT_TESTS += test-port
 PORT_BUILD := $(BUILD)/port
 PORT_SRCS  := rtl/common/stk_pkg.sv rtl/common/stk_fifo.sv rtl/common/stk_ram_1r1w.sv \
               rtl/common/stk_find_first.sv rtl/common/stk_rr_arb.sv \
-              $(shell cat rtl/amap/stk_amap.f rtl/port/stk_port.f) \
+              $(shell $(FLIST) rtl/amap/stk_amap.f rtl/port/stk_port.f) \
               dv/port/tb_port_if.sv dv/port/tb_port_pkg.sv dv/port/tb_port.sv
 PORT_BIN   := $(PORT_BUILD)/obj/Vtb_port
 
@@ -42,7 +42,8 @@ PORT_FV_RTL   := rtl/common/stk_pkg.sv rtl/common/stk_find_first.sv rtl/common/s
                  rtl/port/stk_port_id_order.sv rtl/port/stk_port_tracker.sv \
                  rtl/port/stk_port_stamp.sv rtl/port/stk_port_rbuf.sv rtl/port/stk_port_admit.sv \
                  rtl/port/stk_port_release.sv
-PORT_FV_TB    := dv/port/formal/stk_port_release_fv.sv dv/port/formal/tb_port_release_fv.sv
+PORT_FV_TB    := dv/formal/stk_fv_pkg.sv dv/formal/stk_fv_env.sv dv/port/formal/stk_port_release_fv.sv \
+                 dv/port/formal/tb_port_release_fv.sv
 PORT_FV_BIN   := $(PORT_FV_BUILD)/Vtb_port_release_fv
 PORT_FV_SEEDS := 1 2 3
 

@@ -31,25 +31,10 @@ module stk_port_release_fv
     input logic                                                     r_ready_i
 );
 
-  localparam stk_cfg_t CFG = '{
-      num_ports        : 1,
-      num_channels     : 2,
-      num_bank_groups  : 4,
-      banks_per_group  : 4,
-      row_bits         : 15,
-      col_bits         : 4,
-      queue_depth      : 64,
-      rd_outstanding   : SLOTS,
-      wr_outstanding   : 4,
-      num_tenants      : 8,
-      id_width         : 8,
-      user_width       : 8,
-      addr_width       : 40,
-      nat_tag_width    : 8,
-      chan_rsp_depth   : 32,
-      rmw_depth        : 16,
-      init_table_depth : 32
-  };
+  localparam stk_cfg_t CFG = stk_fv_pkg::fv_cfg(.num_ports(1),
+                                                .num_channels(2),
+                                                .rd_outstanding(SLOTS),
+                                                .wr_outstanding(4));
 
   // ---- Sizes -------------------------------------------------------------------
 
@@ -483,33 +468,13 @@ module stk_port_release_fv
     end
   end
 
-  // The proof assumes the environment, and simulation checks the testbench
-  // against the same rules.
-`ifdef FORMAL
-  always_comb begin
-    if (rst_ni) begin
-      assume (env_legal == '1);
-    end
-  end
-`else
-  a_env_legal :
-  assert property (@(posedge clk_i) !rst_ni || (env_legal == '1));
-`endif
-
-  // The run starts in reset
-  logic first_cycle_q = 1'b1;
-
-  always_ff @(posedge clk_i) begin
-    first_cycle_q <= 1'b0;
-  end
-
-`ifdef FORMAL
-  always_comb begin
-    if (first_cycle_q) begin
-      assume (!rst_ni);
-    end
-  end
-`endif
+  stk_fv_env #(
+      .WIDTH($bits(env_legal))
+  ) u_env (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .legal_i(env_legal)
+  );
 
   // ==========================================================================
   // Per-ID order and contiguous beats
