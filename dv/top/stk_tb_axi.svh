@@ -54,6 +54,7 @@ class stk_tb_axi_txn;
   int unsigned              beats_sent;
   int unsigned              beats_seen;
   stk_resp_e                rresp       [$];
+  stk_data_t                rdata       [$];
   stk_resp_e                bresp;
   bit                       done;
 
@@ -500,6 +501,7 @@ class stk_tb_axi_master;
               ));
         end
         txn.rresp.push_back(rsp.r.resp);
+        txn.rdata.push_back(rsp.r.data);
         sb.read_beat(txn, txn.beats_seen, rsp.r, cycle);
         txn.beats_seen++;
         if (last || rsp.r.last) begin

@@ -74,6 +74,9 @@ localparam int unsigned ID_VALUE = 'h5354_4B01;
 // Reads a port keeps outstanding, one per read tracker
 localparam int unsigned READ_TRACKERS = 128;
 
+// Writes a port keeps outstanding, one per write tracker
+localparam int unsigned WRITE_TRACKERS = 64;
+
 // STATUS bits
 localparam int unsigned ST_INIT_DONE = 0;
 localparam int unsigned ST_INIT_BUSY = 1;

@@ -215,6 +215,7 @@ class stk_tb_tests;
       "pullin_zero_per_bank":     pullin_zero(1);
       "pullin_zero_all_bank":     pullin_zero(0);
       "commit_while_pending":     commit_while_pending();
+      "write_trackers_full":      write_trackers_full();
       default: begin
         stk_tb_log::error({"unknown test ", name});
       end
@@ -949,4 +950,5 @@ class stk_tb_tests;
   `include "stk_tb_tests_refresh.svh"
   `include "stk_tb_tests_refresh_rule.svh"
   `include "stk_tb_tests_review.svh"
+  `include "stk_tb_tests_write.svh"
 endclass
