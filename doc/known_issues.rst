@@ -292,12 +292,6 @@ states.
        ``rd_en_o`` was high in 78 of the 500 random cycles, ``free_o`` in 1,
        ``r_valid_o`` in 157 and ``lat_sample_o.valid`` in none, so the
        known-value check of ``lat_sample_o`` never ran.
-   * - No test fills the 64 write trackers of an stk_axi port
-     - Verification gap
-     - The port holds up to 64 outstanding writes (``wr_outstanding``).
-       No test keeps 64 writes of one stk_axi port outstanding, so the count
-       and the AW stall at a full tracker set are not checked. The stk_nat
-       testbench checks that each native port grants 64 write credits.
 
 2 Missed or unmeasured targets
 ==============================

@@ -236,6 +236,13 @@ Test                    Stimulus and checks                                     
                         to 3. No hang, every read returns.
 ``r2_aw_before_w``      AW of eight writes without W data, then reads to the same        R2
                         channel, which must complete while W is held.
+``write_trackers_full`` Port 0 takes 64 single-line writes with W held, and the 65th     None
+                        AW must stay refused for 2,000 cycles with no B. Once W runs,
+                        its beats must be taken while that AW waits, and the AW only
+                        after a held write has its data and within 16 cycles of the
+                        first B. Then 70 writes with BREADY low: 64 to 66 AWs and
+                        all their W beats taken, B presented, AW then refused. Every
+                        write ends with one OKAY B and reads back its data.
 ``r3_conflict``         Small windows, IDLE_CLOSE of 2, POSTPONE_MAX of 1 and per-bank   R3
                         refresh under random traffic, then row hits timed around the
                         idle-close of their row.

@@ -42,7 +42,7 @@ TOP_CI_RUNS := \
   commit_before_init:1 self_refresh_long_xs:1 self_refresh_long_xs_all_bank:1 \
   self_refresh_quiet_entry:1 tracker_hold:1 self_refresh_hold:1 pullin_zero_per_bank:1 \
   pullin_zero_all_bank:1 commit_while_pending:1 \
-  commit_urgent_copy_window:1
+  commit_urgent_copy_window:1 write_trackers_full:1
 
 # Runs that fail at this revision, each listed in doc/known_issues.rst
 TOP_KNOWN_FAIL :=
@@ -77,7 +77,7 @@ TOP_LONG_RUNS := $(TOP_CI_RUNS) \
   p2_rowhit_enqueue:2 p3_pre_rowhit:2 p3_pre_rowhit:3 p3_pre_rowhit:4 p3_pre_rowhit:5 \
   p3_pre_rowhit:6 p4_pre_after_rda:2 reset_apb_mid:2 poison_record_overflow:2 \
   poison_record_scrub:2 fair_share:1 tracker_hold:2 self_refresh_hold:2 pullin_zero_per_bank:2 \
-  pullin_zero_all_bank:2 commit_while_pending:2
+  pullin_zero_all_bank:2 commit_while_pending:2 write_trackers_full:2
 
 .PHONY: test-top test-top-long test-top-pending
 

@@ -36,7 +36,7 @@ datasheets.
 
 | Feature | Units |
 |---|---|
-| stk_axi: four AXI4 slave ports of 512 bits, INCR, WRAP and FIXED bursts of every size, 128 reads outstanding per port, per-ID in-order read release in which a read starts on R only once all its lines are admitted, B after admission | stk_port_axi |
+| stk_axi: four AXI4 slave ports of 512 bits, INCR, WRAP and FIXED bursts of every size, 128 reads and 64 writes outstanding per port, per-ID in-order read release in which a read starts on R only once all its lines are admitted, B after admission | stk_port_axi |
 | stk_nat: eight native ports of 512 bits with request and response credits, tagged out-of-order responses and a poison status | stk_port_nat |
 | Queues per channel and tenant in every port, per-tenant response-slot and write-line caps, one tenant per AXI ID at a time | stk_port_tq, stk_port_txq |
 | Address map with bit selects, XOR hashing, tenant windows, confinement to channels and banks, per-tenant row base and a map conflict check | stk_amap, stk_regs |
@@ -53,9 +53,7 @@ datasheets.
 | APB registers with PSLVERR checks, a refresh rule on every timing commit, interrupts, ECC and PHY error counters, per-tenant line counters and 16-bin read-latency histograms with snapshot and clear, C header (rtl/regs/stk_hbmc_regs.h) | stk_regs |
 | RAM wrappers that map arrays above 4,096 bits to the ASAP7 register-file macros in synthesis | stk_ram_1r1w, stk_ram_tiles |
 
-The stk_axi port is built for 64 outstanding writes (`wr_outstanding`),
-but no test holds 64 writes of one port outstanding, so the table claims only
-the read count. Which units are laid out, and the state of the top-level test
+Which units are laid out, and the state of the top-level test
 of the synthesized netlist, are given under Layout. The known issues list every
 open fault, every missed or unmeasured target and every check not yet run.
 A whole scrub pass is tested at a reduced geometry (`make test-scrub`, run
