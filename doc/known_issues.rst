@@ -328,12 +328,21 @@ below with its best figure and the make target that measured it.
        revision meet alone in both configurations (+157.9 ps, +336.9 ps
        register to register, ``make synth SYN_TOP=stk_chan ...``), and so do
        both ports (+128.1 ps and +711.2 ps). Paths between units across the
-       block at this revision are therefore untimed. stk_bank and stk_regs
-       were last synthesized alone before their latest changes (README,
-       Measured results). stk_bank is timed at this revision inside stk_chan.
-       stk_regs as a whole is timed only inside the whole block of the
-       earlier revision, and its register groups in their layouts (README,
-       Layout).
+       block at this revision are therefore untimed. Synthesized alone at
+       revision 8e28ef0, stk_bank meets with +1,050.7 ps and stk_regs misses
+       by 11.4 ps (next row).
+   * - 360 MHz at the slow ASAP7 corner, stk_regs alone
+     - -11.4 ps worst setup before placement, 100,675 cells, 13,701 um^2,
+       register to register +626.3 ps (``make synth SYN_TOP=stk_regs
+       SYN_F=rtl/regs/stk_regs.f``, revision 8e28ef0)
+     - The failing paths run from the APB request input, given 30 % of the
+       period as input delay, through the erasure-mask count into
+       ``eight_lanes_o`` of the ECC register group of channel 0. The groups
+       of channels 1 to 3 end at +24.7 to +30.4 ps and every other group at
+       +626.3 ps or more. At revision f7e5b4d, before the refresh rule was
+       added, the unit met with +177.8 ps. The path was not traced further
+       and no change was made for it. The register group stk_regs_ecc passes
+       its layout (README, Layout).
    * - Every unit routed with no DRC violation and no negative slack at
        either corner (``make pnr``)
      - stk_power, stk_ref, stk_init, stk_elog, stk_ecc_enc, stk_xbar,
@@ -349,7 +358,7 @@ below with its best figure and the make target that measured it.
        stk_chan_rsp was killed the same way after 75 minutes of detailed
        route while two other layouts ran. stk_qos, stk_amap (13,587 cells),
        stk_rmw (14,281 cells with 21 register-file macros), stk_scrub,
-       stk_ecc_chien, stk_ecc_correct, stk_regs_cnt, stk_bank (29,976),
+       stk_ecc_chien, stk_ecc_correct, stk_regs_cnt, stk_bank (30,291),
        stk_sched and stk_port_tq have not been laid out. stk_port_txq (at 32
        trackers) and stk_port_release (at ``STK_CFG_PNR``) were stopped
        unfinished in detailed route after about an hour, txq in its first
@@ -373,18 +382,6 @@ below with its best figure and the make target that measured it.
        coverage``. The decoders make large C++ models, both top-level
        testbenches and several unit testbenches build them, and on two cores
        the 37 mutant rows ran on for 105 minutes after the tests had ended.
-   * - Shares of four saturating tenants at 4:3:2:1 within 5 % over 200,000
-       cycles, at the current revision
-     - 40.00 / 30.00 / 20.00 / 10.00 % (``fair_share`` of
-       ``make test-top-long``, revision 1700ea8) and 40.03 / 29.85 / 19.97 /
-       10.15 % for stk_nat (``fair_share`` of ``make test-top-nat-long``,
-       revision 7e3ca29)
-     - Both runs are outside CI, and no later run of either is recorded,
-       although the admission arbiter, the scheduler and refresh have changed
-       since. The 20,000-cycle share runs of stk_nat pass in
-       ``make test-top-nat`` at this revision, and ``qos_commit`` checks 1:1
-       and 3:1 shares in ``make test-top``, but no stk_axi run checks the
-       4:3:2:1 shares at this revision.
    * - A top-level test of the synthesized netlist (``make gate-top``)
      - Synthesis passed, 1,667,871 cells at ``stk_gate_pkg::STK_CFG_GATE``
        (``gate-top-synth``). No netlist build and no run.

@@ -523,14 +523,15 @@ same-group column pairs that the test requires once commits took their drain.
 ``make test-bank`` does not check timing closure at 360 MHz. The synthesis of
 ``stk_bank`` alone (``make synth SYN_TOP=stk_bank SYN_F=rtl/bank/stk_bank.f``,
 slow ASAP7 corner, before placement, 2.78 ns with 30 % of the period at each
-port) gives the figures below.
+port) gives the figures below, at revision 8e28ef0. The two readiness
+figures were read at revision bb3cc5a and were not measured again.
 
 =============================================== ==========
 Figure                                          Value
 =============================================== ==========
-Cells                                           29,976
-Worst setup slack                               +1,056 ps
-Worst register-to-register setup slack          +1,488 ps
+Cells                                           30,291
+Worst setup slack                               +1,051 ps
+Worst register-to-register setup slack          +1,494 ps
 Register to ``ready_now`` and ``ready_next``     311 ps
 Register to ``chan_now`` and ``chan_next``      418 ps
 =============================================== ==========

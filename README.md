@@ -110,13 +110,13 @@ again by that run. The runs of `make test-top-long` and
 |---|---|---|---|---|
 | ECC decoder latency | at most 12 cycles | 8 cycles | `make test-ecc` | 94cb77c, 8,700 decoder vectors. rtl/ecc is unchanged since. |
 | Streaming-read data-bus utilization, lowest channel | 85 % | 91.1 % | `make test-top` (r10_stream) | 25c0323, 6,000 cycles |
-| Shares of four saturating tenants at quanta 4:3:2:1 over 200,000 cycles, at the data bus | within 5 % | 40.00 / 30.00 / 20.00 / 10.00 % | `make test-top-long` (fair_share) | 1700ea8, tenants confined to channel 0. No later run is recorded, although the admission arbiter and the scheduler have changed. |
+| Shares of four saturating tenants at quanta 4:3:2:1 over 200,000 cycles, at the data bus | within 5 % | 40.00 / 30.00 / 20.00 / 10.00 % | `make test-top-long` (fair_share) | be71e33, passed. Tenants confined to channel 0, one third writes, per-bank refresh, 193,329 data-bus cycles in the window (channel 0 busy 96.7 %). The run was started alone by dv/top/run_top.sh on the model of `make test-top-long`. |
 | Latency-class p99 read latency, idle against three row-thrashing writers | rise of at most 20 % | 82 to 89 cycles, 8.5 % | `make test-top` (lc_isolation) | 57928f9, 3,000 reads per phase, per-bank refresh |
 | Random 64-byte 2:1 read/write traffic, lowest channel | 60 % | 60.1 % (mean 60.7 %) | `make test-top` (random_util) | dfc62c0, 20,000 cycles, per-bank refresh |
 | Shares at quanta 1:1, then 3:1 after a QoS commit under traffic | within 5 % | 50.04 / 49.96 %, 75.00 / 25.00 % | `make test-top` (qos_commit) | 1700ea8, 15,000 cycles per phase |
 | p99 read latency of a tenant beside a throttled tenant on its AXI port, against the same tenant alone | rise of at most 20 % | 157 to 156 cycles, -0.6 % | `make test-top` (tenant_r_isolation) | e1cb769, two windows of 10,000 cycles |
 | stk_nat shares at quanta 4:3:2:1, reads only, 20,000 cycles | within 5 % | 39.82 / 29.85 / 20.06 / 10.27 % | `make test-top-nat` (fair_share_read_short) | fff227b |
-| stk_nat shares at quanta 4:3:2:1, half writes, over 200,000 cycles | within 5 % | 40.03 / 29.85 / 19.97 / 10.15 % | `make test-top-nat-long` (fair_share) | 7e3ca29. No later run is recorded, although the scheduler and refresh have changed. |
+| stk_nat shares at quanta 4:3:2:1, half writes, over 200,000 cycles | within 5 % | 40.03 / 29.85 / 19.97 / 10.15 % | `make test-top-nat-long` (fair_share) | be71e33, passed, 558,890 data-bus cycles over four channels in the window. The figures equal those recorded at 7e3ca29. The run was started alone by dv/top/run_top.sh on the model of `make test-top-nat-long`. |
 | stk_nat shares at quanta 4:3:2:1, half writes, 20,000 cycles | within 5 % | 39.66 / 29.96 / 20.25 / 10.13 % | `make test-top-nat` (fair_share_short) | fff227b |
 | Line coverage of rtl/, both top-level testbenches | 90 % | 99.2 % (2,358 of 2,377) | `make coverage` | e4a8d6e inside `.ci/run`, 63 stk_axi and 15 stk_nat runs, no exclusion besides assertions |
 | Branch coverage of rtl/, both top-level testbenches | 90 % | 97.6 % (1,291 of 1,323) | `make coverage` | As above |
@@ -126,8 +126,8 @@ again by that run. The runs of `make test-top-long` and
 | CI time of the six targets on 8 cores | about 30 minutes | 83 minutes, not measured on an idle machine | `.ci/run` (`make ci`) | e4a8d6e, clean clone, 8 cores shared at a load average of 12 to 22 |
 | stk_ecc_dec: cells, worst setup slack | 0 ps or more | 120,968 cells, +1,047 ps | `make synth SYN_TOP=stk_ecc_dec` | 94cb77c. rtl/ecc is unchanged since. |
 | stk_ecc_enc: cells, worst setup slack | 0 ps or more | 9,271 cells, +1,368 ps | `make synth SYN_TOP=stk_ecc_enc` | 94cb77c |
-| stk_bank: cells, worst setup slack | 0 ps or more | 29,976 cells, +1,056 ps | `make synth SYN_TOP=stk_bank SYN_F=rtl/bank/stk_bank.f` | bb3cc5a. stk_bank has changed since and was synthesized again only inside stk_chan. |
-| stk_regs: cells, worst setup slack | 0 ps or more | 99,880 cells, +177.8 ps | `make synth SYN_TOP=stk_regs SYN_F=rtl/regs/stk_regs.f` | f7e5b4d. The refresh rule has been added to stk_regs since, and the unit was not synthesized alone again. |
+| stk_bank: cells, worst setup slack | 0 ps or more | 30,291 cells, 3,556 um^2, +1,050.7 ps (register to register +1,493.7 ps) | `make synth SYN_TOP=stk_bank SYN_F=rtl/bank/stk_bank.f` | 8e28ef0 |
+| stk_regs: cells, worst setup slack | 0 ps or more | 100,675 cells, 13,701 um^2, -11.4 ps, missed (register to register +626.3 ps) | `make synth SYN_TOP=stk_regs SYN_F=rtl/regs/stk_regs.f` | 8e28ef0. The worst paths run from the APB input, at 30 % of the period as input delay, into the erasure-mask count of the ECC register group of channel 0. |
 | stk_qos at four ports (stk_axi): cells, worst setup slack | 0 ps or more | 10,473 cells, 1,282 um^2, +226.0 ps (register to register +1,664.9 ps) | `make synth SYN_TOP=stk_qos SYN_F=rtl/qos/stk_qos.f` | 0d9fab3. rtl/qos is unchanged since. |
 | stk_qos at eight ports (stk_nat): cells, worst setup slack | 0 ps or more | 17,990 cells, 2,240 um^2, +223.2 ps (register to register +1,635.3 ps) | `make synth SYN_TOP=stk_qos SYN_F=rtl/qos/stk_qos.f VERILOG_TOP_PARAMS="CFG stk_pkg::STK_CFG_NAT"` | As above |
 | stk_port_axi with its RAM macros: cells, worst setup slack | 0 ps or more | 232,328 cells, 37,866 um^2, 30 macros, +128.1 ps (register to register +320.9 ps) | `make synth SYN_TOP=stk_port_axi SYN_F=rtl/port/stk_port_axi.f SYNTH_HIERARCHICAL=1` | 9482b4d. The port RTL has since gained only an assertion outside synthesis. |
