@@ -220,6 +220,7 @@ class stk_tb_tests;
       "id_tenant_switch":         id_tenant_switch();
       "erasure_commit_held":      erasure_commit_held();
       "window_straddle":          window_straddle();
+      "write_trackers_full":      write_trackers_full();
       default: begin
         stk_tb_log::error({"unknown test ", name});
       end
@@ -955,4 +956,5 @@ class stk_tb_tests;
   `include "stk_tb_tests_refresh_rule.svh"
   `include "stk_tb_tests_review.svh"
   `include "stk_tb_tests_rules.svh"
+  `include "stk_tb_tests_write.svh"
 endclass
