@@ -50,8 +50,10 @@ module stk_regs_ecc (
     end
   end
 
-  // The lane count is taken from the next shadow value, so the limit flag is
-  // exact in every cycle and the count stays off the PSLVERR path.
+  // The lane count is taken from the shadow register, so the flags follow a
+  // mask write by two cycles, in time for the access phase of the next APB
+  // transfer. Counting the next shadow value put the count of all lanes on
+  // the path from the APB inputs.
   logic [LANE_COUNT_W-1:0] lane_count;
   logic                    over_limit_q;
   logic                    eight_lanes_q;
@@ -68,7 +70,7 @@ module stk_regs_ecc (
     return node[1];
   endfunction
 
-  assign lane_count = count_lanes(shadow_d);
+  assign lane_count = count_lanes(shadow_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
