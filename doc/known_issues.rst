@@ -317,21 +317,26 @@ below with its best figure and the make target that measured it.
        revision meet alone in both configurations (+157.9 ps, +336.9 ps
        register to register, ``make synth SYN_TOP=stk_chan ...``), and so do
        both ports (+128.1 ps and +711.2 ps). Paths between units across the
-       block at this revision are therefore untimed. Synthesized alone at
-       revision 8e28ef0, stk_bank meets with +1,050.7 ps and stk_regs misses
-       by 11.4 ps (next row).
+       block at this revision are therefore untimed. Synthesized alone,
+       stk_bank meets with +1,050.7 ps (revision 8e28ef0) and stk_regs misses
+       by 1.1 ps (revision d4b5d7a, next row).
    * - 360 MHz at the slow ASAP7 corner, stk_regs alone
-     - -11.4 ps worst setup before placement, 100,675 cells, 13,701 um^2,
-       register to register +626.3 ps (``make synth SYN_TOP=stk_regs
-       SYN_F=rtl/regs/stk_regs.f``, revision 8e28ef0)
-     - The failing paths run from the APB request input, given 30 % of the
-       period as input delay, through the erasure-mask count into
-       ``eight_lanes_o`` of the ECC register group of channel 0. The groups
-       of channels 1 to 3 end at +24.7 to +30.4 ps and every other group at
-       +626.3 ps or more. At revision f7e5b4d, before the refresh rule was
-       added, the unit met with +177.8 ps. The path was not traced further
-       and no change was made for it. The register group stk_regs_ecc passes
-       its layout (README, Layout).
+     - -1.1 ps worst setup before placement, 99,467 cells, 13,591 um^2,
+       register to register +651.2 ps (``make synth SYN_TOP=stk_regs
+       SYN_F=rtl/regs/stk_regs.f``, revision d4b5d7a)
+     - The first attempt (revision 8e28ef0) missed by 11.4 ps on paths from
+       the APB inputs through the count of erased lanes into the ECC
+       register group. The count now reads the shadow register, so its flags
+       follow a mask write by two cycles, which is still before the access
+       phase of the next APB transfer. The second attempt misses by 1.1 ps
+       on the paths from PADDR to PRDATA, each port given 30 % of the period
+       as external delay. Before placement the synthesized netlist drives
+       the fan-out of one address bit through a chain of 13 buffers (about
+       500 ps), and the read-data select of every register follows it.
+       Registering the read data in the setup phase, as the counter pages
+       already do, would take the select off that path, and was not done.
+       The register groups laid out alone pass their layouts (README,
+       Layout).
    * - Every unit routed with no DRC violation and no negative slack at
        either corner (``make pnr``)
      - stk_power, stk_ref, stk_init, stk_elog, stk_ecc_enc, stk_xbar,

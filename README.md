@@ -127,7 +127,7 @@ again by that run. The runs of `make test-top-long` and
 | stk_ecc_dec: cells, worst setup slack | 0 ps or more | 120,968 cells, +1,047 ps | `make synth SYN_TOP=stk_ecc_dec` | 94cb77c. rtl/ecc is unchanged since. |
 | stk_ecc_enc: cells, worst setup slack | 0 ps or more | 9,271 cells, +1,368 ps | `make synth SYN_TOP=stk_ecc_enc` | 94cb77c |
 | stk_bank: cells, worst setup slack | 0 ps or more | 30,291 cells, 3,556 um^2, +1,050.7 ps (register to register +1,493.7 ps) | `make synth SYN_TOP=stk_bank SYN_F=rtl/bank/stk_bank.f` | 8e28ef0 |
-| stk_regs: cells, worst setup slack | 0 ps or more | 100,675 cells, 13,701 um^2, -11.4 ps, missed (register to register +626.3 ps) | `make synth SYN_TOP=stk_regs SYN_F=rtl/regs/stk_regs.f` | 8e28ef0. The worst paths run from the APB input, at 30 % of the period as input delay, into the erasure-mask count of the ECC register group of channel 0. |
+| stk_regs: cells, worst setup slack | 0 ps or more | 99,467 cells, 13,591 um^2, -1.1 ps, missed (register to register +651.2 ps) | `make synth SYN_TOP=stk_regs SYN_F=rtl/regs/stk_regs.f` | d4b5d7a. The worst paths run from PADDR, given 30 % of the period as input delay, through the read-data select to PRDATA, given 30 % as output delay (Known Issues, section 2). |
 | stk_qos at four ports (stk_axi): cells, worst setup slack | 0 ps or more | 10,473 cells, 1,282 um^2, +226.0 ps (register to register +1,664.9 ps) | `make synth SYN_TOP=stk_qos SYN_F=rtl/qos/stk_qos.f` | 0d9fab3. rtl/qos is unchanged since. |
 | stk_qos at eight ports (stk_nat): cells, worst setup slack | 0 ps or more | 17,990 cells, 2,240 um^2, +223.2 ps (register to register +1,635.3 ps) | `make synth SYN_TOP=stk_qos SYN_F=rtl/qos/stk_qos.f VERILOG_TOP_PARAMS="CFG stk_pkg::STK_CFG_NAT"` | As above |
 | stk_port_axi with its RAM macros: cells, worst setup slack | 0 ps or more | 232,328 cells, 37,866 um^2, 30 macros, +128.1 ps (register to register +320.9 ps) | `make synth SYN_TOP=stk_port_axi SYN_F=rtl/port/stk_port_axi.f SYNTH_HIERARCHICAL=1` | 9482b4d. The port RTL has since gained only an assertion outside synthesis. |
