@@ -184,6 +184,9 @@ floorplan to finish, with two threads on the shared machine.
 | stk_ecc_init (decoder stage of stk_ecc_dec) | 5,887 | 737.3 | +931.4 ps | +87.9 ps | 0 | 30 min wall (two layouts at once) | `make pnr SYN_TOP=stk_ecc_init` |
 | stk_ecc_erasure (decoder stage of stk_ecc_dec) | 7,204 | 928.5 | +1,191.1 ps | +37.3 ps | 0 | 35 min wall | `make pnr SYN_TOP=stk_ecc_erasure` |
 | stk_ecc_bm_stage (decoder stage, FIRST_SLOT 6) | 10,536 | 1,273.0 | +549.7 ps | +73.7 ps | 0 | 56 min wall (two layouts at once) | `make pnr SYN_TOP=stk_ecc_bm_stage` |
+| stk_ecc_syndrome (decoder stage of stk_ecc_dec) | 10,866 | 1,684.9 | +812.8 ps | +191.0 ps | 0 | 68 min wall (three layouts at once) | `make pnr SYN_TOP=stk_ecc_syndrome` |
+| stk_chan_rsp | 4,673 | 1,673.9 | +1,467.6 ps | +32.6 ps | 0 | 47 min wall (three layouts at once) | `make pnr SYN_TOP=stk_chan_rsp` |
+| stk_qos (stk_axi configuration, four ports) | 12,265 | 1,414.6 | +40.0 ps | +41.2 ps | 0 | 76 min wall (three layouts at once) | `make pnr SYN_TOP=stk_qos` |
 
 Units past about 50,000 cells are laid out by their own submodules (the
 decoder stages of stk_ecc_dec, the register groups of stk_regs, the tenant
