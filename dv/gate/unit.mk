@@ -157,7 +157,7 @@ gate-top-build:
 	 done; \
 	 $(call GTOP_WAIT_MEMORY,$(GTOP_BUILD_MEM_GB)); \
 	 libs=$$(for block in $$(cat $(GTOP_SPLIT)/blocks.txt); do \
-	   echo $(GTOP_LIBS)/$$block/$$block.sv $(GTOP_LIBS)/$$block/lib$$block.a; done); \
+	   echo $(GTOP_LIBS)/$$block/$$block.sv $(abspath $(GTOP_LIBS))/$$block/lib$$block.a; done); \
 	 dv/gate/stk_gate_guard.sh $(GTOP_MIN_AVAIL_GB) $(GTOP_BUILD)/gate/build.log \
 	   $(VERILATOR) $(GTOP_VFLAGS) --timescale 1ps/1ps -Mdir $(GTOP_BUILD)/gate/obj -o ../Vstk_tb_top \
 	   -y $(GTOP_SPLIT) $(GTOP_PKGS) $(GTOP_WRAP) $$libs $(GTOP_CELLS) $(GTOP_MACROS) $(TOP_TB) \
