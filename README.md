@@ -188,6 +188,7 @@ floorplan to finish, with two threads on the shared machine.
 | stk_chan_rsp | 4,673 | 1,673.9 | +1,467.6 ps | +32.6 ps | 0 | 47 min wall (three layouts at once) | `make pnr SYN_TOP=stk_chan_rsp` |
 | stk_qos (stk_axi configuration, four ports) | 12,265 | 1,414.6 | +40.0 ps | +41.2 ps | 0 | 76 min wall (three layouts at once) | `make pnr SYN_TOP=stk_qos` |
 | stk_scrub (patrol scrub and error log) | 17,309 | 2,387.5 | +838.0 ps | +36.0 ps | 0 | 85 min wall (three layouts at once) | `make pnr SYN_TOP=stk_scrub` |
+| stk_amap (stk_axi configuration) | 16,098 | 1,884.4 | +426.2 ps | +48.1 ps | 0 | 93 min wall (three layouts at once) | `make pnr SYN_TOP=stk_amap` |
 
 Units past about 50,000 cells are laid out by their own submodules (the
 decoder stages of stk_ecc_dec, the register groups of stk_regs, the tenant
