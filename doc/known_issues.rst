@@ -340,30 +340,32 @@ below with its best figure and the make target that measured it.
    * - Every unit routed with no DRC violation and no negative slack at
        either corner (``make pnr``)
      - stk_power, stk_ref, stk_init, stk_elog, stk_ecc_enc, stk_xbar,
-       stk_core_wsel, stk_poison_rec, the register groups stk_regs_err,
-       stk_regs_ecc, stk_regs_timing, stk_regs_map, stk_regs_qos and
-       stk_regs_conflict, and the decoder stages stk_ecc_init, stk_ecc_erasure
-       and stk_ecc_bm_stage pass ``make pnr`` and ``make gate`` (README,
-       Layout)
-     - The block is laid out unit by unit. stk_ecc_syndrome (10,172 cells)
-       was killed for lack of memory in its first detailed-route iteration
-       after 33 minutes of route, at a peak of 4.8 GB, while another layout
-       and the other work on the shared machine left 0 to 2 GB free.
-       stk_chan_rsp was killed the same way after 75 minutes of detailed
-       route while two other layouts ran. stk_qos, stk_amap (13,587 cells),
-       stk_rmw (14,281 cells with 21 register-file macros), stk_scrub,
-       stk_ecc_chien, stk_ecc_correct, stk_regs_cnt_tenant, stk_bank
-       (30,291), stk_sched and stk_port_tq have not been laid out.
-       stk_port_txq (at 32 trackers) and stk_port_release (at
-       ``STK_CFG_PNR``) were stopped
-       unfinished in detailed route after about an hour, txq in its first
-       iteration with 2,980 violations left at 90 % and release in pin
-       access. stk_regs_cnt (69,369 cells) is laid out by one of its eight
-       identical tenant banks, stk_regs_cnt_tenant (7,498 cells), and the
-       logic it keeps beside the banks is not laid out. stk_xbar and
-       stk_core_wsel are pin-limited and are laid out at a core utilization
-       of 5 %. Detailed route took about 2.4 GB for
-       units of 5,000 to 7,000 cells and up to 4.8 GB at 10,000 cells. The
+       stk_core_wsel, stk_poison_rec, stk_chan_rsp, stk_qos, stk_amap,
+       stk_scrub, the register groups stk_regs_err, stk_regs_ecc,
+       stk_regs_timing, stk_regs_map, stk_regs_qos and stk_regs_conflict, and
+       the decoder stages stk_ecc_syndrome, stk_ecc_init, stk_ecc_erasure and
+       stk_ecc_bm_stage pass ``make pnr`` and ``make gate`` (README, Layout)
+     - The block is laid out unit by unit, and memory limits how many
+       layouts run at once. stk_rmw (14,281 cells with 21 register-file
+       macros) stopped in clock-tree synthesis on its first attempt, where
+       hold repair reached the flow's limit of inserted buffers (3,833) with
+       -95.8 ps of hold slack left on the write-data pins of the macros. No
+       change to the flow or the SDC was tried for it. stk_ecc_chien was
+       stopped in detailed route on its first attempt to leave memory for
+       the netlist build of ``make gate-top``. stk_port_txq (at 32 trackers)
+       and stk_port_release (at ``STK_CFG_PNR``) were stopped unfinished in
+       detailed route after about an hour on their first attempt, txq in its
+       first iteration with 2,980 violations left at 90 % and release in pin
+       access. stk_ecc_correct, stk_bank (30,291 cells), stk_sched (35,223
+       cells at ``STK_CFG_PNR``) and stk_port_tq have not been laid out.
+       stk_regs_cnt (69,369 cells) is laid out by one of its eight identical
+       tenant banks, stk_regs_cnt_tenant (7,498 cells), which has not been
+       laid out yet, and the logic it keeps beside the banks is not laid out.
+       stk_ecc_syndrome passed on its second attempt and stk_chan_rsp on its
+       third, after both had been killed for lack of memory in detailed
+       route. stk_xbar and stk_core_wsel are pin-limited and are laid out at
+       a core utilization of 5 %. Detailed route took about 2.4 GB for units
+       of 5,000 to 7,000 cells and 5 to 6 GB at 10,000 to 17,000 cells. The
        decoder stages other than the erasure bank have no control output, so
        their gate check shows only that the outputs are known. ``make gate``
        has expected reset values for the units listed in

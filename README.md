@@ -227,11 +227,16 @@ check of stk_poison_rec passed when run again after the expected values of
 dv/gate/stk_gate_tb.py were corrected, because its read hit is the head of a
 FIFO without reset and is checked only at a pop with a hit held.
 
-The units not yet laid out are stk_regs_cnt_tenant, stk_ecc_syndrome,
-stk_ecc_chien, stk_ecc_correct, stk_qos, stk_amap, stk_rmw, stk_scrub,
-stk_chan_rsp, stk_bank, stk_sched, stk_port_tq, stk_port_release and
-stk_port_txq. No top-level test has been run on a synthesized netlist
-(doc/known_issues.rst, sections 2 and 3).
+The rows from stk_ecc_syndrome down were laid out from revision e8bccb3, whose
+RTL of these units is unchanged at this revision, with three layouts, the
+netlist build of `make gate-top` and CI sharing the machine. stk_rmw (14,281
+cells with 21 register-file macros) stopped in clock-tree synthesis, where
+hold repair reached the flow's limit of inserted buffers (3,833) with -95.8 ps
+of hold slack left on the write-data pins of the macros, and stk_ecc_chien
+was stopped in detailed route to leave memory for the netlist build. The
+units not yet laid out are stk_rmw, stk_ecc_chien, stk_ecc_correct,
+stk_regs_cnt_tenant, stk_bank, stk_sched, stk_port_tq, stk_port_release and
+stk_port_txq (Known Issues, section 2).
 
 The top-level test of a synthesized netlist (`make gate-top`, outside CI,
 doc/verification.rst, section 10.2) uses the reduced configuration
