@@ -31,6 +31,10 @@ GTOP_CELLS        := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RV
 GTOP_MACROS       := dv/ram/stk_regfile_model.sv dv/ram/fakeregfile_32x46.sv \
                      dv/ram/fakeregfile_64x64.sv dv/ram/fakeregfile_128x64.sv
 GTOP_WRAP         := dv/gate/stk_gate_pkg.sv dv/gate/stk_axi_gate.sv
+# The testbench is built without its coverage files, whose binds name RTL
+# modules that the netlist does not hold and whose exit hook needs the
+# coverage runtime.
+GTOP_TB           =  $(filter-out $(COV_TOP_FILES),$(TOP_TB))
 GTOP_PKGS         =  $(filter %_pkg.sv,$(TOP_RTL))
 GTOP_RUNS         ?= smoke:1 random:1
 GTOP_TIMEOUT      ?= 14400
@@ -160,7 +164,7 @@ gate-top-build:
 	   echo $(GTOP_LIBS)/$$block/$$block.sv $(abspath $(GTOP_LIBS))/$$block/lib$$block.a; done); \
 	 dv/gate/stk_gate_guard.sh $(GTOP_MIN_AVAIL_GB) $(GTOP_BUILD)/gate/build.log \
 	   $(VERILATOR) $(GTOP_VFLAGS) --timescale 1ps/1ps -Mdir $(GTOP_BUILD)/gate/obj -o ../Vstk_tb_top \
-	   -y $(GTOP_SPLIT) $(GTOP_PKGS) $(GTOP_WRAP) $$libs $(GTOP_CELLS) $(GTOP_MACROS) $(TOP_TB) \
+	   -y $(GTOP_SPLIT) $(GTOP_PKGS) $(GTOP_WRAP) $$libs $(GTOP_CELLS) $(GTOP_MACROS) $(GTOP_TB) \
 	   || exit 1; \
 	 echo "gate-top: netlist build took $$(( ($$(date +%s) - start + 30) / 60 )) min"
 
@@ -189,7 +193,7 @@ $(GTOP_BUILD)/rtl/Vstk_tb_top: $(GTOP_RTL_TOP) $(TOP_RTL) $(TOP_TB) $(TOP_INC) $
 	@$(VERILATOR) $(GTOP_VFLAGS) +define+STK_RAM_MACROS +define+STK_GATE_DUT=stk_axi_rtl \
 	  -Mdir $(GTOP_BUILD)/rtl/obj -o ../Vstk_tb_top \
 	  $(filter-out rtl/top/stk_axi.sv,$(TOP_RTL)) rtl/common/stk_ram_tiles.sv $(GTOP_RTL_TOP) \
-	  dv/gate/stk_gate_pkg.sv dv/gate/stk_gate_axi.sv dv/gate/stk_axi_gate.sv $(GTOP_MACROS) $(TOP_TB) \
+	  dv/gate/stk_gate_pkg.sv dv/gate/stk_gate_axi.sv dv/gate/stk_axi_gate.sv $(GTOP_MACROS) $(GTOP_TB) \
 	  > $(GTOP_BUILD)/rtl/build.log 2>&1 \
 	  || { tail -30 $(GTOP_BUILD)/rtl/build.log; echo "FAIL: gate-top-rtl (build, see $(GTOP_BUILD)/rtl/build.log)"; exit 1; }
 
