@@ -371,11 +371,12 @@ below with its best figure and the make target that measured it.
        has expected reset values for the units listed in
        dv/gate/stk_gate_tb.py and fails for any other.
    * - CI time of about half an hour for the six targets
-     - 83 minutes on 8 cores and 224 minutes on 2 (``.ci/run`` on clean
-       clones with an empty HOME, verification plan, section 11.3)
-     - Both runs shared the machine with block syntheses, layouts and other
-       tests at a load average of 12 to 22, so the time of an idle machine was
-       not measured. The two-core run ended at one failing top-level run, a
+     - 72 minutes on 8 cores at revision d4b5d7a, 83 minutes at e4a8d6e
+       and 224 minutes on 2 cores (``.ci/run`` on clean clones with an empty
+       HOME, verification plan, section 11.3)
+     - Every run shared the machine with block syntheses, layouts, netlist
+       builds or other tests at a load average of 12 to 22, so the time of an
+       idle machine was not measured. The two-core run ended at one failing top-level run, a
        fault of the testbench fixed since, and did not reach ``make
        coverage``. The decoders make large C++ models, both top-level
        testbenches and several unit testbenches build them, and on two cores

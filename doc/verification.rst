@@ -1103,7 +1103,7 @@ in that list stands in the known issues.
 -----------
 
 The figures below were measured by ``make coverage`` inside ``.ci/run`` at
-revision e4a8d6e (section 11.3), merging 63 ``stk_axi`` runs and 15
+revision d4b5d7a (section 11.3), merging 75 ``stk_axi`` runs and 15
 ``stk_nat`` runs. The target passed with ``COVERAGE_KNOWN_MISS`` empty. The
 coverage of each unit folder is listed below.
 
@@ -1121,11 +1121,11 @@ init       34 / 38     89.5     23 / 27        85.2
 port       261 / 261   100.0    280 / 283      98.9
 qos        99 / 99     100.0    33 / 33        100.0
 ref        119 / 119   100.0    85 / 88        96.6
-regs       538 / 551   97.6     338 / 353      95.8
+regs       538 / 551   97.6     339 / 353      96.0
 rmw        29 / 29     100.0    39 / 39        100.0
 sched      368 / 368   100.0    172 / 173      99.4
 scrub      62 / 64     96.9     61 / 67        91.0
-Total      2358 / 2377 99.2     1291 / 1323    97.6
+Total      2358 / 2377 99.2     1292 / 1323    97.7
 ========== =========== ======== ============== ========
 
 All 66 cover points were hit. ``c_record_overflow`` is reached only by
@@ -2199,6 +2199,8 @@ Cores     Revision   Elapsed    Result
                                 the mutant rows ran on to the end, and ``coverage`` was
                                 not started.
 8         e4a8d6e    83 min     Passed
+8         d4b5d7a    72 min     Passed, beside two layouts and the netlist build of
+                                ``make gate-top``
 ========= ========== ========== =======================================================
 
 Neither run had the machine to itself, so neither shows the time of an idle

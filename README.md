@@ -101,7 +101,7 @@ which it was recorded. Simulation figures use the reference timing set
 (interface specification, section 12.3) and seed 1. Synthesis figures are at
 the slow ASAP7 corner before placement, with a clock of 2.78 ns. The runs of
 `make test-ecc`, `make test-top` and `make test-top-nat` fail when their figure
-misses its target, and those targets passed in `.ci/run` at revision e4a8d6e,
+misses its target, and those targets passed in `.ci/run` at revision d4b5d7a,
 whose RTL is that of this revision. A figure recorded earlier was not printed
 again by that run. The runs of `make test-top-long` and
 `make test-top-nat-long` are not part of CI.
@@ -118,12 +118,12 @@ again by that run. The runs of `make test-top-long` and
 | stk_nat shares at quanta 4:3:2:1, reads only, 20,000 cycles | within 5 % | 39.82 / 29.85 / 20.06 / 10.27 % | `make test-top-nat` (fair_share_read_short) | fff227b |
 | stk_nat shares at quanta 4:3:2:1, half writes, over 200,000 cycles | within 5 % | 40.03 / 29.85 / 19.97 / 10.15 % | `make test-top-nat-long` (fair_share) | be71e33, passed, 558,890 data-bus cycles over four channels in the window. The figures equal those recorded at 7e3ca29. The run was started alone by dv/top/run_top.sh on the model of `make test-top-nat-long`. |
 | stk_nat shares at quanta 4:3:2:1, half writes, 20,000 cycles | within 5 % | 39.66 / 29.96 / 20.25 / 10.13 % | `make test-top-nat` (fair_share_short) | fff227b |
-| Line coverage of rtl/, both top-level testbenches | 90 % | 99.2 % (2,358 of 2,377) | `make coverage` | e4a8d6e inside `.ci/run`, 63 stk_axi and 15 stk_nat runs, no exclusion besides assertions |
-| Branch coverage of rtl/, both top-level testbenches | 90 % | 97.6 % (1,291 of 1,323) | `make coverage` | As above |
+| Line coverage of rtl/, both top-level testbenches | 90 % | 99.2 % (2,358 of 2,377) | `make coverage` | d4b5d7a inside `.ci/run`, 75 stk_axi and 15 stk_nat runs, no exclusion besides assertions |
+| Branch coverage of rtl/, both top-level testbenches | 90 % | 97.7 % (1,292 of 1,323) | `make coverage` | As above |
 | Cover points | every point hit | 66 of 66 | `make coverage` | As above |
-| Mutants of dv/mutants/mutants.tsv | every row killed or proved equivalent | 34 of 37 killed, m03, m37 and m44 proved equivalent | `make mutants` | e4a8d6e inside `.ci/run`. The proofs hold at the stk_axi configuration and the default parameters. |
-| Formal proofs of `make formal` | every task proved or its cover points reached | every task passed | `make formal` | e4a8d6e inside `.ci/run`. The bounded wait is proved at two entries only, and `make formal-sched-live` (abc pdr) is undecided after 45 minutes and fails. |
-| CI time of the six targets on 8 cores | about 30 minutes | 83 minutes, not measured on an idle machine | `.ci/run` (`make ci`) | e4a8d6e, clean clone, 8 cores shared at a load average of 12 to 22 |
+| Mutants of dv/mutants/mutants.tsv | every row killed or proved equivalent | 34 of 37 killed, m03, m37 and m44 proved equivalent | `make mutants` | d4b5d7a inside `.ci/run`. The proofs hold at the stk_axi configuration and the default parameters. |
+| Formal proofs of `make formal` | every task proved or its cover points reached | every task passed | `make formal` | d4b5d7a inside `.ci/run`. The bounded wait is proved at two entries only, and `make formal-sched-live` (abc pdr) is undecided after 45 minutes and fails. |
+| CI time of the six targets on 8 cores | about 30 minutes | 72 minutes, not measured on an idle machine | `.ci/run` (`make ci`) | d4b5d7a, clean clone, empty HOME, 8 cores shared with two layouts and a netlist build at a load average of about 18 |
 | stk_ecc_dec: cells, worst setup slack | 0 ps or more | 120,968 cells, +1,047 ps | `make synth SYN_TOP=stk_ecc_dec` | 94cb77c. rtl/ecc is unchanged since. |
 | stk_ecc_enc: cells, worst setup slack | 0 ps or more | 9,271 cells, +1,368 ps | `make synth SYN_TOP=stk_ecc_enc` | 94cb77c |
 | stk_bank: cells, worst setup slack | 0 ps or more | 30,291 cells, 3,556 um^2, +1,050.7 ps (register to register +1,493.7 ps) | `make synth SYN_TOP=stk_bank SYN_F=rtl/bank/stk_bank.f` | 8e28ef0 |
