@@ -382,20 +382,21 @@ below with its best figure and the make target that measured it.
        testbenches and several unit testbenches build them, and on two cores
        the 37 mutant rows ran on for 105 minutes after the tests had ended.
    * - A top-level test of the synthesized netlist (``make gate-top``)
-     - Synthesis passed, 1,667,871 cells at ``stk_gate_pkg::STK_CFG_GATE``
-       (``gate-top-synth``). No netlist build and no run.
-     - ``make gate-top`` synthesizes stk_axi at the reduced configuration
-       hierarchically, with identical module copies shared, so the four
-       channels are one module. The synthesis passes in 39 minutes. The
-       Verilator build of that netlist has not been completed on the team's
-       machine. A flat build was stopped by the kernel's out-of-memory killer
-       at 8.9 GB, and the first pass of ``--hierarchical`` was stopped by the
-       build's memory guard at 8.1 GB. The library build of the target
-       verilated the channel library for 32 minutes, up to a peak of 6.0 GB,
-       and its guard stopped it when the machine's available memory fell to
-       2.0 GB. Verilator's time on this netlist grows faster than the cell
-       count (verification plan, section 10.3), so the build is expected to
-       take hours. No smoke or random run has been made on a netlist.
+     - The netlist builds and runs, and smoke:1 and random:1 fail at
+       revision e8bccb3 (``make gate-top``)
+     - The netlist of ``stk_gate_pkg::STK_CFG_GATE`` (1,668,446 cells) was
+       built in Verilator as per-block libraries and ran with the ASAP7 cell
+       models. It passes reset, the APB set-up and init, with the training
+       handshake, and fails right after init (cycle 345 of smoke, 337 of
+       random): every channel issues REFAB every two cycles against T_RFC_AB
+       of 504 clocks, then ACT and RD closer than T_RCD_RD, and a read inside
+       a tenant's window returns DECERR. The channel and the address map
+       act as if the committed timing set and map read zero. The cause was
+       not found. The shared channel module, the handling of unknown values
+       by the cell models and the hierarchical netlist itself are
+       candidates, and the RTL of the same wrapper and configuration
+       (``make gate-top-rtl``) is the check that tells them from the reduced
+       configuration.
 
 3 Features not yet built
 ========================

@@ -2028,10 +2028,10 @@ not show is a fault of the netlist or of the wrapper.
 10.3 Results
 ------------
 
-The runs below were made on this revision. The machine was shared with two
-whole-block syntheses, layout runs and other builds, and 2 to 10 GB of its
-memory was available. The ``gate-top-rtl`` row was recorded on an earlier
-revision with the same wrapper and configuration and was not run again.
+The runs below were made on revision e8bccb3, with ``dv/gate/unit.mk`` as it
+is now. The machine was shared with CI, layouts and other builds. The
+``gate-top-rtl`` row was recorded on an earlier revision with the same
+wrapper and configuration.
 
 ====================== ================================================= =========================
 Target                 Result                                            Time
@@ -2039,24 +2039,29 @@ Target                 Result                                            Time
 ``make gate-top-rtl``  ``smoke:1`` passed (1,371 cycles), ``random:1``   Build about 6 min, runs
                        passed (8,511 cycles, 4,304 read and 4,236 write  4 s and 18 s
                        lines compared)
-``gate-top-synth``     Passed. 1,667,871 cells, of which 200 are         39 min. Yosys peak
-                       register-file macros. ``stk_chan`` is one module  1.6 GB, the flow's
-                       of 239,325 cells instantiated four times, and     database step 4.1 GB
-                       its ``stk_ecc_dec`` holds 126,134 of them
-``gate-top-build``     Not finished (see below)                          Channel library stopped
-                                                                         after 32 min
-``gate-top-run``       Not run, no netlist build
+``gate-top-synth``     Passed. 1,668,446 cells, of which 200 are         39 min
+                       register-file macros. ``stk_chan`` is one module
+                       instantiated four times
+``gate-top-build``     Passed. Channel library and four port libraries,  Channel 31 min of
+                       then the testbench build                          verilation, ports 8 to
+                                                                         14 min each at 4.3 to
+                                                                         4.5 GB, testbench
+                                                                         11 min
+``gate-top-run``       ``smoke:1`` and ``random:1`` failed right after   Seconds
+                       init (Known Issues, section 2)
 ====================== ================================================= =========================
 
-The build of the netlist was tried three ways. A single flat Verilator build
-of the whole netlist was stopped by the kernel's out-of-memory killer at
-8.9 GB after 3 minutes. With ``--hierarchical``, and the channel and ports
-marked as hierarchical blocks, the first pass still read every module and
-was stopped by the build's memory guard at 8.1 GB after 1 minute. The
-library build of ``make gate-top-build`` then spent 20 minutes verilating
-the channel library at 2.1 GB before it rose to a peak of 6.0 GB. After 32
-minutes, still before its C++ compile, the guard stopped it because the
-machine's available memory had fallen to 2.0 GB, and no library was made.
+Two changes made the build fit. Verilator by default joins the C++ files of
+a model into one unit per build job, and one such unit of the channel took
+cc1plus past 3 GB within two minutes, so every file is now compiled on its
+own (``--output-groups 0``, about 0.35 GB each). The channel library's
+earlier attempt had also been stopped by the memory guard while its first
+compile units grew. A library whose archive exists is kept, and one whose
+C++ was written but not compiled is only compiled, so a build stopped by the
+guard goes on from where it stopped. Several steps above were stopped that
+way beside CI and resumed. The testbench build leaves out the coverage files
+of the top-level testbench, whose binds name RTL modules that the netlist
+does not hold.
 
 Verilator's time on this netlist grows faster than the cell count. In
 ``--stats`` runs of single netlist modules outside the target, with the

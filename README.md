@@ -247,12 +247,14 @@ written for, and reduces queue_depth to 16, rd_outstanding and wr_outstanding
 to 16, chan_rsp_depth to 8, rmw_depth to 4 and init_table_depth to 8. The same
 wrapper and configuration on the RTL pass smoke:1 and random:1
 (`make gate-top-rtl`, 1,371 and 8,511 cycles, about six minutes with the
-build). The synthesis is hierarchical, with identical module copies shared
-first, so the four channels are one 239,325-cell module synthesized once. It
-passes in 39 minutes with a Yosys peak of 1.6 GB and gives 1,667,871 cells
-(`make gate-top-synth`). The netlist has not yet been built in Verilator. A
-flat build was stopped by the kernel at 8.9 GB, and the target now builds
-the channel and the four ports as separate Verilator libraries under a
-memory guard. The guard stopped the channel library after 32 minutes of
-verilation, at a peak of 6.0 GB, when the machine's available memory fell to
-2 GB, so no top-level test has run on the netlist.
+build, at an earlier revision). The synthesis is hierarchical, with identical
+module copies shared first, so the four channels are one module synthesized
+once. At revision e8bccb3 it passed in 39 minutes and gave 1,668,446 cells
+(`make gate-top-synth`). The netlist is built in Verilator as one library for
+the channel and one for each port, each C++ file compiled on its own, and the
+testbench build links them (`make gate-top-build`, verification plan, section
+10.2). The channel library verilated in 31 minutes and each port in 8 to 14
+minutes at peaks of 4.3 to 4.5 GB, and the testbench build took 11 minutes.
+Several of these steps were stopped by the memory guard beside CI and layouts
+and went on from where they stopped. The netlist then ran smoke:1 and
+random:1 (`make gate-top-run`), and both fail (Known Issues, section 2).
