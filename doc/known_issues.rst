@@ -342,7 +342,8 @@ below with its best figure and the make target that measured it.
      - stk_power, stk_ref, stk_init, stk_elog, stk_ecc_enc, stk_xbar,
        stk_core_wsel, stk_poison_rec, stk_chan_rsp, stk_qos, stk_amap,
        stk_scrub, the register groups stk_regs_err, stk_regs_ecc,
-       stk_regs_timing, stk_regs_map, stk_regs_qos and stk_regs_conflict, and
+       stk_regs_timing, stk_regs_map, stk_regs_qos, stk_regs_conflict and
+       the counter bank stk_regs_cnt_tenant, and
        the decoder stages stk_ecc_syndrome, stk_ecc_init, stk_ecc_erasure and
        stk_ecc_bm_stage pass ``make pnr`` and ``make gate`` (README, Layout)
      - The block is laid out unit by unit, and memory limits how many
@@ -359,8 +360,8 @@ below with its best figure and the make target that measured it.
        access. stk_ecc_correct, stk_bank (30,291 cells), stk_sched (35,223
        cells at ``STK_CFG_PNR``) and stk_port_tq have not been laid out.
        stk_regs_cnt (69,369 cells) is laid out by one of its eight identical
-       tenant banks, stk_regs_cnt_tenant (7,498 cells), which has not been
-       laid out yet, and the logic it keeps beside the banks is not laid out.
+       tenant banks, stk_regs_cnt_tenant, and the logic it keeps beside the
+       banks (about 9,400 cells by difference) is not laid out.
        stk_ecc_syndrome passed on its second attempt and stk_chan_rsp on its
        third, after both had been killed for lack of memory in detailed
        route. stk_xbar and stk_core_wsel are pin-limited and are laid out at
@@ -394,8 +395,9 @@ below with its best figure and the make target that measured it.
        act as if the committed timing set and map read zero. The cause was
        not found. The shared channel module, the handling of unknown values
        by the cell models and the hierarchical netlist itself are
-       candidates, and the RTL of the same wrapper and configuration
-       (``make gate-top-rtl``) is the check that tells them from the reduced
+       candidates. The RTL of the same wrapper and configuration passes
+       smoke:1 and random:1 at the same revision (``make gate-top-rtl``), so
+       the fault is in the netlist or its simulation, not in the reduced
        configuration.
 
 3 Features not yet built

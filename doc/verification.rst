@@ -2029,16 +2029,13 @@ not show is a fault of the netlist or of the wrapper.
 ------------
 
 The runs below were made on revision e8bccb3, with ``dv/gate/unit.mk`` as it
-is now. The machine was shared with CI, layouts and other builds. The
-``gate-top-rtl`` row was recorded on an earlier revision with the same
-wrapper and configuration.
+is now. The machine was shared with CI, layouts and other builds.
 
 ====================== ================================================= =========================
 Target                 Result                                            Time
 ====================== ================================================= =========================
-``make gate-top-rtl``  ``smoke:1`` passed (1,371 cycles), ``random:1``   Build about 6 min, runs
-                       passed (8,511 cycles, 4,304 read and 4,236 write  4 s and 18 s
-                       lines compared)
+``make gate-top-rtl``  ``smoke:1`` and ``random:1`` passed             3 min with the build,
+                                                                         runs 1 s and 8 s
 ``gate-top-synth``     Passed. 1,668,446 cells, of which 200 are         39 min
                        register-file macros. ``stk_chan`` is one module
                        instantiated four times

@@ -189,6 +189,7 @@ floorplan to finish, with two threads on the shared machine.
 | stk_qos (stk_axi configuration, four ports) | 12,265 | 1,414.6 | +40.0 ps | +41.2 ps | 0 | 76 min wall (three layouts at once) | `make pnr SYN_TOP=stk_qos` |
 | stk_scrub (patrol scrub and error log) | 17,309 | 2,387.5 | +838.0 ps | +36.0 ps | 0 | 85 min wall (three layouts at once) | `make pnr SYN_TOP=stk_scrub` |
 | stk_amap (stk_axi configuration) | 16,098 | 1,884.4 | +426.2 ps | +48.1 ps | 0 | 93 min wall (three layouts at once) | `make pnr SYN_TOP=stk_amap` |
+| stk_regs_cnt_tenant (tenant bank of stk_regs_cnt, revision 72e248e) | 8,547 | 1,128.2 | +405.7 ps | +35.7 ps | 0 | 32 min wall | `make pnr SYN_TOP=stk_regs_cnt_tenant` |
 
 Units past about 50,000 cells are laid out by their own submodules (the
 decoder stages of stk_ecc_dec, the register groups of stk_regs, the tenant
@@ -235,8 +236,8 @@ hold repair reached the flow's limit of inserted buffers (3,833) with -95.8 ps
 of hold slack left on the write-data pins of the macros, and stk_ecc_chien
 was stopped in detailed route to leave memory for the netlist build. The
 units not yet laid out are stk_rmw, stk_ecc_chien, stk_ecc_correct,
-stk_regs_cnt_tenant, stk_bank, stk_sched, stk_port_tq, stk_port_release and
-stk_port_txq (Known Issues, section 2).
+stk_bank, stk_sched, stk_port_tq, stk_port_release and stk_port_txq (Known
+Issues, section 2).
 
 The top-level test of a synthesized netlist (`make gate-top`, outside CI,
 doc/verification.rst, section 10.2) uses the reduced configuration
@@ -246,8 +247,8 @@ ports, channels, tenants, widths and bank geometry that the testbench is
 written for, and reduces queue_depth to 16, rd_outstanding and wr_outstanding
 to 16, chan_rsp_depth to 8, rmw_depth to 4 and init_table_depth to 8. The same
 wrapper and configuration on the RTL pass smoke:1 and random:1
-(`make gate-top-rtl`, 1,371 and 8,511 cycles, about six minutes with the
-build, at an earlier revision). The synthesis is hierarchical, with identical
+(`make gate-top-rtl`, 1,371 and 8,511 cycles, about three minutes with the
+build, at revision e8bccb3). The synthesis is hierarchical, with identical
 module copies shared first, so the four channels are one module synthesized
 once. At revision e8bccb3 it passed in 39 minutes and gave 1,668,446 cells
 (`make gate-top-synth`). The netlist is built in Verilator as one library for
