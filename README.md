@@ -184,12 +184,12 @@ floorplan to finish, with two threads on the shared machine.
 | stk_ecc_init (decoder stage of stk_ecc_dec) | 5,887 | 737.3 | +931.4 ps | +87.9 ps | 0 | 30 min wall (two layouts at once) | `make pnr SYN_TOP=stk_ecc_init` |
 | stk_ecc_erasure (decoder stage of stk_ecc_dec) | 7,204 | 928.5 | +1,191.1 ps | +37.3 ps | 0 | 35 min wall | `make pnr SYN_TOP=stk_ecc_erasure` |
 | stk_ecc_bm_stage (decoder stage, FIRST_SLOT 6) | 10,536 | 1,273.0 | +549.7 ps | +73.7 ps | 0 | 56 min wall (two layouts at once) | `make pnr SYN_TOP=stk_ecc_bm_stage` |
-| stk_ecc_syndrome (decoder stage of stk_ecc_dec) | 10,866 | 1,684.9 | +812.8 ps | +191.0 ps | 0 | 68 min wall (three layouts at once) | `make pnr SYN_TOP=stk_ecc_syndrome` |
-| stk_chan_rsp | 4,673 | 1,673.9 | +1,467.6 ps | +32.6 ps | 0 | 47 min wall (three layouts at once) | `make pnr SYN_TOP=stk_chan_rsp` |
-| stk_qos (stk_axi configuration, four ports) | 12,265 | 1,414.6 | +40.0 ps | +41.2 ps | 0 | 76 min wall (three layouts at once) | `make pnr SYN_TOP=stk_qos` |
-| stk_scrub (patrol scrub and error log) | 17,309 | 2,387.5 | +838.0 ps | +36.0 ps | 0 | 85 min wall (three layouts at once) | `make pnr SYN_TOP=stk_scrub` |
-| stk_amap (stk_axi configuration) | 16,098 | 1,884.4 | +426.2 ps | +48.1 ps | 0 | 93 min wall (three layouts at once) | `make pnr SYN_TOP=stk_amap` |
-| stk_regs_cnt_tenant (tenant bank of stk_regs_cnt, revision 72e248e) | 8,547 | 1,128.2 | +405.7 ps | +35.7 ps | 0 | 32 min wall | `make pnr SYN_TOP=stk_regs_cnt_tenant` |
+| stk_ecc_syndrome (decoder stage of stk_ecc_dec) | 10,866 | 1,684.9 | +812.8 ps | +191.0 ps | 0 | 68 min wall (three threads, three layouts at once) | `make pnr SYN_TOP=stk_ecc_syndrome` |
+| stk_chan_rsp | 4,673 | 1,673.9 | +1,467.6 ps | +32.6 ps | 0 | 47 min wall (three threads, three layouts at once) | `make pnr SYN_TOP=stk_chan_rsp` |
+| stk_qos (stk_axi configuration, four ports) | 12,265 | 1,414.6 | +40.0 ps | +41.2 ps | 0 | 76 min wall (three threads, three layouts at once) | `make pnr SYN_TOP=stk_qos` |
+| stk_scrub (patrol scrub and error log) | 17,309 | 2,387.5 | +838.0 ps | +36.0 ps | 0 | 85 min wall (three threads, three layouts at once) | `make pnr SYN_TOP=stk_scrub` |
+| stk_amap (stk_axi configuration) | 16,098 | 1,884.4 | +426.2 ps | +48.1 ps | 0 | 93 min wall (three threads, three layouts at once) | `make pnr SYN_TOP=stk_amap` |
+| stk_regs_cnt_tenant (tenant bank of stk_regs_cnt, revision 72e248e) | 8,547 | 1,128.2 | +405.7 ps | +35.7 ps | 0 | 32 min wall (three threads) | `make pnr SYN_TOP=stk_regs_cnt_tenant` |
 
 Units past about 50,000 cells are laid out by their own submodules (the
 decoder stages of stk_ecc_dec, the register groups of stk_regs, the tenant
