@@ -102,10 +102,32 @@ Port                    Dir    Type                     Meaning
 ``phy_init_error_i``    in     logic                    Training failed
 ======================= ====== ======================== ================================
 
-Once out of reset the APB slave has no wait states. PREADY is high in every
-access phase, a write takes effect at the end of its access phase, and PRDATA
-is valid in the access phase. PSTRB is ignored and a write always writes the
-whole register.
+The APB slave has no wait states once out of reset. A transfer has a setup
+phase (PSEL high, PENABLE low) and an access phase in the next cycle, and
+PADDR, PWRITE and PWDATA must be held from the setup phase to the end of the
+access phase. The timing of the response and of a write is listed below.
+
+================ ================================================================
+Item             Timing
+================ ================================================================
+PREADY           Low while the block is in reset, high in every access phase
+                 after it
+PRDATA           Driven from a register in the access phase. It carries the
+                 value the register holds in the setup phase, 0 for an
+                 unmapped address
+PSLVERR          High only in the access phase, for an unmapped address or a
+                 refused write (section 12.1)
+Write            Takes effect at the end of the access phase, so a read in the
+                 next transfer returns the written value
+Write legality   Judged on the state of the block in the access phase
+================ ================================================================
+
+Reads have no side effects. A register that changes between the two phases
+(status, counters, error log, W1C bits) is read as it stood in the setup phase,
+and a change that takes effect at the end of the setup phase or later is
+returned by the next read. An access whose setup phase falls in reset is held
+with PREADY low (section 11) and returns the reset value. PSTRB is ignored and
+a write always writes the whole register.
 
 2.2 stk_axi host ports
 ----------------------
@@ -1335,8 +1357,7 @@ STATUS.INIT_DONE are both clear. Map registers (MAP) can be written only while
 no request is outstanding in the block. A write of zero to a timing register is
 illegal.
 
-PREADY is low while the block is in reset and high in every access phase
-after it. Offsets with PADDR[1:0] not zero or at or above 0x1000 are unmapped.
+Offsets with PADDR[1:0] not zero or at or above 0x1000 are unmapped.
 Reserved bits read 0 and writes to them are ignored. Legality is judged on the
 field value alone, so a value whose field bits are all zero is a write of zero.
 A COMMIT write is refused whole when any channel it names has a mask of more
@@ -1611,9 +1632,9 @@ Offset        Name           Access Reset       Fields
 
 The error log holds 32 entries. ELOG_ADDR and ELOG_INFO show the oldest entry
 (the head) and read 0 while the log is empty. A write of 1 to ELOG_POP removes
-the head in the cycle after the write, so the next access already sees the
-next entry. ELOG_POP on an empty log does nothing. The registers are listed
-below.
+the head at the end of its access phase, so the next transfer already reads the
+next entry. ELOG_POP does nothing when the log is empty in its setup phase.
+The registers are listed below.
 
 ====== ============== ====== ===== ==================================================
 Offset Name           Access Reset Fields

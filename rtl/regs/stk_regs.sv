@@ -67,6 +67,7 @@ module stk_regs #(
 
   // ---- APB access ------------------------------------------------------------
 
+  logic                    setup;
   logic                    access;
   logic                    write_access;
   logic                    in_range;
@@ -77,6 +78,7 @@ module stk_regs #(
   logic [    CH_IDX_W-1:0] ecc_channel;
   logic [   ECC_REG_W-1:0] ecc_reg;
 
+  assign setup = apb_req_i.psel && !apb_req_i.penable;
   assign access = apb_req_i.psel && apb_req_i.penable;
   assign write_access = access && apb_req_i.pwrite;
   assign in_range     = (apb_req_i.paddr[1:0] == '0) &&
@@ -139,14 +141,15 @@ module stk_regs #(
   logic              read_only;
   logic              static_reg;
   logic              map_reg;
+  logic              commit_reg;
+  logic              refresh_reg;
   logic              value_ok;
   logic              timing_value_ok;
   logic              timing_commit_ok;
+  logic              timing_refresh_ok;
   logic              map_value_ok;
   logic              qos_value_ok;
   logic              power_value_ok;
-  logic              write_error;
-  logic              write_en;
   logic [NUM_CH-1:0] erasure_over;
   logic [NUM_CH-1:0] erasure_eight;
   logic [NUM_CH-1:0] erasure_refused;
@@ -157,11 +160,11 @@ module stk_regs #(
       (sel_power && power_read_only) || (sel_count && count_read_only);
   assign static_reg = (sel_chan_ctrl && (word != WORD_IDLE_CLOSE)) || sel_init || sel_init_entry;
   assign map_reg = sel_map || sel_tenant || sel_port;
+  assign commit_reg = sel_global && (word == WORD_COMMIT);
+  assign refresh_reg = sel_chan_ctrl && (word == WORD_REFRESH);
 
-  // An 8-lane mask leaves no redundancy to recognize poison, so it is refused
-  // while the channel's poison record is not known to hold every such line.
-  assign erasure_refused = erasure_over | (erasure_eight & ~record_complete);
-
+  // Field checks on the written value and on registers that change only by
+  // APB writes
   always_comb begin
     value_ok = 1'b1;
     if (sel_timing || sel_chan_ctrl) begin
@@ -179,16 +182,56 @@ module stk_regs #(
     if (sel_power) begin
       value_ok = power_value_ok;
     end
-    // A timing commit during init is refused, because the drain cannot hold
-    // the mode-register sequence.
-    if (sel_global && (word == WORD_COMMIT)) begin
-      value_ok = ((wdata[COMMIT_ERASURE+:NUM_CH] & erasure_refused) == '0) &&
-          !(wdata[COMMIT_TIMING] && (init_busy_i || !timing_commit_ok));
-    end
   end
 
-  assign write_error = !mapped || read_only || (static_reg && (init_busy_i || init_done_i)) ||
-      (map_reg && !idle_i) || !value_ok;
+  // ---- Setup-phase decode ----------------------------------------------------
+  // PADDR, PWRITE and PWDATA are stable from the setup phase on, so the decode
+  // and field checks are registered there and the access phase sees flops and
+  // live state only. The flops have no reset and load in every cycle, so an
+  // access whose setup phase falls in reset is judged on the reset state.
+
+  logic                       unmapped_q;
+  logic                       field_error_q;
+  logic                       static_reg_q;
+  logic                       map_reg_q;
+  logic                       commit_reg_q;
+  logic                       refresh_reg_q;
+  logic          [NUM_CH-1:0] commit_erasure_q;
+  logic                       commit_timing_q;
+  stk_ref_mode_e              refresh_mode_q;
+
+  always_ff @(posedge clk_i) begin
+    unmapped_q       <= !mapped;
+    field_error_q    <= !mapped || read_only || !value_ok;
+    static_reg_q     <= static_reg;
+    map_reg_q        <= map_reg;
+    commit_reg_q     <= commit_reg;
+    refresh_reg_q    <= refresh_reg;
+    commit_erasure_q <= wdata[COMMIT_ERASURE+:NUM_CH];
+    commit_timing_q  <= wdata[COMMIT_TIMING];
+    refresh_mode_q   <= stk_ref_mode_e'(wdata[0]);
+  end
+
+  // ---- Access-phase judgment -------------------------------------------------
+  // Inputs and lagging rule flags can change between the two phases, so the
+  // rules on them are judged in the access phase.
+
+  logic commit_refused;
+  logic write_error;
+  logic write_en;
+
+  // An 8-lane mask leaves no redundancy to recognize poison, so it is refused
+  // while the channel's poison record is not known to hold every such line.
+  assign erasure_refused = erasure_over | (erasure_eight & ~record_complete);
+
+  // A timing commit during init is refused, because the drain cannot hold
+  // the mode-register sequence.
+  assign commit_refused = ((commit_erasure_q & erasure_refused) != '0) ||
+      (commit_timing_q && (init_busy_i || !timing_commit_ok));
+
+  assign write_error = field_error_q || (static_reg_q && (init_busy_i || init_done_i)) ||
+      (map_reg_q && !idle_i) || (commit_reg_q && commit_refused) ||
+      (refresh_reg_q && !timing_refresh_ok);
   assign write_en = write_access && !write_error;
 
   logic ctrl_write;
@@ -233,8 +276,10 @@ module stk_regs #(
       .word_i        (word),
       .wdata_i       (wdata),
       .commit_i      (commit_write && wdata[COMMIT_TIMING]),
+      .refresh_mode_i(refresh_mode_q),
       .value_ok_o    (timing_value_ok),
       .commit_ok_o   (timing_commit_ok),
+      .refresh_ok_o  (timing_refresh_ok),
       .rdata_o       (timing_rdata),
       .timing_o      (timing_shadow_o),
       .chan_ctrl_o   (chan_ctrl_o)
@@ -344,6 +389,7 @@ module stk_regs #(
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .write_i           (write_en && sel_power),
+      .setup_write_i     (setup && apb_req_i.pwrite && in_range && sel_power),
       .word_i            (word),
       .wdata_i           (wdata),
       .hit_o             (power_hit),
@@ -486,7 +532,7 @@ module stk_regs #(
   always_comb begin
     status                                 = '0;
     status[STATUS_INIT_DONE]               = init_done_i;
-    status[STATUS_INIT_BUSY]               = init_busy_i;
+    status[STATUS_INIT_BUSY]               = init_busy_i || init_start_q;
     status[STATUS_INIT_FAIL]               = init_fail_i;
     status[STATUS_TIMING_PENDING]          = timing_commit_q || (|timing_pending_i);
     status[STATUS_ERASURE_PENDING+:NUM_CH] = erasure_pending;
@@ -496,8 +542,6 @@ module stk_regs #(
   end
 
   // ---- Read mux --------------------------------------------------------------
-  // Decoded by page, then by the word bits inside the page, to keep the
-  // zero-wait read path short.
 
   logic [APB_DATA_W-1:0] global_rdata;
   logic [APB_DATA_W-1:0] ecc_rdata;
@@ -536,10 +580,26 @@ module stk_regs #(
     endcase
   end
 
+  // ---- Read data register ----------------------------------------------------
+  // Loaded in every cycle, so PRDATA in the access phase holds the value read
+  // in the setup phase. It has no reset, so that a read whose setup phase falls
+  // in reset returns the reset value.
+
+  logic [APB_DATA_W-1:0] read_data;
+  logic [APB_DATA_W-1:0] prdata_q;
+
+  assign read_data = mapped ? rdata : '0;
+
+  always_ff @(posedge clk_i) begin
+    prdata_q <= read_data;
+  end
+
+  // ---- APB response ----------------------------------------------------------
+
   // Transfers stall while the block is held in reset
   assign apb_rsp_o.pready  = rst_ni;
-  assign apb_rsp_o.prdata  = mapped ? rdata : '0;
-  assign apb_rsp_o.pslverr = access && (!mapped || (apb_req_i.pwrite && write_error));
+  assign apb_rsp_o.prdata  = prdata_q;
+  assign apb_rsp_o.pslverr = access && (unmapped_q || (apb_req_i.pwrite && write_error));
 
   // PSTRB is ignored, because every write covers the whole register
   logic unused_apb;
@@ -555,9 +615,10 @@ module stk_regs #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) !access |-> !apb_rsp_o.pslverr);
   a_setup_before_access :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   (apb_req_i.psel && !apb_req_i.penable) |=> apb_req_i.psel && apb_req_i.penable);
+                   setup |=> apb_req_i.psel && apb_req_i.penable);
   a_unmapped_reads_zero :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !mapped |-> apb_rsp_o.prdata == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (setup && !mapped) |=> apb_rsp_o.prdata == '0);
   a_commit_pulse :
   assert property (@(posedge clk_i) disable iff (!rst_ni) timing_commit_o |=> !timing_commit_o);
   a_init_start_pulse :
@@ -571,10 +632,13 @@ module stk_regs #(
   a_irq_level :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    irq_o == ((irq_status_q & irq_enable_q) != '0));
-  a_paddr_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   (apb_req_i.psel && !apb_req_i.penable) |=> $stable(
+  a_request_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) setup |=> $stable(
       apb_req_i.paddr
+  ) && $stable(
+      apb_req_i.pwrite
+  ) && $stable(
+      apb_req_i.pwdata
   ));
   for (genvar c = 0; c < NUM_CH; c++) begin : g_erasure_check
     a_eight_lanes_need_record :
@@ -582,6 +646,21 @@ module stk_regs #(
                      (commit_write && wdata[COMMIT_ERASURE+c]) |->
                      !erasure_over[c] && (!erasure_eight[c] || record_complete[c]));
   end
+  // Not disabled in reset, so that a setup phase in reset is covered
+  a_prdata_from_setup :
+  assert property (@(posedge clk_i) setup ##1 (access && rst_ni) |-> apb_rsp_o.prdata == $past(
+      read_data
+  ));
+  a_pready_low_in_reset :
+  assert property (@(posedge clk_i) !rst_ni |-> !apb_rsp_o.pready);
+  a_unmapped_error :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (setup && !mapped) |=> apb_rsp_o.pslverr);
+  a_write_matches_error :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   write_access |-> (write_en == !apb_rsp_o.pslverr));
+  a_log_pulse_in_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (elog_pop_o || elog_drops_clear_o) |-> write_en && sel_power);
   a_map_write_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (write_en && map_reg) |-> idle_i);
   a_static_write_idle :

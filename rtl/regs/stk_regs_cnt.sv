@@ -198,18 +198,15 @@ module stk_regs_cnt #(
   end
 
   // ---- Read data -------------------------------------------------------------
-  // PADDR is stable from the setup phase on, so the read data is registered
-  // one cycle ahead of the access phase. The tenant banks forward a snapshot
-  // taken in that cycle, because the access can follow the CNT_CTRL write
-  // directly.
+  // stk_regs registers the read data in the setup phase. The tenant banks
+  // forward a snapshot taken in that cycle, because the setup phase can follow
+  // the CNT_CTRL write directly.
 
-  logic [TENANT_W-1:0] line_tenant;
-  logic [TENANT_W-1:0] hist_tenant;
+  logic [    TENANT_W-1:0] line_tenant;
+  logic [    TENANT_W-1:0] hist_tenant;
   logic [LINE_COUNT_W-1:0] rd_snap_next;
   logic [LINE_COUNT_W-1:0] wr_snap_next;
   logic [HIST_COUNT_W-1:0] hist_snap_next;
-  logic [APB_DATA_W-1:0] rdata_d;
-  logic [APB_DATA_W-1:0] rdata_q;
 
   assign line_tenant = word[2+:TENANT_W];
   assign hist_tenant = {page == PAGE_HIST1, word[5:4]};
@@ -220,31 +217,21 @@ module stk_regs_cnt #(
   assign hist_snap_next = hist_count[hist_tenant];
 
   always_comb begin
-    rdata_d = '0;
+    rdata_o = '0;
     if (hist_page) begin
-      rdata_d = hist_snap_next;
+      rdata_o = hist_snap_next;
     end else if (count_page && lines_word) begin
       case (stk_lines_word_e'(word[1:0]))
-        LINES_RD_LO: rdata_d = rd_snap_next[APB_DATA_W-1:0];
-        LINES_RD_HI: rdata_d = APB_DATA_W'(rd_snap_next[APB_DATA_W+:HI_W]);
-        LINES_WR_LO: rdata_d = wr_snap_next[APB_DATA_W-1:0];
-        LINES_WR_HI: rdata_d = APB_DATA_W'(wr_snap_next[APB_DATA_W+:HI_W]);
-        default:     rdata_d = '0;
+        LINES_RD_LO: rdata_o = rd_snap_next[APB_DATA_W-1:0];
+        LINES_RD_HI: rdata_o = APB_DATA_W'(rd_snap_next[APB_DATA_W+:HI_W]);
+        LINES_WR_LO: rdata_o = wr_snap_next[APB_DATA_W-1:0];
+        LINES_WR_HI: rdata_o = APB_DATA_W'(wr_snap_next[APB_DATA_W+:HI_W]);
+        default:     rdata_o = '0;
       endcase
     end else if (count_page && edge_word) begin
-      rdata_d = APB_DATA_W'(edge_q[word[3:0]-1'b1]);
+      rdata_o = APB_DATA_W'(edge_q[word[3:0]-1'b1]);
     end
   end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rdata_q <= '0;
-    end else begin
-      rdata_q <= rdata_d;
-    end
-  end
-
-  assign rdata_o = rdata_q;
 
   // ---- Assertions ------------------------------------------------------------
 `ifndef SYNTHESIS

@@ -9,6 +9,7 @@ module stk_regs_err #(
     input  logic                                                       clk_i,
     input  logic                                                       rst_ni,
     input  logic                                                       write_i,
+    input  logic                                                       setup_write_i,
     input  logic                      [  stk_regs_pkg::REG_WORD_W-1:0] word_i,
     input  logic                      [       stk_pkg::APB_DATA_W-1:0] wdata_i,
     output logic                                                       hit_o,
@@ -119,8 +120,9 @@ module stk_regs_err #(
   end
 
   // ---- Error log pulses ------------------------------------------------------
-  // Both pulses are registered, so the log sees them one cycle after the
-  // write and the next APB access already reads the result.
+  // Both pulses are decoded in the setup phase of the write and registered, so
+  // the log acts on them in its access phase and the setup phase of the next
+  // transfer reads the result. Neither write can be refused.
 
   logic head_valid;
   logic elog_pop_q;
@@ -133,8 +135,8 @@ module stk_regs_err #(
       elog_pop_q         <= 1'b0;
       elog_drops_clear_q <= 1'b0;
     end else begin
-      elog_pop_q         <= write_i && (word_i == WORD_ELOG_POP) && wdata_i[0] && head_valid;
-      elog_drops_clear_q <= write_i && (word_i == WORD_ELOG_DROPS);
+      elog_pop_q         <= setup_write_i && (word_i == WORD_ELOG_POP) && wdata_i[0] && head_valid;
+      elog_drops_clear_q <= setup_write_i && (word_i == WORD_ELOG_DROPS);
     end
   end
 

@@ -11,8 +11,10 @@ module stk_regs_timing (
     input  logic                    [stk_regs_pkg::REG_WORD_W-1:0] word_i,
     input  logic                    [     stk_pkg::APB_DATA_W-1:0] wdata_i,
     input  logic                                                   commit_i,
+    input  stk_pkg::stk_ref_mode_e                                 refresh_mode_i,
     output logic                                                   value_ok_o,
     output logic                                                   commit_ok_o,
+    output logic                                                   refresh_ok_o,
     output logic                    [     stk_pkg::APB_DATA_W-1:0] rdata_o,
     output stk_pkg::stk_timing_t                                   timing_o,
     output stk_pkg::stk_chan_ctrl_t                                chan_ctrl_o
@@ -53,9 +55,12 @@ module stk_regs_timing (
     end
   end
 
-  assign commit_ok_o = shadow_rule_q[chan_ctrl_q.ref_mode];
+  assign commit_ok_o  = shadow_rule_q[chan_ctrl_q.ref_mode];
+  assign refresh_ok_o = committed_rule_q[refresh_mode_i];
 
   // ---- Legality --------------------------------------------------------------
+  // The field checks depend on the written value alone. The rule check of a
+  // REFRESH write is a separate output, because the rule flags lag a commit.
 
   always_comb begin
     value_ok_o = 1'b1;
@@ -69,7 +74,7 @@ module stk_regs_timing (
     end
     if (word_i == WORD_REFRESH) begin
       value_ok_o = (32'(wdata_i[7:4]) >= POSTPONE_MIN) && (32'(wdata_i[7:4]) <= POSTPONE_MAX) &&
-          (32'(wdata_i[11:8]) <= PULLIN_MAX) && committed_rule_q[wdata_i[0]];
+          (32'(wdata_i[11:8]) <= PULLIN_MAX);
     end
   end
 

@@ -40,6 +40,11 @@ rows now hold the statement's present text with the same operator change
 (`==` to `!=`) and its present line. m14, m36 and m42 took their new line
 numbers with their text unchanged.
 
+When stk_regs came to decode the error-log pulses in the APB setup phase,
+the statement of m35 took the setup-phase write decode as its first term and
+moved from line 136 to line 138 of stk_regs_err. The row holds the present
+statement with the same operator change (`==` to `!=`).
+
 `make mutants` (`run.py`) lints each mutant copy and runs its test. `run.py
 --rows m04 m06` runs the named rows only, and `--units` selects by unit. A failing
 test, the testbench's cycle watchdog included, kills the mutant. A build error
