@@ -10,6 +10,17 @@ package tb_regs_pkg;
   typedef logic [APB_ADDR_W-1:0] addr_t;
   typedef logic [APB_DATA_W-1:0] data_t;
 
+  // One transfer of a burst, with what was sampled in its two phases
+  typedef struct {
+    bit    write;
+    addr_t addr;
+    data_t wdata;
+    data_t rdata;
+    bit    err;
+    bit    ready;
+    bit    setup_err;
+  } apb_transfer_t;
+
   import "DPI-C" function int stk_header_lookup(
     input string name,
     output int unsigned offset,
@@ -110,6 +121,30 @@ package tb_regs_pkg;
       vif.apb_req.penable <= 1'b1;
       @(negedge vif.clk_i);
       second_err = vif.apb_rsp.pslverr || !vif.apb_rsp.pready;
+      @(posedge vif.clk_i);
+      idle_bus();
+    endtask
+
+    // Transfers with no idle cycle between them, so every setup phase follows
+    // the previous access phase. PSLVERR is sampled in the setup phases too.
+    task automatic burst(inout apb_transfer_t transfers[$]);
+      foreach (transfers[i]) begin
+        @(posedge vif.clk_i);
+        vif.apb_req.psel    <= 1'b1;
+        vif.apb_req.penable <= 1'b0;
+        vif.apb_req.pwrite  <= transfers[i].write;
+        vif.apb_req.paddr   <= transfers[i].addr;
+        vif.apb_req.pwdata  <= transfers[i].wdata;
+        vif.apb_req.pstrb   <= 4'hF;
+        @(negedge vif.clk_i);
+        transfers[i].setup_err = vif.apb_rsp.pslverr;
+        @(posedge vif.clk_i);
+        vif.apb_req.penable <= 1'b1;
+        @(negedge vif.clk_i);
+        transfers[i].rdata = vif.apb_rsp.prdata;
+        transfers[i].err   = vif.apb_rsp.pslverr;
+        transfers[i].ready = vif.apb_rsp.pready;
+      end
       @(posedge vif.clk_i);
       idle_bus();
     endtask
@@ -467,6 +502,11 @@ package tb_regs_pkg;
     counter_model counters;
     bit           traffic_on;
 
+    apb_transfer_t   burst_q     [$];
+    stk_elog_entry_t log_entries [$];
+    bit              log_model_on;
+    int unsigned     log_pops;
+
     function new(virtual stk_regs_if vif);
       this.vif = vif;
       apb      = new(vif);
@@ -524,6 +564,58 @@ package tb_regs_pkg;
             value
             ));
     endtask
+
+    // ---- Bursts ---------------------------------------------------------------
+
+    function void queue_transfer(bit write, addr_t addr, data_t wdata = '0);
+      apb_transfer_t transfer;
+      transfer.write     = write;
+      transfer.addr      = addr;
+      transfer.wdata     = wdata;
+      transfer.rdata     = '0;
+      transfer.err       = 0;
+      transfer.ready     = 0;
+      transfer.setup_err = 0;
+      burst_q.push_back(transfer);
+    endfunction
+
+    task automatic run_burst(string what);
+      apb.burst(burst_q);
+      foreach (burst_q[i]) begin
+        check(burst_q[i].ready && !burst_q[i].setup_err, $sformatf(
+              "%s, transfer %0d (0x%03h): PREADY %0d, PSLVERR %0d in the setup phase",
+              what,
+              i,
+              burst_q[i].addr,
+              burst_q[i].ready,
+              burst_q[i].setup_err
+              ));
+      end
+    endtask
+
+    function void expect_burst_read(int index, data_t value, string what);
+      check(!burst_q[index].write && !burst_q[index].err, $sformatf(
+            "%s: read %0d of 0x%03h gave PSLVERR", what, index, burst_q[index].addr));
+      check(burst_q[index].rdata == value, $sformatf(
+            "%s: read %0d of 0x%03h gave 0x%08h, expected 0x%08h",
+            what,
+            index,
+            burst_q[index].addr,
+            burst_q[index].rdata,
+            value
+            ));
+    endfunction
+
+    function void expect_burst_error(int index, bit refused, string what);
+      check(burst_q[index].err == refused, $sformatf(
+            "%s: transfer %0d to 0x%03h gave PSLVERR %0d, expected %0d",
+            what,
+            index,
+            burst_q[index].addr,
+            burst_q[index].err,
+            refused
+            ));
+    endfunction
 
     task automatic read_value(addr_t addr, output data_t data);
       bit err;
@@ -1656,6 +1748,46 @@ package tb_regs_pkg;
       end
     endtask
 
+    // Error log as stk_elog keeps it: a pop in cycle N removes the head at the
+    // end of N. Active only while log_model_on is set.
+    task automatic elog_model();
+      forever begin
+        @(posedge vif.clk_i);
+        if (!vif.rst_ni || !log_model_on) continue;
+        if (vif.elog_pop) begin
+          log_pops++;
+          if (log_entries.size() > 0) void'(log_entries.pop_front());
+        end
+        vif.elog_count <= 6'(log_entries.size());
+        vif.elog_head  <= (log_entries.size() > 0) ? log_entries[0] : '0;
+      end
+    endtask
+
+    static function data_t elog_addr_of(stk_elog_entry_t entry);
+      return {
+        6'd0,
+        entry.channel,
+        1'b0,
+        entry.loc.bank_group,
+        entry.loc.bank,
+        entry.loc.column,
+        entry.loc.row
+      };
+    endfunction
+
+    static function data_t elog_info_of(stk_elog_entry_t entry);
+      return {
+        16'd0,
+        entry.erasures,
+        entry.errors,
+        3'd0,
+        entry.record,
+        entry.scrub,
+        entry.missing,
+        2'(entry.ecc_class)
+      };
+    endfunction
+
     task automatic elog_drops_model();
       forever begin
         @(posedge vif.clk_i);
@@ -2090,6 +2222,353 @@ package tb_regs_pkg;
       read_all("after event test", 0);
     endtask
 
+    // ---- APB timing ---------------------------------------------------------
+    // Read data is registered in the setup phase and a write takes effect at
+    // the end of its access phase. Every burst below runs its transfers with
+    // no idle cycle between them.
+
+    // Waits for the setup phase of a transfer to addr, at the falling edge
+    task automatic wait_setup(addr_t addr);
+      do
+        @(negedge vif.clk_i);
+      while (!(vif.apb_req.psel && !vif.apb_req.penable && vif.apb_req.paddr == addr));
+    endtask
+
+    task automatic timing_write_read();
+      vif.idle <= 1'b1;
+      foreach (table_.entries[i]) begin
+        reg_entry entry = table_.entries[i];
+        addr_t    addr = entry.address(0);
+        string    what = $sformatf("%s written and read back to back", entry.name);
+        int       last;
+        if (entry.access == "RO") continue;
+        burst_q.delete();
+        queue_transfer(1, addr, entry.legal);
+        queue_transfer(0, addr);
+        foreach (entry.illegal[n]) begin
+          queue_transfer(1, addr, entry.illegal[n]);
+          queue_transfer(0, addr);
+        end
+        queue_transfer(1, addr, entry.reset);
+        queue_transfer(0, addr);
+        run_burst(what);
+        expect_burst_error(0, 0, what);
+        expect_burst_read(1, entry.readback, {what, ", legal value"});
+        foreach (entry.illegal[n]) begin
+          expect_burst_error(2 + 2 * n, 1, {what, ", illegal value"});
+          expect_burst_read(3 + 2 * n, entry.readback, {what, ", after an illegal value"});
+        end
+        last = burst_q.size() - 1;
+        expect_burst_error(last - 1, 0, what);
+        expect_burst_read(last, entry.reset, {what, ", reset value"});
+        expected[addr] = entry.reset;
+      end
+      vif.idle <= 1'b0;
+    endtask
+
+    task automatic timing_read_all();
+      addr_t addresses[$];
+      foreach (table_.entries[i]) begin
+        for (int unsigned k = 0; k < table_.entries[i].count; k++) begin
+          addresses.push_back(table_.entries[i].address(k));
+        end
+      end
+      for (int pass = 0; pass < 2; pass++) begin
+        burst_q.delete();
+        foreach (addresses[i]) begin
+          queue_transfer(0, pass == 0 ? addresses[i] : addresses[addresses.size()-1-i]);
+        end
+        run_burst("back-to-back reads");
+        foreach (burst_q[i]) begin
+          expect_burst_read(i, expected[burst_q[i].addr], $sformatf(
+                            "back-to-back reads, pass %0d", pass));
+        end
+      end
+    endtask
+
+    // STATUS.IDLE takes one value in the setup phase and another in the access
+    // phase. The read returns the first, the next read the second.
+    task automatic timing_status(bit setup_idle);
+      string what = $sformatf(
+          "STATUS with IDLE %0d in setup, %0d in access", setup_idle, !setup_idle
+      );
+      burst_q.delete();
+      queue_transfer(0, STATUS);
+      queue_transfer(0, STATUS);
+      fork
+        run_burst(what);
+        begin
+          wait_setup(STATUS);
+          vif.idle <= setup_idle;
+          @(posedge vif.clk_i);
+          vif.idle <= !setup_idle;
+        end
+      join
+      expect_burst_read(0, expected[STATUS] | (data_t'(setup_idle) << 13), what);
+      expect_burst_read(1, expected[STATUS] | (data_t'(!setup_idle) << 13), what);
+      vif.idle <= 1'b0;
+    endtask
+
+    // A corrected line in the setup and in the access phase of a counter read,
+    // and an uncorrectable line in the access phase of an IRQ_STATUS read
+    task automatic timing_events();
+      string what = "CNT_CORRECTED[1] with events in setup and access";
+      burst_q.delete();
+      queue_transfer(0, 16'h890);
+      queue_transfer(0, 16'h890);
+      fork
+        run_burst(what);
+        begin
+          wait_setup(16'h890);
+          vif.ecc_evt[1].valid <= 1'b1;
+          vif.ecc_evt[1].status.ecc_class <= ECC_CORRECTED;
+          @(negedge vif.clk_i);
+          @(negedge vif.clk_i);
+          vif.ecc_evt[1] <= '0;
+        end
+      join
+      expect_burst_read(0, expected[16'h890], what);
+      expect_burst_read(1, expected[16'h890] + 2, what);
+
+      what = "IRQ_STATUS with an event in the access phase";
+      burst_q.delete();
+      queue_transfer(0, IRQ_STATUS);
+      queue_transfer(0, IRQ_STATUS);
+      queue_transfer(1, IRQ_STATUS, 32'h1);
+      queue_transfer(0, IRQ_STATUS);
+      fork
+        run_burst(what);
+        begin
+          wait_setup(IRQ_STATUS);
+          @(posedge vif.clk_i);
+          vif.ecc_evt[0].valid <= 1'b1;
+          vif.ecc_evt[0].status.ecc_class <= ECC_UNCORRECTABLE;
+          @(posedge vif.clk_i);
+          vif.ecc_evt[0] <= '0;
+        end
+      join
+      expect_burst_read(0, expected[IRQ_STATUS], what);
+      expect_burst_read(1, expected[IRQ_STATUS] | 32'h1, what);
+      expect_burst_error(2, 0, what);
+      expect_burst_read(3, expected[IRQ_STATUS], what);
+
+      write_ok(16'h890, 32'h0);
+      write_ok(16'h884, 32'h0);
+      check_counters_zero();
+    endtask
+
+    task automatic check_counters_zero();
+      read_expect(16'h880, 32'h0, "CNT_CORRECTED[0] after the timing test");
+      read_expect(16'h884, 32'h0, "CNT_UNCORRECTABLE[0] after the timing test");
+      read_expect(16'h890, 32'h0, "CNT_CORRECTED[1] after the timing test");
+    endtask
+
+    // Snapshots read right after the CNT_CTRL write, under traffic
+    task automatic timing_tenant_counters();
+      traffic_on = 1;
+      fork
+        drive_random_traffic(60);
+      join_none
+      for (int round = 0; round < 2; round++) begin
+        string what;
+        int    tenant;
+        what   = $sformatf("snapshot round %0d read back to back", round);
+        tenant = 1 + 3 * round;
+        burst_q.delete();
+        queue_transfer(1, CNT_CTRL, round == 0 ? 32'h1 : 32'h3);
+        for (int w = 0; w < 4; w++) queue_transfer(0, LINES + addr_t'(16 * tenant + 4 * w));
+        for (int b = 0; b < 4; b++) queue_transfer(0, HIST + addr_t'(64 * tenant + 4 * b));
+        cycles(20);
+        run_burst(what);
+        expect_burst_error(0, 0, what);
+        expect_burst_read(1, data_t'(counters.rd_snap[tenant]), what);
+        expect_burst_read(2, data_t'(counters.rd_snap[tenant] >> 32), what);
+        expect_burst_read(3, data_t'(counters.wr_snap[tenant]), what);
+        expect_burst_read(4, data_t'(counters.wr_snap[tenant] >> 32), what);
+        for (int b = 0; b < 4; b++) begin
+          expect_burst_read(5 + b, data_t'(counters.hist_snap[tenant][b]), what);
+        end
+      end
+      traffic_on = 0;
+      cycles(4);
+      write_ok(CNT_CTRL, 32'h1);
+      check_counters("after the back-to-back snapshot reads");
+      write_ok(CNT_CTRL, 32'h3);
+      write_ok(CNT_CTRL, 32'h3);
+      check_counters("after the back-to-back snapshot clean-up");
+    endtask
+
+    // Unmapped reads and refused writes in a burst, and a map write whose
+    // idle condition changes between the two phases
+    task automatic timing_errors();
+      string what = "errors back to back";
+      burst_q.delete();
+      queue_transfer(0, 16'h020);
+      queue_transfer(0, 16'h000);
+      queue_transfer(1, 16'h110, 32'h0);
+      queue_transfer(0, 16'h110);
+      queue_transfer(1, 16'h1000, 32'h1);
+      queue_transfer(0, 16'h001);
+      queue_transfer(1, STATUS, 32'h1);
+      queue_transfer(0, 16'h79C);
+      queue_transfer(1, 16'h110, 32'd66);
+      queue_transfer(0, 16'h110);
+      queue_transfer(1, 16'h110, expected[16'h110]);
+      run_burst(what);
+      expect_burst_error(0, 1, what);
+      check(burst_q[0].rdata == '0, "unmapped read of 0x020 in a burst returned data");
+      expect_burst_read(1, 32'h5354_4B01, what);
+      expect_burst_error(2, 1, what);
+      expect_burst_read(3, expected[16'h110], what);
+      expect_burst_error(4, 1, what);
+      expect_burst_error(5, 1, what);
+      check(burst_q[5].rdata == '0, "unaligned read of 0x001 in a burst returned data");
+      expect_burst_error(6, 1, what);
+      expect_burst_error(7, 1, what);
+      expect_burst_error(8, 0, what);
+      expect_burst_read(9, 32'd66, what);
+      expect_burst_error(10, 0, what);
+
+      // Idle in the access phase decides a map write
+      for (int setup_idle = 0; setup_idle < 2; setup_idle++) begin
+        what = $sformatf("MAP_CTRL write with IDLE %0d in setup, %0d in access", setup_idle,
+                         !setup_idle);
+        burst_q.delete();
+        queue_transfer(1, 16'h310, 32'h1);
+        queue_transfer(0, 16'h310);
+        fork
+          run_burst(what);
+          begin
+            wait_setup(16'h310);
+            vif.idle <= 1'(setup_idle);
+            @(posedge vif.clk_i);
+            vif.idle <= !1'(setup_idle);
+          end
+        join
+        expect_burst_error(0, setup_idle == 1, what);
+        expect_burst_read(1, (setup_idle == 1) ? 32'h0 : 32'h1, what);
+        vif.idle <= 1'b1;
+        write_ok(16'h310, 32'h0);
+        vif.idle <= 1'b0;
+      end
+      cycles(4);
+    endtask
+
+    // Pops read back to back against a model of the log
+    task automatic timing_error_log();
+      string           what;
+      stk_elog_entry_t entry;
+      data_t           addresses[3];
+      data_t           infos    [3];
+      what = "error log popped and read back to back";
+      for (int i = 0; i < 3; i++) begin
+        entry = '0;
+        entry.channel = 2'(i + 1);
+        entry.loc.row = 15'(16'h1234 * (i + 1));
+        entry.loc.column = 4'(i + 5);
+        entry.ecc_class = (i == 1) ? ECC_POISON : ECC_CORRECTED;
+        entry.errors = 4'(i + 2);
+        log_entries.push_back(entry);
+        addresses[i] = elog_addr_of(entry);
+        infos[i] = elog_info_of(entry);
+      end
+      log_pops = 0;
+      log_model_on = 1;
+      cycles(2);
+
+      burst_q.delete();
+      queue_transfer(0, 16'h940);
+      queue_transfer(0, 16'h944);
+      queue_transfer(1, 16'h94C, 32'h1);
+      queue_transfer(0, 16'h940);
+      queue_transfer(0, 16'h944);
+      queue_transfer(0, 16'h948);
+      queue_transfer(1, 16'h94C, 32'h1);
+      queue_transfer(1, 16'h94C, 32'h1);
+      queue_transfer(0, 16'h940);
+      queue_transfer(1, 16'h94C, 32'h1);
+      queue_transfer(0, 16'h940);
+      queue_transfer(0, 16'h944);
+      run_burst(what);
+      expect_burst_read(0, 32'h0000_0103, what);
+      expect_burst_read(1, addresses[0], what);
+      expect_burst_error(2, 0, what);
+      expect_burst_read(3, 32'h0000_0102, what);
+      expect_burst_read(4, addresses[1], what);
+      expect_burst_read(5, infos[1], what);
+      expect_burst_read(8, 32'h0, what);
+      expect_burst_read(10, 32'h0, what);
+      expect_burst_read(11, 32'h0, what);
+      check(log_pops == 3, $sformatf("%s: %0d pops, expected 3", what, log_pops));
+
+      // An entry that arrives between the phases of a pop of the empty log stays
+      what = "pop of a log that fills in the access phase";
+      burst_q.delete();
+      queue_transfer(1, 16'h94C, 32'h1);
+      queue_transfer(0, 16'h940);
+      queue_transfer(0, 16'h944);
+      fork
+        run_burst(what);
+        begin
+          wait_setup(16'h94C);
+          log_entries.push_back(entry);
+        end
+      join
+      expect_burst_read(1, 32'h0000_0101, what);
+      expect_burst_read(2, addresses[2], what);
+      check(log_pops == 3, $sformatf("%s: %0d pops, expected 3", what, log_pops));
+      log_entries.delete();
+      cycles(2);
+      log_model_on = 0;
+      vif.elog_count <= '0;
+      vif.elog_head  <= '0;
+
+      // Drops cleared by a write and read right after it
+      vif.elog_drops <= 32'd19;
+      burst_q.delete();
+      queue_transfer(0, 16'h950);
+      queue_transfer(1, 16'h950, 32'h0);
+      queue_transfer(0, 16'h950);
+      run_burst("ELOG_DROPS cleared and read back to back");
+      expect_burst_read(0, 32'd19, "ELOG_DROPS before the clear");
+      expect_burst_read(2, 32'd0, "ELOG_DROPS right after the clear");
+    endtask
+
+    // STATUS.INIT_BUSY right after INIT_START, with stk_init busy from the
+    // cycle after the start pulse
+    task automatic timing_init_start();
+      string what = "STATUS read back to back after INIT_START";
+      burst_q.delete();
+      queue_transfer(1, CTRL, 32'h1);
+      queue_transfer(0, STATUS);
+      queue_transfer(0, STATUS);
+      fork
+        run_burst(what);
+        begin
+          do @(posedge vif.clk_i); while (!vif.init_start);
+          vif.init_busy <= 1'b1;
+        end
+      join
+      expect_burst_error(0, 0, what);
+      expect_burst_read(1, expected[STATUS] | 32'h2, what);
+      expect_burst_read(2, expected[STATUS] | 32'h2, what);
+      vif.init_busy <= 1'b0;
+      cycles(2);
+    endtask
+
+    task automatic test_apb_timing();
+      timing_write_read();
+      timing_read_all();
+      timing_status(1);
+      timing_status(0);
+      timing_events();
+      timing_tenant_counters();
+      timing_errors();
+      timing_error_log();
+      timing_init_start();
+      read_all("after the APB timing test", 0);
+    endtask
+
     // ---- Init start ---------------------------------------------------------
 
     task automatic count_starts(int unsigned window, output int unsigned starts);
@@ -2345,7 +2824,7 @@ package tb_regs_pkg;
 
     // ---- Reset in mid-traffic -----------------------------------------------
 
-    task automatic test_reset_mid_traffic(bit first_access_write);
+    task automatic test_reset_mid_traffic(bit first_access_write, addr_t first_read = 16'h000);
       data_t data;
       bit    err;
       bit    ready;
@@ -2384,19 +2863,24 @@ package tb_regs_pkg;
       vif.apb_req.psel    <= 1'b1;
       vif.apb_req.penable <= 1'b0;
       vif.apb_req.pwrite  <= first_access_write;
-      vif.apb_req.paddr   <= first_access_write ? IRQ_ENABLE : 16'h000;
+      vif.apb_req.paddr   <= first_access_write ? IRQ_ENABLE : first_read;
       vif.apb_req.pwdata  <= 32'h11;
       @(posedge vif.clk_i);
       vif.apb_req.penable <= 1'b1;
       vif.rst_ni          <= 1'b1;
       @(negedge vif.clk_i);
       check(vif.apb_rsp.pready && !vif.apb_rsp.pslverr, "first access after reset not completed");
+      reset_expected();
       if (!first_access_write) begin
-        check(vif.apb_rsp.prdata == 32'h5354_4B01, "ID in the first cycle after reset");
+        check(vif.apb_rsp.prdata == expected[first_read], $sformatf(
+              "read of 0x%03h in the first cycle after reset: 0x%08h, expected 0x%08h",
+              first_read,
+              vif.apb_rsp.prdata,
+              expected[first_read]
+              ));
       end
       @(posedge vif.clk_i);
       apb.idle_bus();
-      reset_expected();
       if (first_access_write) expected[IRQ_ENABLE] = 32'h11;
 
       check(vif.timing_shadow == stk_pkg::STK_TIMING_REF, "timing output after reset");
@@ -2427,6 +2911,7 @@ package tb_regs_pkg;
       fork
         monitor();
         elog_drops_model();
+        elog_model();
       join_none
       reset_dut();
       test_header();
@@ -2447,10 +2932,12 @@ package tb_regs_pkg;
       test_counters_directed();
       test_counters_random(400);
       test_events();
+      test_apb_timing();
       test_init_start();
       test_conflict_directed();
       test_conflict_random(150);
       test_reset_mid_traffic(0);
+      test_reset_mid_traffic(0, HIST_EDGE);
       test_reset_mid_traffic(1);
     endtask
   endclass
