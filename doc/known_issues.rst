@@ -318,25 +318,8 @@ below with its best figure and the make target that measured it.
        register to register, ``make synth SYN_TOP=stk_chan ...``), and so do
        both ports (+128.1 ps and +711.2 ps). Paths between units across the
        block at this revision are therefore untimed. Synthesized alone,
-       stk_bank meets with +1,050.7 ps (revision 8e28ef0) and stk_regs misses
-       by 1.1 ps (revision d4b5d7a, next row).
-   * - 360 MHz at the slow ASAP7 corner, stk_regs alone
-     - -1.1 ps worst setup before placement, 99,467 cells, 13,591 um^2,
-       register to register +651.2 ps (``make synth SYN_TOP=stk_regs
-       SYN_F=rtl/regs/stk_regs.f``, revision d4b5d7a)
-     - The first attempt (revision 8e28ef0) missed by 11.4 ps on paths from
-       the APB inputs through the count of erased lanes into the ECC
-       register group. The count now reads the shadow register, so its flags
-       follow a mask write by two cycles, which is still before the access
-       phase of the next APB transfer. The second attempt misses by 1.1 ps
-       on the paths from PADDR to PRDATA, each port given 30 % of the period
-       as external delay. Before placement the synthesized netlist drives
-       the fan-out of one address bit through a chain of 13 buffers (about
-       500 ps), and the read-data select of every register follows it.
-       Registering the read data in the setup phase, as the counter pages
-       already do, would take the select off that path, and was not done.
-       The register groups laid out alone pass their layouts (README,
-       Layout).
+       stk_bank meets with +1,050.7 ps (revision 8e28ef0) and stk_regs meets
+       with +711.3 ps (revision ffa15b3, README, Measured results).
    * - Every unit routed with no DRC violation and no negative slack at
        either corner (``make pnr``)
      - stk_power, stk_ref, stk_init, stk_elog, stk_ecc_enc, stk_xbar,

@@ -102,8 +102,8 @@ which it was recorded. Simulation figures use the reference timing set
 the slow ASAP7 corner before placement, with a clock of 2.78 ns. The runs of
 `make test-ecc`, `make test-top` and `make test-top-nat` fail when their figure
 misses its target, and those targets passed in `.ci/run` at revision d4b5d7a,
-whose RTL is that of this revision. A figure recorded earlier was not printed
-again by that run. The runs of `make test-top-long` and
+whose RTL is that of this revision except rtl/regs, which changed at ffa15b3.
+A figure recorded earlier was not printed again by that run. The runs of `make test-top-long` and
 `make test-top-nat-long` are not part of CI.
 
 | Figure | Target | Measured | Make target | Revision and conditions |
@@ -127,7 +127,7 @@ again by that run. The runs of `make test-top-long` and
 | stk_ecc_dec: cells, worst setup slack | 0 ps or more | 120,968 cells, +1,047 ps | `make synth SYN_TOP=stk_ecc_dec` | 94cb77c. rtl/ecc is unchanged since. |
 | stk_ecc_enc: cells, worst setup slack | 0 ps or more | 9,271 cells, +1,368 ps | `make synth SYN_TOP=stk_ecc_enc` | 94cb77c |
 | stk_bank: cells, worst setup slack | 0 ps or more | 30,291 cells, 3,556 um^2, +1,050.7 ps (register to register +1,493.7 ps) | `make synth SYN_TOP=stk_bank SYN_F=rtl/bank/stk_bank.f` | 8e28ef0 |
-| stk_regs: cells, worst setup slack | 0 ps or more | 99,467 cells, 13,591 um^2, -1.1 ps, missed (register to register +651.2 ps) | `make synth SYN_TOP=stk_regs SYN_F=rtl/regs/stk_regs.f` | d4b5d7a. The worst paths run from PADDR, given 30 % of the period as input delay, through the read-data select to PRDATA, given 30 % as output delay (Known Issues, section 2). |
+| stk_regs: cells, worst setup slack | 0 ps or more | 100,060 cells, 13,640 um^2, +711.3 ps (register to register +764.4 ps) | `make synth SYN_TOP=stk_regs SYN_F=rtl/regs/stk_regs.f` | ffa15b3. PRDATA and the address decode of PSLVERR come from registers loaded in the APB setup phase. The worst path runs from `record_complete_i`, given 30 % of the period as input delay, through the COMMIT check of the write enable into a decoder counter. At d4b5d7a, before that change, the unit missed by 1.1 ps (99,467 cells) on paths from PADDR to PRDATA. stk_regs_timing and stk_regs_err changed with it, so their layouts (Layout) are of earlier RTL. |
 | stk_qos at four ports (stk_axi): cells, worst setup slack | 0 ps or more | 10,473 cells, 1,282 um^2, +226.0 ps (register to register +1,664.9 ps) | `make synth SYN_TOP=stk_qos SYN_F=rtl/qos/stk_qos.f` | 0d9fab3. rtl/qos is unchanged since. |
 | stk_qos at eight ports (stk_nat): cells, worst setup slack | 0 ps or more | 17,990 cells, 2,240 um^2, +223.2 ps (register to register +1,635.3 ps) | `make synth SYN_TOP=stk_qos SYN_F=rtl/qos/stk_qos.f VERILOG_TOP_PARAMS="CFG stk_pkg::STK_CFG_NAT"` | As above |
 | stk_port_axi with its RAM macros: cells, worst setup slack | 0 ps or more | 232,328 cells, 37,866 um^2, 30 macros, +128.1 ps (register to register +320.9 ps) | `make synth SYN_TOP=stk_port_axi SYN_F=rtl/port/stk_port_axi.f SYNTH_HIERARCHICAL=1` | 9482b4d. The port RTL has since gained only an assertion outside synthesis. |
