@@ -37,6 +37,9 @@ Part                      Role
 ``stk_tb_rs``             RS(72,64) encoder and syndromes, written from the code definition.
 ``stk_tb_map``            Address map of the specification, forward and inverse.
 ``stk_tb_apb``            APB master with no wait states, and the bring-up sequence.
+                          Queued transfers run back to back with PSEL held high. In every
+                          cycle PREADY must be low while the block is in reset, and
+                          PSLVERR low outside an access phase.
 ``stk_tb_env``            Cycle engine, reset, bring-up, watchdog and end-of-test checks.
 ========================= ==================================================================
 
@@ -638,6 +641,91 @@ Test                        Stimulus and checks                                 
                             DECERR, and read-backs of the window check through
                             the scoreboard that the lines inside were written.
 =========================== ====================================================== ==========
+
+The APB timing of the interface specification (sections 2.1, 11 and 12.1) has
+the tests below. Each runs its transfers as scripts queued whole, so every
+setup phase follows the previous access phase in the next cycle, and every
+transfer must complete in the cycle after its setup phase. Expected values come
+from the specification's reset values, the bring-up values and the writes of
+the script. Reserved bits are written with random values in about half of the
+writes and must read 0.
+
+========================== ======================================================= ==========
+Test                       Stimulus and checks                                     Section
+========================== ======================================================= ==========
+``apb_write_read``         Each write is read back in the next transfer. T_RC and  2.1, 8.4,
+                           T_RAS shadows, then COMMIT.TIMING, whose next transfer  12.2, 12.6,
+                           must read TIMING_PENDING set, and a T_RC shadow write   12.7
+                           right behind it. Random traffic of 100 transfers per
+                           port follows, which the PHY model checks against the
+                           committed T_RC of 100. QUANTUM, TOKEN_RATE and
+                           TENANT_QOS shadows with COMMIT.QOS. ROW_BASE and
+                           WIN_CTRL of tenant 7 at rest, STATUS clear of
+                           MAP_CONFLICT in the second transfer after the ROW_BASE
+                           write, and tenant 7 lines read and written at the new
+                           rows. IRQ_ENABLE cleared and set with
+                           IRQ_STATUS.PHY_ERROR pending, and ``irq_o`` low or high
+                           in the access phase of the read-back. W1C clears of
+                           IRQ_STATUS and PHY_ERROR.
+``apb_back_to_back``       75 registers of the testbench's model (ID, CONFIG,      2.1, 12.1
+                           IRQ_ENABLE, the timing shadows, IDLE_CLOSE, the QoS
+                           shadows of a single field, PD_IDLE, SR_IDLE,
+                           SCRUB_INTERVAL and HIST_EDGE) read in random order back
+                           to back after bring-up, given new legal values and read
+                           again. Then random scripts of 300 transfers at rest and
+                           four of 150 under random traffic on every port, 60 %
+                           reads and a write often read in the next transfer.
+                           Every read must return its own register's value.
+``apb_counter_snapshot``   Tenants 1, 4 and 6 read and write a known number of     12.11
+                           lines in each of five rounds. CNT_CTRL is written at
+                           rest, and the next transfer reads RD_LINES_LO,
+                           WR_LINES_LO or bin 14 of one of them, followed back to
+                           back by every counter of every tenant. With edges 0 to
+                           13 at 0 and edge 14 at 65,535 every read lands in bin
+                           14, so every value is known. The counts grow from round
+                           to round, round 2 sets CLEAR and round 3 must count
+                           from zero.
+``apb_errors``             Unmapped reads (0x79C, 0xFF0, 0x1000, 0xFFFC, 0x102,    10, 12.1
+                           0x011) answered PSLVERR with data 0, unmapped writes,
+                           timing writes of zero (T_RC 0, and T_REFI 0x10000 and
+                           T_RFC_AB 0xFFFFF000 with only reserved bits set),
+                           TOKEN_DEPTH 0, LC_RESERVE 33, writes of ID and CONFIG,
+                           LATENCY, REFRESH and INIT_LEN after init, and a
+                           WIN_CTRL write with reads outstanding. Each is refused
+                           with the register unchanged in the next transfer, and
+                           each is followed by a good read or write. Then random
+                           scripts of the ``apb_back_to_back`` model with 30 %
+                           refused accesses, each followed by a good one, at rest
+                           and under traffic.
+``apb_setup_value``        A map register of tenants 5 to 7 or MAP_CTRL written    2.1, 3.4,
+                           with the value it holds in access phase W, and STATUS   12.1
+                           read with its setup phase at W + 1, W + 2, W + 3 and
+                           W + 4, 56 writes in all. MAP_CONFLICT must read 1 when
+                           the setup phase falls in one of the two cycles after
+                           the write and 0 after them. The read set up at W + 2
+                           has its access phase at W + 3, so it returns 1 only if
+                           it takes the value of its setup phase. It fails at this
+                           revision (Known Issues, section 1).
+========================== ======================================================= ==========
+
+The tests other than ``apb_setup_value`` read only registers whose value does
+not change between the setup and the access phase of the read, so they pass
+whether a read takes the value of its setup or of its access phase.
+
+An APB access started during reset and one started in the first cycle after
+``rst_ni`` rises have no new test, because ``reset_first_cycle`` (above, and
+its ``stk_nat`` counterpart, section 7.4) starts a read or a write at every
+cycle from three before the rise to two after it, requires it to complete
+exactly two cycles after the rise when it started earlier, and reads the
+written IRQ_ENABLE in the next transfer. ``reset_apb_mid`` and ``reset_mid``
+start an access in the first cycle after the rise under traffic. The PREADY
+check of ``stk_tb_apb`` (section 1) runs through every reset of every test,
+and its PSLVERR check in every cycle. The STATUS read in the transfer right
+after a map write is checked by ``map_settle``, and the end-of-run counter
+check of every run reads RD_LINES_LO of tenant 0 as the transfer after its
+CNT_CTRL write. No ``stk_nat`` test was added, because both tops use the same
+``stk_regs`` and the ``stk_nat`` testbench runs the same APB driver and its
+checks.
 
 5 Running
 =========

@@ -10,6 +10,7 @@ class stk_tb_apb_op;
   bit          [31:0] rdata;
   bit                 slverr;
   bit                 done;
+  longint             start_cycle;
   longint             cycle;
 endclass
 
@@ -22,6 +23,8 @@ class stk_tb_apb;
   longint       count_access;
   longint       release_cycle;
   bit           wait_reported;
+  longint       count_ready_in_reset;
+  longint       count_error_outside;
 
   localparam int RESET_RELEASE_CYCLES = 2;
   int unsigned  wait_states;
@@ -34,6 +37,8 @@ class stk_tb_apb;
     wait_states = 0;
     release_cycle = 0;
     wait_reported = 0;
+    count_ready_in_reset = 0;
+    count_error_outside = 0;
   endfunction
 
   function void host_reset();
@@ -51,6 +56,7 @@ class stk_tb_apb;
       0: begin
         if (queue.size() != 0) begin
           current = queue.pop_front();
+          current.start_cycle = clock.cycle;
           req.psel    = 1;
           req.penable = 0;
           req.pwrite  = current.write;
@@ -69,6 +75,36 @@ class stk_tb_apb;
       default: ;
     endcase
     req_o = req;
+  endfunction
+
+  // ---- Bus rules outside the transfer ---------------------------------------------
+  // Runs in every cycle, in reset too, ahead of sample(). PREADY must be low
+  // while the block is in reset, whether or not a transfer is presented, and
+  // PSLVERR low in every cycle that is not an access phase. Only the first
+  // breach of each rule is reported.
+
+  function void check_bus(longint cycle, bit rst_low, stk_apb_rsp_t rsp);
+    bit in_reset;
+    in_reset = rst_low || cycle < release_cycle + RESET_RELEASE_CYCLES;
+    if (in_reset && rsp.pready) begin
+      if (count_ready_in_reset == 0 && rst_low) begin
+        stk_tb_log::error("APB: PREADY high while rst_ni is low");
+      end else if (count_ready_in_reset == 0) begin
+        stk_tb_log::error($sformatf(
+                          "APB: PREADY high %0d cycles after rst_ni rose, before the block left reset",
+                          cycle - release_cycle
+                          ));
+      end
+      count_ready_in_reset++;
+    end
+    if (phase != 2 && rsp.pslverr) begin
+      if (count_error_outside == 0 && phase == 1) begin
+        stk_tb_log::error($sformatf("APB: PSLVERR high in the setup phase of 0x%03h", current.addr));
+      end else if (count_error_outside == 0) begin
+        stk_tb_log::error("APB: PSLVERR high with no transfer");
+      end
+      count_error_outside++;
+    end
   endfunction
 
   function void sample (longint cycle, stk_apb_rsp_t rsp);

@@ -108,6 +108,7 @@ class stk_tb_env;
         axi[p].sample(cycle, axi_rsp[p]);
       end
     end
+    apb.check_bus(cycle, reset_asserted, apb_rsp);
     if (!reset_asserted || apb_in_reset) apb.sample(cycle, apb_rsp);
     if (reset_asserted && irq_in_reset_checked && irq_value !== 1'b0)
       stk_tb_log::error("irq_o not low during reset");

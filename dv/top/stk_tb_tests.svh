@@ -221,6 +221,11 @@ class stk_tb_tests;
       "erasure_commit_held":      erasure_commit_held();
       "window_straddle":          window_straddle();
       "write_trackers_full":      write_trackers_full();
+      "apb_write_read":           apb_write_read();
+      "apb_back_to_back":         apb_back_to_back();
+      "apb_counter_snapshot":     apb_counter_snapshot();
+      "apb_errors":               apb_errors();
+      "apb_setup_value":          apb_setup_value();
       default: begin
         stk_tb_log::error({"unknown test ", name});
       end
@@ -947,6 +952,7 @@ class stk_tb_tests;
 
   // ---- Test groups -------------------------------------------------------------------
 
+  `include "stk_tb_tests_apb.svh"
   `include "stk_tb_tests_order.svh"
   `include "stk_tb_tests_perf.svh"
   `include "stk_tb_tests_power.svh"

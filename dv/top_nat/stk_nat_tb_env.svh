@@ -140,6 +140,7 @@ class stk_nat_tb_env;
       end
     end
     counters.note_cycle(read_responses);
+    apb.check_bus(cycle, reset_asserted, apb_rsp);
     if (!reset_asserted || apb_in_reset) apb.sample(cycle, apb_rsp);
     phy.sample(cycle, reset_asserted, cmd, wdata, init_req);
     foreach (phy.chan[c]) begin
