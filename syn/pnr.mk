@@ -60,6 +60,16 @@ PNR_PARAMS_stk_port_txq     := N 32
 # (FIRST_SLOT 6) carries the most locator multipliers, so it stands for all.
 PNR_PARAMS_stk_ecc_bm_stage := FIRST_SLOT 6
 
+# ---- Whole ports ---------------------------------------------------------------
+# Each host port is laid out whole, with its front end, split, map, queues,
+# buffers and their register-file macros, at eight read and eight write trackers
+# (STK_CFG_AXI_PORT_PNR, STK_CFG_NAT_PORT_PNR). A full-size run sets
+# VERILOG_TOP_PARAMS= and SYN_F=rtl/port/<port>.f on the command line.
+SYN_F_stk_port_axi      := syn/stk_port_pnr.f
+SYN_F_stk_port_nat      := syn/stk_port_nat_pnr.f
+PNR_PARAMS_stk_port_axi := CFG stk_pnr_pkg::STK_CFG_AXI_PORT_PNR
+PNR_PARAMS_stk_port_nat := CFG stk_pnr_pkg::STK_CFG_NAT_PORT_PNR
+
 PNR_PARAMS = $(PNR_PARAMS_$(SYN_TOP))
 ifneq ($(PNR_PARAMS_$(SYN_TOP)),)
 export VERILOG_TOP_PARAMS ?= $(PNR_PARAMS_$(SYN_TOP))
