@@ -70,6 +70,22 @@ SYN_F_stk_port_nat      := syn/stk_port_nat_pnr.f
 PNR_PARAMS_stk_port_axi := CFG stk_pnr_pkg::STK_CFG_AXI_PORT_PNR
 PNR_PARAMS_stk_port_nat := CFG stk_pnr_pkg::STK_CFG_NAT_PORT_PNR
 
+# ---- Logic beside laid-out units ----------------------------------------------
+# stk_regs_cnt_rest and stk_chan_rest (syn/) wrap their parents, and
+# syn/stk_rest.tcl removes the units named here after elaboration, so that
+# the pins of those units become ports and only the logic around them is
+# laid out. stk_chan keeps its own registers, the PHY boundary, the command
+# steering and the read path of stk_chan_rd around the decoder.
+SYN_F_stk_regs_cnt_rest          := syn/stk_regs_cnt_rest.f
+SYN_F_stk_chan_rest              := syn/stk_chan_rest.f
+PNR_REST_UNITS_stk_regs_cnt_rest := stk_regs_cnt_tenant
+PNR_REST_UNITS_stk_chan_rest     := stk_bank stk_ref stk_power stk_sched stk_rmw \
+                                    stk_poison_rec stk_chan_rsp stk_ecc_dec
+ifneq ($(PNR_REST_UNITS_$(SYN_TOP)),)
+export PNR_REST_UNITS         := $(PNR_REST_UNITS_$(SYN_TOP))
+export SYNTH_CANONICALIZE_TCL := $(abspath syn/stk_rest.tcl)
+endif
+
 PNR_PARAMS = $(PNR_PARAMS_$(SYN_TOP))
 ifneq ($(PNR_PARAMS_$(SYN_TOP)),)
 export VERILOG_TOP_PARAMS ?= $(PNR_PARAMS_$(SYN_TOP))
@@ -79,6 +95,10 @@ endif
 # core utilization, so that every pin finds a place on the die edge.
 PNR_UTIL_stk_xbar      := 5
 PNR_UTIL_stk_core_wsel := 5
+
+# Ports and pin counts of the layout tops of the logic beside laid-out units
+PNR_UTIL_stk_regs_cnt_rest := 20
+PNR_UTIL_stk_chan_rest     := 1
 
 PNR_SOURCES        = $(PNR_SOURCES_$(SYN_TOP))
 PNR_UTIL           = $(PNR_UTIL_$(SYN_TOP))
