@@ -360,8 +360,26 @@ below with its best figure and the make target that measured it.
        access. stk_ecc_correct, stk_bank (30,291 cells), stk_sched (35,223
        cells at ``STK_CFG_PNR``) and stk_port_tq have not been laid out.
        stk_regs_cnt (69,369 cells) is laid out by one of its eight identical
-       tenant banks, stk_regs_cnt_tenant, and the logic it keeps beside the
-       banks (about 9,400 cells by difference) is not laid out.
+       tenant banks, stk_regs_cnt_tenant. The logic it keeps beside the
+       banks (9,238 cells) and the logic of stk_chan beside its units (9,342
+       cells) are prepared as the layout tops stk_regs_cnt_rest and
+       stk_chan_rest, whose removed units leave their pins as ports, so
+       paths through those units are not timed there. The whole ports are
+       prepared at eight read and eight write trackers and synthesize at
+       86,491 cells (stk_port_axi) and 53,726 cells (stk_port_nat), each
+       with 25 register-file macros, above the 40,000 cells of a layout of
+       one unit, because the tenant queues, the address map and the R FIFO
+       do not shrink with the trackers. At that depth the RAMs of the tenant
+       queues, the AR tracker queue and the AW queue fall below the wrapper's
+       macro limit of 4,096 bits and are built from flops. The port layouts
+       need the machine's slot for large jobs and have not been run.
+       ``make gate`` has no expected values for these four tops. The native
+       port at the layout configuration grants no request credit at the
+       reset caps (found by a copy of its unit test run at eight credits).
+       Its front end cuts each tenant cap to the width of its credit
+       counters, so a cap of 128 read or 64 write lines reads as zero
+       whenever rd_outstanding is below 128 or wr_outstanding below 64. The
+       shipped configurations are not affected.
        stk_ecc_syndrome passed on its second attempt and stk_chan_rsp on its
        third, after both had been killed for lack of memory in detailed
        route. stk_xbar and stk_core_wsel are pin-limited and are laid out at

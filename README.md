@@ -130,8 +130,8 @@ again by that run. The runs of `make test-top-long` and
 | stk_regs: cells, worst setup slack | 0 ps or more | 99,467 cells, 13,591 um^2, -1.1 ps, missed (register to register +651.2 ps) | `make synth SYN_TOP=stk_regs SYN_F=rtl/regs/stk_regs.f` | d4b5d7a. The worst paths run from PADDR, given 30 % of the period as input delay, through the read-data select to PRDATA, given 30 % as output delay (Known Issues, section 2). |
 | stk_qos at four ports (stk_axi): cells, worst setup slack | 0 ps or more | 10,473 cells, 1,282 um^2, +226.0 ps (register to register +1,664.9 ps) | `make synth SYN_TOP=stk_qos SYN_F=rtl/qos/stk_qos.f` | 0d9fab3. rtl/qos is unchanged since. |
 | stk_qos at eight ports (stk_nat): cells, worst setup slack | 0 ps or more | 17,990 cells, 2,240 um^2, +223.2 ps (register to register +1,635.3 ps) | `make synth SYN_TOP=stk_qos SYN_F=rtl/qos/stk_qos.f VERILOG_TOP_PARAMS="CFG stk_pkg::STK_CFG_NAT"` | As above |
-| stk_port_axi with its RAM macros: cells, worst setup slack | 0 ps or more | 232,328 cells, 37,866 um^2, 30 macros, +128.1 ps (register to register +320.9 ps) | `make synth SYN_TOP=stk_port_axi SYN_F=rtl/port/stk_port_axi.f SYNTH_HIERARCHICAL=1` | 9482b4d. The port RTL has since gained only an assertion outside synthesis. |
-| stk_port_nat with its RAM macros: cells, worst setup slack | 0 ps or more | 110,836 cells, 21,471 um^2, 26 macros, +711.2 ps (register to register +773.9 ps) | `make synth SYN_TOP=stk_port_nat SYN_F=rtl/port/stk_port_nat.f SYNTH_HIERARCHICAL=1` | As above |
+| stk_port_axi with its RAM macros: cells, worst setup slack | 0 ps or more | 232,328 cells, 37,866 um^2, 30 macros, +128.1 ps (register to register +320.9 ps) | `make synth SYN_TOP=stk_port_axi SYN_F=rtl/port/stk_port_axi.f SYNTH_HIERARCHICAL=1 VERILOG_TOP_PARAMS=` | 9482b4d. The port RTL has since gained only an assertion outside synthesis. |
+| stk_port_nat with its RAM macros: cells, worst setup slack | 0 ps or more | 110,836 cells, 21,471 um^2, 26 macros, +711.2 ps (register to register +773.9 ps) | `make synth SYN_TOP=stk_port_nat SYN_F=rtl/port/stk_port_nat.f SYNTH_HIERARCHICAL=1 VERILOG_TOP_PARAMS=` | As above |
 | Whole stk_axi (four channels, four ports, RAMs on register-file macros) | 0 ps or more | 2,733,245 cells, 387,209 um^2, -526.9 ps, missed | `make synth-block SYN_TOP=stk_axi` | 9a169db, an earlier channel boundary (below) |
 | Whole stk_nat | 0 ps or more | not measured | `make synth-block SYN_TOP=stk_nat` | Stopped in technology mapping at 0ce73cd (below) |
 | stk_chan, stk_axi configuration: 64-entry scheduler, timing checker, refresh, RMW and decoder | 0 ps or more | 352,320 cells, 48,643 um^2, +157.9 ps (register to register +336.9 ps) | `make synth SYN_TOP=stk_chan SYN_F=rtl/chan/stk_chan.f SYNTH_HIERARCHICAL=1` | 0ce73cd |
@@ -150,7 +150,9 @@ was synthesized at the same revision, and both were stopped in the
 technology mapping of Yosys after about three hours on the shared machine
 (Timing Checker, Refresh and Init datasheet, section 8), so no whole-block figure of this revision
 exists. The port rows are of
-the current port RTL. The synthesis of stk_qos alone was run with its inputs
+the current port RTL at full size. They were run before `make synth` of the
+ports defaulted to the layout configuration (Layout), which a full-size run
+now overrides with `VERILOG_TOP_PARAMS=` and its own SYN_F. The synthesis of stk_qos alone was run with its inputs
 given 30 % of the period as port delay, although they come from registers in
 the block. doc/known_issues.rst lists these with the open faults.
 
@@ -203,9 +205,75 @@ eight identical banks (stk_regs_cnt_tenant), each with the line counters and
 the 16 histogram bins of one tenant and their snapshot copies, so one bank
 stands for all eight (`make pnr SYN_TOP=stk_regs_cnt_tenant`). A bank
 synthesizes at 7,498 cells with +706.9 ps setup slack at WC before placement
-(`make synth SYN_TOP=stk_regs_cnt_tenant`, revision 7217655). The event adders,
-latency binning, histogram edges and read select that stk_regs_cnt keeps
-beside its banks are not laid out.
+(`make synth SYN_TOP=stk_regs_cnt_tenant`, revision 7217655). The logic that
+stk_regs_cnt keeps beside its banks is prepared as stk_regs_cnt_rest (below).
+
+Each host port is prepared for a layout as a whole, with its front end, line
+split, address map, admission counts, write merge, reorder and response
+buffers and their register-file macros, from the same RTL at eight read and
+eight write trackers (`STK_CFG_AXI_PORT_PNR` and `STK_CFG_NAT_PORT_PNR` in
+syn/stk_pnr_pkg.sv). Widths, channels, tenants and every feature are those
+of the shipped configurations. The port rows will use these configurations
+(`make pnr SYN_TOP=stk_port_axi` and `make pnr SYN_TOP=stk_port_nat`, with
+no further arguments). Eight is the smallest depth at which the write buffer
+(8 x 576 bits) and the response buffer (8 x 514 bits) stay above the 4,096
+bits from which the RAM wrapper maps to macros, so both keep their macros
+(13 and 12 of fakeregfile_32x46). The RAMs of the tenant queues (16 x 40
+bits per channel), of the AR tracker queue and of the AW queue (8 x 72 bits)
+fall below that limit and are built from flops, whereas they sit on macros
+at full size. Neither port comes under 40,000 cells, because most of the
+logic does not scale with the tracker counts. A hierarchical synthesis of
+the AXI port at the same configuration (97,797 cells, `make synth-netlist
+SYN_TOP=stk_port_axi SYNTH_HIERARCHICAL=1` into its own work folder,
+revision b8521c9) gives 40,406 cells to the tenant queues, which hold a
+three-entry stage FIFO of 40 bits for each of the 32 channel and tenant
+pairs, 13,559 to the address map, 10,865 to the four-beat R FIFO of the read
+release, 8,768 to the AR tracker queue with its head register per tenant,
+6,312 to the write merge and 5,351 to the read release. A smaller port would
+need fewer channels or tenants, which changes its structure. The port
+layouts have not been run, because each needs the machine's slot for large
+jobs.
+
+The logic beside the units of stk_regs_cnt and stk_chan is prepared for
+layout from wrappers of the two parents (syn/stk_regs_cnt_rest.sv and
+syn/stk_chan_rest.sv). After elaboration, syn/stk_rest.tcl removes every
+instance of the units that syn/pnr.mk names for the top and makes their
+pins into ports. stk_regs_cnt cannot be reduced by num_tenants instead,
+because it sizes its banks by the package constant NUM_TENANTS.
+stk_regs_cnt_rest keeps the event adders, latency binning, histogram edges,
+snapshot command and read select beside the eight banks. stk_chan_rest keeps
+the channel's boundary registers (committed timing set, control, power and
+policy fields, PHY command, write data and read data), the row-command
+steering, the line location of the poison record and the read path of
+stk_chan_rd around the decoder. It leaves out stk_bank, stk_sched, stk_rmw,
+stk_ref, stk_power, stk_poison_rec, stk_chan_rsp and stk_ecc_dec. Its 10,390
+port bits set the die, so it takes a core utilization of 1 %, and
+stk_regs_cnt_rest takes 20 % for its 1,683. Paths through the removed units
+are not timed in either layout, and their pins carry the input and output
+delays of the shared SDC.
+
+The layout configurations and tops below are synthesized and ready for
+`make pnr`. The figures are from `make synth SYN_TOP=<unit>` at the slow
+corner before placement.
+
+| Unit | Configuration | Cells | Cell area (um^2) | Macros | Setup slack, WC | Revision |
+|---|---|---|---|---|---|---|
+| stk_port_axi | `STK_CFG_AXI_PORT_PNR` | 86,491 | 13,732.2 | 25 | +468.1 ps (register to register +617.4 ps) | b8521c9 |
+| stk_port_nat | `STK_CFG_NAT_PORT_PNR` | 53,726 | 9,358.6 | 25 | +671.5 ps (register to register +1,250.4 ps) | b8521c9 |
+| stk_regs_cnt_rest | Tenant banks removed | 9,238 | 1,056.4 | 0 | +887.6 ps (register to register +2,193.9 ps) | 011f5ad |
+| stk_chan_rest | Units and decoder removed | 9,342 | 1,336.4 | 0 | +822.5 ps (register to register +2,438.0 ps) | 011f5ad |
+
+dv/gate/stk_gate_tb.py holds no expected values for these four tops, so
+`make gate`, and with it `make pnr`, fails for each of them until they are
+added. The port unit tests are written for the full depths (the AXI
+testbench assumes 128 response slots, the native one 128 read and 64 write
+credits). Copies of both testbenches with the layout configuration and
+those counts set to eight were built outside the tree and run on seed 1, and
+both failed. The AXI run failed 18 checks of throughput, caps, isolation
+and channel or tenant holds, whose figures assume the full depths, and no
+assertion of the RTL fired. These runs are not part of any make target. The native run found that the port grants no
+credit at the reset caps, because the caps are cut to the width of its
+credit counters (Known Issues, section 2).
 
 The logic that stk_core holds beside its units is laid out as stk_core_wsel,
 the write-data steering and bandwidth event register of one channel. The
@@ -236,8 +304,9 @@ hold repair reached the flow's limit of inserted buffers (3,833) with -95.8 ps
 of hold slack left on the write-data pins of the macros, and stk_ecc_chien
 was stopped in detailed route to leave memory for the netlist build. The
 units not yet laid out are stk_rmw, stk_ecc_chien, stk_ecc_correct,
-stk_bank, stk_sched, stk_port_tq, stk_port_release and stk_port_txq (Known
-Issues, section 2).
+stk_bank, stk_sched, stk_port_tq, stk_port_release, stk_port_txq, the whole
+ports stk_port_axi and stk_port_nat, stk_regs_cnt_rest and stk_chan_rest
+(Known Issues, section 2).
 
 The top-level test of a synthesized netlist (`make gate-top`, outside CI,
 doc/verification.rst, section 10.2) uses the reduced configuration
