@@ -373,7 +373,10 @@ below with its best figure and the make target that measured it.
        queues, the AR tracker queue and the AW queue fall below the wrapper's
        macro limit of 4,096 bits and are built from flops. The port layouts
        need the machine's slot for large jobs and have not been run.
-       ``make gate`` has no expected values for these four tops. The native
+       ``make gate`` has no expected values for these four tops, so
+       stk_regs_cnt_rest, which passed every layout check of ``make pnr``,
+       still fails that target, and stk_chan_rest was stopped after its
+       floorplan for lack of memory. The native
        port at the layout configuration grants no request credit at the
        reset caps (found by a copy of its unit test run at eight credits).
        Its front end cuts each tenant cap to the width of its credit

@@ -265,7 +265,13 @@ corner before placement.
 
 dv/gate/stk_gate_tb.py holds no expected values for these four tops, so
 `make gate`, and with it `make pnr`, fails for each of them until they are
-added. The port unit tests are written for the full depths (the AXI
+added. `make pnr SYN_TOP=stk_regs_cnt_rest` at revision 011f5ad passed every
+layout check (10,528 cells, 1,149.5 um^2 of cells on a die of 5,879.4 um^2,
++754.6 ps setup slack at WC, +51.4 ps hold slack at BC, no unrouted net and
+no router DRC violation, 24 minutes with two threads) and then failed in
+`make gate` for that reason, so it has no row in the layout table. The
+layout of stk_chan_rest was stopped after its floorplan, because less
+memory was left than a layout beside the other jobs needs. The port unit tests are written for the full depths (the AXI
 testbench assumes 128 response slots, the native one 128 read and 64 write
 credits). Copies of both testbenches with the layout configuration and
 those counts set to eight were built outside the tree and run on seed 1, and
