@@ -143,9 +143,13 @@ module stk_port_nat_front #(
   always_comb begin
     reach = (port_cfg_i.tenant_src == TENANT_FROM_USER) ? '1 :
         (NUM_TEN'(1) << port_cfg_i.tenant_id);
+    // Caps above the port's own depth saturate, because a build with fewer
+    // trackers than the register's reset value would otherwise read them as 0
     for (int unsigned t = 0; t < NUM_TEN; t++) begin
-      rd_cap[t] = RD_COUNT_W'(qos_cfg_i.rd_slot_cap[t]);
-      wr_cap[t] = WR_COUNT_W'(qos_cfg_i.wr_line_cap[t]);
+      rd_cap[t] = (32'(qos_cfg_i.rd_slot_cap[t]) > RD_N) ? RD_COUNT_W'(RD_N) :
+          RD_COUNT_W'(qos_cfg_i.rd_slot_cap[t]);
+      wr_cap[t] = (32'(qos_cfg_i.wr_line_cap[t]) > WR_N) ? WR_COUNT_W'(WR_N) :
+          WR_COUNT_W'(qos_cfg_i.wr_line_cap[t]);
     end
   end
 
