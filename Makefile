@@ -64,14 +64,20 @@ include $(sort $(wildcard dv/*/unit.mk))
 -include dv/mutants/mutants.mk
 
 # ---- Lint ------------------------------------------------------------------
+# read_slang drops writes to ref arguments without a warning, so the slang
+# AST of each build is searched for them (syn/stk_ref_args.py).
 
 lint:
 	@test -n "$(SHIPPED_BUILDS)" || { echo "FAIL: no shipped build file list"; exit 1; }
+	@mkdir -p $(BUILD)/lint
 	@for build in $(SHIPPED_BUILDS); do \
 	  echo "lint: verilator $$build"; \
 	  $(VERILATOR) --lint-only -Wall $(LINT_WAIVERS) -f rtl/$$build.f --top-module $$build; \
 	  echo "lint: slang $$build"; \
-	  $(SLANG) -q -f rtl/$$build.f --top $$build; \
+	  $(SLANG) -q -f rtl/$$build.f --top $$build --ast-json $(BUILD)/lint/$$build.json \
+	    || { echo "FAIL: lint $$build (slang)"; exit 1; }; \
+	  $(PYTHON) syn/stk_ref_args.py $(BUILD)/lint/$$build.json \
+	    || { echo "FAIL: lint $$build (ref arguments)"; exit 1; }; \
 	done
 	@echo "PASS: lint"
 

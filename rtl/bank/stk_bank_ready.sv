@@ -229,10 +229,22 @@ module stk_bank_ready
   // Each readiness is the registered view of the stored timers merged with
   // the views of the previous cycle's commands at the places they apply.
 
-  function automatic void put(ref stk_slot_list_t now_list, ref stk_slot_list_t next_list,
-                              input int unsigned index, input stk_view_t view);
-    now_list[index]  = view.now;
-    next_list[index] = view.next;
+  typedef struct packed {
+    stk_slot_list_t now;
+    stk_slot_list_t next;
+  } view_list_t;
+
+  localparam view_list_t VIEW_LIST_FREE = '{now: STK_SLOT_LIST_FREE, next: STK_SLOT_LIST_FREE};
+
+  // The list is returned, not written through ref arguments, because
+  // read_slang drops writes to a ref argument without a warning.
+  function automatic view_list_t put(input view_list_t list, input int unsigned index,
+                                     input stk_view_t view);
+    view_list_t out;
+    out             = list;
+    out.now[index]  = view.now;
+    out.next[index] = view.next;
+    return out;
   endfunction
 
   stk_view_t base;
@@ -247,163 +259,141 @@ module stk_bank_ready
 
   always_comb begin
     for (int unsigned b = 0; b < NUM_BANKS; b++) begin
-      logic           [BG_W-1:0] g;
-      stk_slot_list_t            refpb_now;
-      stk_slot_list_t            refpb_next;
-      stk_slot_list_t            act_now;
-      stk_slot_list_t            act_next;
-      stk_slot_list_t            pre_now;
-      stk_slot_list_t            pre_next;
-      stk_slot_list_t            rd_now;
-      stk_slot_list_t            rd_next;
-      stk_slot_list_t            wr_now;
-      stk_slot_list_t            wr_next;
-      stk_view_t                 rp_bypass;
-      stk_view_t                 rfc_pb_bypass;
-      stk_view_t                 rrefd_bypass;
-      stk_view_t                 wait_bypass;
-      stk_view_t                 auto_bypass;
-      g             = BG_W'(b >> BA_W);
+      logic       [BG_W-1:0] g;
+      view_list_t            refpb;
+      view_list_t            act;
+      view_list_t            pre;
+      view_list_t            rd;
+      view_list_t            wr;
+      stk_view_t             rp_bypass;
+      stk_view_t             rfc_pb_bypass;
+      stk_view_t             rrefd_bypass;
+      stk_view_t             wait_bypass;
+      stk_view_t             auto_bypass;
+      g = BG_W'(b >> BA_W);
 
-      rp_bypass     = stk_view_gate(row_select_q.rp_bank[b], row_view_q.rp);
+      rp_bypass = stk_view_gate(row_select_q.rp_bank[b], row_view_q.rp);
       rfc_pb_bypass = stk_view_gate(row_select_q.rfc_pb_bank[b], row_view_q.rfc_pb);
-      rrefd_bypass  = stk_view_gate(row_select_q.rrefd_bank[b], row_view_q.rrefd);
-      wait_bypass   = stk_view_gate(col_select_q.auto_bank[b], col_view_q.wait_pre);
-      auto_bypass   = stk_view_gate(col_select_q.auto_bank[b], col_view_q.auto_pre);
+      rrefd_bypass = stk_view_gate(row_select_q.rrefd_bank[b], row_view_q.rrefd);
+      wait_bypass = stk_view_gate(col_select_q.auto_bank[b], col_view_q.wait_pre);
+      auto_bypass = stk_view_gate(col_select_q.auto_bank[b], col_view_q.auto_pre);
 
       // Channel spacings
-      refpb_now     = STK_SLOT_LIST_FREE;
-      refpb_next    = STK_SLOT_LIST_FREE;
-      put(refpb_now, refpb_next, 0, base);
-      put(refpb_now, refpb_next, 1, mod);
-      put(refpb_now, refpb_next, 2, chan_bypass);
-      put(refpb_now, refpb_next, 3, mod_bypass);
-      pre_now  = refpb_now;
-      pre_next = refpb_next;
-      rd_now   = refpb_now;
-      rd_next  = refpb_next;
-      wr_now   = refpb_now;
-      wr_next  = refpb_next;
+      refpb = VIEW_LIST_FREE;
+      refpb = put(refpb, 0, base);
+      refpb = put(refpb, 1, mod);
+      refpb = put(refpb, 2, chan_bypass);
+      refpb = put(refpb, 3, mod_bypass);
+      pre = refpb;
+      rd = refpb;
+      wr = refpb;
 
       // Precharge and refresh to REFPB and ACT
-      put(refpb_now, refpb_next, 4, bank_q[b].refpb);
-      put(refpb_now, refpb_next, 5, rp_bypass);
-      put(refpb_now, refpb_next, 6, rfc_pb_bypass);
-      put(refpb_now, refpb_next, 7, rrefd_bypass);
-      put(refpb_now, refpb_next, 8, wait_bypass);
-      put(refpb_now, refpb_next, 9, auto_bypass);
+      refpb = put(refpb, 4, bank_q[b].refpb);
+      refpb = put(refpb, 5, rp_bypass);
+      refpb = put(refpb, 6, rfc_pb_bypass);
+      refpb = put(refpb, 7, rrefd_bypass);
+      refpb = put(refpb, 8, wait_bypass);
+      refpb = put(refpb, 9, auto_bypass);
 
-      act_now  = refpb_now;
-      act_next = refpb_next;
-      put(act_now, act_next, 4, bank_q[b].act);
-      put(act_now, act_next, 10, group_q[g].act);
-      put(act_now, act_next, 11, chan_q.faw);
-      put(act_now, act_next, 12, stk_view_gate(row_select_q.act_bank[b], row_view_q.rc));
-      put(act_now, act_next, 13, stk_view_gate(row_select_q.act_same[g], row_view_q.rrd_l));
-      put(act_now, act_next, 14, stk_view_gate(row_select_q.act_other[g], row_view_q.rrd_s));
+      act = refpb;
+      act = put(act, 4, bank_q[b].act);
+      act = put(act, 10, group_q[g].act);
+      act = put(act, 11, chan_q.faw);
+      act = put(act, 12, stk_view_gate(row_select_q.act_bank[b], row_view_q.rc));
+      act = put(act, 13, stk_view_gate(row_select_q.act_same[g], row_view_q.rrd_l));
+      act = put(act, 14, stk_view_gate(row_select_q.act_other[g], row_view_q.rrd_s));
 
-      put(pre_now, pre_next, 4, bank_q[b].pre);
-      put(pre_now, pre_next, 5, stk_view_gate(row_select_q.act_bank[b], row_view_q.ras));
-      put(pre_now, pre_next, 6, stk_view_gate(col_select_q.col_bank[b], col_view_q.to_pre));
+      pre = put(pre, 4, bank_q[b].pre);
+      pre = put(pre, 5, stk_view_gate(row_select_q.act_bank[b], row_view_q.ras));
+      pre = put(pre, 6, stk_view_gate(col_select_q.col_bank[b], col_view_q.to_pre));
 
-      put(rd_now, rd_next, 4, bank_q[b].rd);
-      put(rd_now, rd_next, 5, group_q[g].rd);
-      put(rd_now, rd_next, 6, stk_view_gate(row_select_q.act_bank[b], row_view_q.rcd_rd));
-      put(rd_now, rd_next, 7, stk_view_gate(col_select_q.col_same[g], col_view_q.rd_same));
-      put(rd_now, rd_next, 8, stk_view_gate(col_select_q.col_other[g], col_view_q.rd_other));
+      rd = put(rd, 4, bank_q[b].rd);
+      rd = put(rd, 5, group_q[g].rd);
+      rd = put(rd, 6, stk_view_gate(row_select_q.act_bank[b], row_view_q.rcd_rd));
+      rd = put(rd, 7, stk_view_gate(col_select_q.col_same[g], col_view_q.rd_same));
+      rd = put(rd, 8, stk_view_gate(col_select_q.col_other[g], col_view_q.rd_other));
 
-      put(wr_now, wr_next, 4, bank_q[b].wr);
-      put(wr_now, wr_next, 5, group_q[g].wr);
-      put(wr_now, wr_next, 6, stk_view_gate(row_select_q.act_bank[b], row_view_q.rcd_wr));
-      put(wr_now, wr_next, 7, stk_view_gate(col_select_q.col_same[g], col_view_q.wr_same));
-      put(wr_now, wr_next, 8, stk_view_gate(col_select_q.col_other[g], col_view_q.wr_other));
+      wr = put(wr, 4, bank_q[b].wr);
+      wr = put(wr, 5, group_q[g].wr);
+      wr = put(wr, 6, stk_view_gate(row_select_q.act_bank[b], row_view_q.rcd_wr));
+      wr = put(wr, 7, stk_view_gate(col_select_q.col_same[g], col_view_q.wr_same));
+      wr = put(wr, 8, stk_view_gate(col_select_q.col_other[g], col_view_q.wr_other));
 
-      ready_now_o[b].act    = stk_merge_list(act_now, active_i && !open_i[b]);
-      ready_now_o[b].pre    = stk_merge_list(pre_now, active_i && open_i[b]);
-      ready_now_o[b].rd     = stk_merge_list(rd_now, active_i && open_i[b]);
-      ready_now_o[b].wr     = stk_merge_list(wr_now, active_i && open_i[b]);
-      ready_now_o[b].refpb  = stk_merge_list(refpb_now, awake_i && !open_i[b]);
+      ready_now_o[b].act = stk_merge_list(act.now, active_i && !open_i[b]);
+      ready_now_o[b].pre = stk_merge_list(pre.now, active_i && open_i[b]);
+      ready_now_o[b].rd = stk_merge_list(rd.now, active_i && open_i[b]);
+      ready_now_o[b].wr = stk_merge_list(wr.now, active_i && open_i[b]);
+      ready_now_o[b].refpb = stk_merge_list(refpb.now, awake_i && !open_i[b]);
 
-      ready_next_o[b].act   = stk_merge_list(act_next, active_i && !open_i[b]);
-      ready_next_o[b].pre   = stk_merge_list(pre_next, active_i && open_i[b]);
-      ready_next_o[b].rd    = stk_merge_list(rd_next, active_i && open_i[b]);
-      ready_next_o[b].wr    = stk_merge_list(wr_next, active_i && open_i[b]);
-      ready_next_o[b].refpb = stk_merge_list(refpb_next, awake_i && !open_i[b]);
+      ready_next_o[b].act = stk_merge_list(act.next, active_i && !open_i[b]);
+      ready_next_o[b].pre = stk_merge_list(pre.next, active_i && open_i[b]);
+      ready_next_o[b].rd = stk_merge_list(rd.next, active_i && open_i[b]);
+      ready_next_o[b].wr = stk_merge_list(wr.next, active_i && open_i[b]);
+      ready_next_o[b].refpb = stk_merge_list(refpb.next, awake_i && !open_i[b]);
     end
   end
 
   // REFAB, MRS, PDE and SRE need every bank idle, so they wait on every
   // bank's precharge and refresh timer. MRS does not wait for tMOD.
   always_comb begin
-    logic           all_closed;
-    stk_slot_list_t cmd_now;
-    stk_slot_list_t cmd_next;
-    stk_slot_list_t prea_now;
-    stk_slot_list_t prea_next;
-    stk_slot_list_t idle_now;
-    stk_slot_list_t idle_next;
-    stk_slot_list_t mrs_now;
-    stk_slot_list_t mrs_next;
-    stk_slot_list_t pdx_now;
-    stk_slot_list_t pdx_next;
-    stk_slot_list_t srx_now;
-    stk_slot_list_t srx_next;
+    logic       all_closed;
+    view_list_t cmd;
+    view_list_t prea;
+    view_list_t idle;
+    view_list_t mrs;
+    view_list_t pdx;
+    view_list_t srx;
     all_closed = (open_i == '0);
 
-    cmd_now    = STK_SLOT_LIST_FREE;
-    cmd_next   = STK_SLOT_LIST_FREE;
-    put(cmd_now, cmd_next, 0, base);
-    put(cmd_now, cmd_next, 1, mod);
-    put(cmd_now, cmd_next, 2, chan_bypass);
-    put(cmd_now, cmd_next, 3, mod_bypass);
+    cmd = VIEW_LIST_FREE;
+    cmd = put(cmd, 0, base);
+    cmd = put(cmd, 1, mod);
+    cmd = put(cmd, 2, chan_bypass);
+    cmd = put(cmd, 3, mod_bypass);
 
-    prea_now  = cmd_now;
-    prea_next = cmd_next;
-    put(prea_now, prea_next, 4, all_pre_q);
-    put(prea_now, prea_next, 5, stk_view_gate(row_select_q.any_act, row_view_q.ras));
-    put(prea_now, prea_next, 6, stk_view_gate(col_select_q.any_col, col_view_q.to_pre));
+    prea = cmd;
+    prea = put(prea, 4, all_pre_q);
+    prea = put(prea, 5, stk_view_gate(row_select_q.any_act, row_view_q.ras));
+    prea = put(prea, 6, stk_view_gate(col_select_q.any_col, col_view_q.to_pre));
 
-    idle_now  = cmd_now;
-    idle_next = cmd_next;
-    put(idle_now, idle_next, 4, all_rp_q);
-    put(idle_now, idle_next, 5, stk_view_gate(row_select_q.any_rp, row_view_q.rp));
-    put(idle_now, idle_next, 6, stk_view_gate(row_select_q.any_refpb, row_view_q.rfc_pb));
-    put(idle_now, idle_next, 7, stk_view_gate(row_select_q.any_refpb, row_view_q.rrefd));
-    put(idle_now, idle_next, 8, stk_view_gate(col_select_q.any_auto, col_view_q.wait_pre));
-    put(idle_now, idle_next, 9, stk_view_gate(col_select_q.any_auto, col_view_q.auto_pre));
+    idle = cmd;
+    idle = put(idle, 4, all_rp_q);
+    idle = put(idle, 5, stk_view_gate(row_select_q.any_rp, row_view_q.rp));
+    idle = put(idle, 6, stk_view_gate(row_select_q.any_refpb, row_view_q.rfc_pb));
+    idle = put(idle, 7, stk_view_gate(row_select_q.any_refpb, row_view_q.rrefd));
+    idle = put(idle, 8, stk_view_gate(col_select_q.any_auto, col_view_q.wait_pre));
+    idle = put(idle, 9, stk_view_gate(col_select_q.any_auto, col_view_q.auto_pre));
 
-    mrs_now     = idle_now;
-    mrs_next    = idle_next;
-    mrs_now[1]  = STK_SLOT_FREE;
-    mrs_now[3]  = STK_SLOT_FREE;
-    mrs_next[1] = STK_SLOT_FREE;
-    mrs_next[3] = STK_SLOT_FREE;
+    mrs = idle;
+    mrs.now[1]  = STK_SLOT_FREE;
+    mrs.now[3]  = STK_SLOT_FREE;
+    mrs.next[1] = STK_SLOT_FREE;
+    mrs.next[3] = STK_SLOT_FREE;
 
-    pdx_now     = cmd_now;
-    pdx_next    = cmd_next;
-    put(pdx_now, pdx_next, 4, chan_q.pdx);
-    put(pdx_now, pdx_next, 5, row_view_q.cke);
+    pdx = cmd;
+    pdx = put(pdx, 4, chan_q.pdx);
+    pdx = put(pdx, 5, row_view_q.cke);
 
-    srx_now  = cmd_now;
-    srx_next = cmd_next;
-    put(srx_now, srx_next, 4, chan_q.srx);
-    put(srx_now, srx_next, 5, row_view_q.srx);
+    srx = cmd;
+    srx = put(srx, 4, chan_q.srx);
+    srx = put(srx, 5, row_view_q.srx);
 
-    chan_now_o.prea   = stk_merge_list(prea_now, awake_i);
-    chan_now_o.refab  = stk_merge_list(idle_now, awake_i && all_closed);
-    chan_now_o.mrs    = stk_merge_list(mrs_now, active_i && all_closed);
-    chan_now_o.pde    = stk_merge_list(idle_now, active_i && all_closed);
-    chan_now_o.sre    = stk_merge_list(idle_now, active_i && all_closed);
-    chan_now_o.pdx    = stk_merge_list(pdx_now, power_down_i);
-    chan_now_o.srx    = stk_merge_list(srx_now, self_refresh_i && !pending_i);
+    chan_now_o.prea   = stk_merge_list(prea.now, awake_i);
+    chan_now_o.refab  = stk_merge_list(idle.now, awake_i && all_closed);
+    chan_now_o.mrs    = stk_merge_list(mrs.now, active_i && all_closed);
+    chan_now_o.pde    = stk_merge_list(idle.now, active_i && all_closed);
+    chan_now_o.sre    = stk_merge_list(idle.now, active_i && all_closed);
+    chan_now_o.pdx    = stk_merge_list(pdx.now, power_down_i);
+    chan_now_o.srx    = stk_merge_list(srx.now, self_refresh_i && !pending_i);
 
-    chan_next_o.prea  = stk_merge_list(prea_next, awake_i);
-    chan_next_o.refab = stk_merge_list(idle_next, awake_i && all_closed);
-    chan_next_o.mrs   = stk_merge_list(mrs_next, active_i && all_closed);
-    chan_next_o.pde   = stk_merge_list(idle_next, active_i && all_closed);
-    chan_next_o.sre   = stk_merge_list(idle_next, active_i && all_closed);
-    chan_next_o.pdx   = stk_merge_list(pdx_next, power_down_i);
-    chan_next_o.srx   = stk_merge_list(srx_next, self_refresh_i && !pending_i);
+    chan_next_o.prea  = stk_merge_list(prea.next, awake_i);
+    chan_next_o.refab = stk_merge_list(idle.next, awake_i && all_closed);
+    chan_next_o.mrs   = stk_merge_list(mrs.next, active_i && all_closed);
+    chan_next_o.pde   = stk_merge_list(idle.next, active_i && all_closed);
+    chan_next_o.sre   = stk_merge_list(idle.next, active_i && all_closed);
+    chan_next_o.pdx   = stk_merge_list(pdx.next, power_down_i);
+    chan_next_o.srx   = stk_merge_list(srx.next, self_refresh_i && !pending_i);
   end
 
   // Column address, row address and slots are already in the spacings
