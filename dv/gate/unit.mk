@@ -128,8 +128,10 @@ gate-top-synth: $(GTOP_SOURCES)
 
 GTOP_BLOCKS       ?= stk_chan stk_port_axi
 GTOP_MIN_AVAIL_GB ?= 2
-GTOP_SPLIT        := $(GTOP_BUILD)/gate/netlist
-GTOP_LIBS         := $(GTOP_BUILD)/gate/lib
+GTOP_GATE         ?= $(GTOP_BUILD)/gate
+GTOP_LABEL        ?= gate_top
+GTOP_SPLIT         = $(GTOP_GATE)/netlist
+GTOP_LIBS          = $(GTOP_GATE)/lib
 GTOP_LIB_VFLAGS   := --cc --build --x-assign unique --x-initial unique \
   -Wno-fatal -Wno-lint -Wno-style $(LINT_WAIVERS) --build-jobs 4 --output-groups 0 \
   --output-split-cfuncs 2000 --output-split 20000 \
@@ -162,8 +164,8 @@ gate-top-build:
 	 $(call GTOP_WAIT_MEMORY,$(GTOP_BUILD_MEM_GB)); \
 	 libs=$$(for block in $$(cat $(GTOP_SPLIT)/blocks.txt); do \
 	   echo $(GTOP_LIBS)/$$block/$$block.sv $(abspath $(GTOP_LIBS))/$$block/lib$$block.a; done); \
-	 dv/gate/stk_gate_guard.sh $(GTOP_MIN_AVAIL_GB) $(GTOP_BUILD)/gate/build.log \
-	   $(VERILATOR) $(GTOP_VFLAGS) --timescale 1ps/1ps -Mdir $(GTOP_BUILD)/gate/obj -o ../Vstk_tb_top \
+	 dv/gate/stk_gate_guard.sh $(GTOP_MIN_AVAIL_GB) $(GTOP_GATE)/build.log \
+	   $(VERILATOR) $(GTOP_VFLAGS) --timescale 1ps/1ps -Mdir $(GTOP_GATE)/obj -o ../Vstk_tb_top \
 	   -y $(GTOP_SPLIT) $(GTOP_PKGS) $(GTOP_WRAP) $$libs $(GTOP_CELLS) $(GTOP_MACROS) $(GTOP_TB) \
 	   || exit 1; \
 	 echo "gate-top: netlist build took $$(( ($$(date +%s) - start + 30) / 60 )) min"
@@ -171,9 +173,63 @@ gate-top-build:
 # ---- Runs -------------------------------------------------------------------------
 
 gate-top-run:
-	@test -x $(GTOP_BUILD)/gate/Vstk_tb_top || { echo "FAIL: gate-top: no netlist build (run make gate-top-build)"; exit 1; }
-	@TOP_KNOWN_FAIL="" TOP_COUNTER_CHECK=1 TOP_JOBS=2 TOP_TIMEOUT=$(GTOP_TIMEOUT) TOP_LABEL=gate_top \
-	  dv/top/run_top.sh $(GTOP_BUILD)/gate $(GTOP_RUNS)
+	@test -x $(GTOP_GATE)/Vstk_tb_top || { echo "FAIL: gate-top: no netlist build (run make gate-top-build)"; exit 1; }
+	@TOP_KNOWN_FAIL="" TOP_COUNTER_CHECK=1 TOP_JOBS=2 TOP_TIMEOUT=$(GTOP_TIMEOUT) TOP_LABEL=$(GTOP_LABEL) \
+	  dv/top/run_top.sh $(GTOP_GATE) $(GTOP_RUNS)
+
+# ---- Elaborated design through the split and libraries ---------------------------
+# make gate-top-elab takes the design as the synthesis step reads it, after
+# module sharing and before any mapping, writes it as word-level Verilog and
+# sends it through the same split, library builds and runs as the netlist.
+# It takes about ten minutes at 1 GB and waits for GTOP_ELAB_MEM_GB. A fault
+# of the synthesis reading, the sharing, the split or the library flow shows
+# here before the netlist is built. At e8bccb3 this design failed as the
+# netlist did, because read_slang dropped the writes to a ref argument.
+
+GTOP_ELAB_WORK    =  $(abspath $(GTOP_BUILD)/elab/syn)
+GTOP_ELAB_CANON   =  $(GTOP_ELAB_WORK)/results/asap7/stk_gate_axi/base/1_1_yosys_canonicalize.rtlil
+GTOP_ELAB_NETLIST := $(GTOP_BUILD)/elab/stk_gate_axi_elab.v
+GTOP_ELAB_MEM_GB  ?= 3
+
+.PHONY: gate-top-elab gate-top-elab-canon
+
+gate-top-elab-canon:
+	@+$(SYN_FLOW) SYNTH_HIERARCHICAL=1 $(GTOP_ELAB_CANON)
+
+gate-top-elab: $(GTOP_SOURCES)
+	@$(call GTOP_WAIT_MEMORY,$(GTOP_ELAB_MEM_GB))
+	@mkdir -p $(GTOP_BUILD)/elab
+	@$(MAKE) --no-print-directory gate-top-elab-canon SYN_TOP=stk_gate_axi SYN_F=$(GTOP_SOURCES) \
+	   SYN_WORK=$(GTOP_ELAB_WORK) VERILOG_TOP_PARAMS="CFG $(GTOP_CFG)" SYN_CORES=1 \
+	   SYNTH_CANONICALIZE_TCL=$(abspath dv/gate/stk_gate_share.tcl) > $(GTOP_BUILD)/elab/canon.log 2>&1 \
+	   || { tail -20 $(GTOP_BUILD)/elab/canon.log; echo "FAIL: gate-top-elab (elaboration)"; exit 1; }
+	@grep '^stk_gate_share: [0-9]* modules' $(GTOP_BUILD)/elab/canon.log \
+	   || { echo "FAIL: gate-top-elab: no module sharing"; exit 1; }
+	@$(YOSYS) -q -l $(GTOP_BUILD)/elab/yosys.log -p "read_rtlil $(GTOP_ELAB_CANON); \
+	   hierarchy -top stk_gate_axi; proc; memory -nomap; bwmuxmap; opt_clean; \
+	   write_verilog -noattr $(GTOP_ELAB_NETLIST)" > /dev/null \
+	   || { echo "FAIL: gate-top-elab (word-level netlist)"; exit 1; }
+	@$(MAKE) --no-print-directory gate-top-build gate-top-run GTOP_NETLIST=$(GTOP_ELAB_NETLIST) \
+	   GTOP_GATE=$(GTOP_BUILD)/elab/gate GTOP_LABEL=gate_top_elab GTOP_BUILD_MEM_GB=$(GTOP_ELAB_MEM_GB)
+
+# ---- read_slang and ref arguments -----------------------------------------------
+# make gate-top-ref-case reads the smallest case of a function that writes
+# through a ref argument and evaluates it. It fails while read_slang drops
+# the writes (Known Issues, section 2), and lint refuses ref arguments in
+# the RTL until it passes.
+
+GTOP_REF_CASE := dv/tests/cases/read_slang_ref.sv
+
+.PHONY: gate-top-ref-case
+gate-top-ref-case:
+	@mkdir -p $(GTOP_BUILD)
+	@$(YOSYS) -l $(GTOP_BUILD)/ref_case.log -p "read_slang $(GTOP_REF_CASE) --top read_slang_ref; \
+	   proc; opt; eval -set a_i 4'h3 -set b_i 4'h5 -show list_o" > /dev/null \
+	   || { echo "FAIL: gate-top-ref-case (yosys, see $(GTOP_BUILD)/ref_case.log)"; exit 1; }
+	@result=$$(sed -n 's/^Eval result: .list_o = \(.*\)[.]$$/\1/p' $(GTOP_BUILD)/ref_case.log); \
+	 echo "gate-top-ref-case: list_o = $$result, 8'01010011 expected"; \
+	 test "$$result" = "8'01010011" || { echo "FAIL: gate-top-ref-case"; exit 1; }; \
+	 echo "PASS: gate-top-ref-case"
 
 # ---- RTL of the same wrapper and configuration -------------------------------------
 # stk_axi is the wrapper here, so the RTL top is compiled from a copy renamed
