@@ -958,8 +958,11 @@ A channel enters power-down or self-refresh when the POWER_* registers
 (section 12.9) call for it. Entry is disabled and the idle counts stay at zero
 until STATUS.INIT_DONE is set, so PD_EN, SR_EN or SR_REQ set before init takes
 effect only after it, and no PDE or SRE reaches an untrained PHY. An idle cycle
-is one in which the channel holds no queued entry and no data in flight and no
-request is admitted. Entry starts in the cycle after the following events.
+is one in which the channel holds no queued entry and no data in flight, and no
+request was admitted in the cycle before. The power states act on a request
+from the cycle after its admission (cycle A + 1 for a request admitted in cycle
+A), which is also the first cycle in which its entry is queued. Entry starts in
+the cycle after the following events.
 
 ================= ==========================================================
 State entered     Entry starts after
@@ -993,23 +996,35 @@ issues with a refresh owed. While a timing commit is pending, steps 1 and 2 go
 on as part of its drain, and PDE or SRE waits until the commit is applied and
 its restart allows, serving every credit that lands in that wait.
 
-A request admitted during entry, before PDE or SRE issues, ends the entry, and
-the scheduler resumes in the next cycle. This does not apply to an entry by
-SR_REQ, which is ended only by clearing SR_REQ. Clearing PD_EN ends a power-down
-entry in the same way.
+A request admitted in cycle A ends an entry that is still under way in cycle
+A + 1. Nothing issues in cycle A + 1, and the scheduler resumes in cycle A + 2.
+A command of the entry in cycle A itself still issues. If it is PDE or SRE, the
+channel is in the power state from cycle A + 1 and leaves it on the request by
+the exit conditions below. A request admitted in the last idle cycle of the
+count starts an entry that ends in its first cycle, so the scheduler is held for
+that one cycle and nothing issues. A request never ends an entry by SR_REQ,
+which is ended only by clearing SR_REQ. Clearing PD_EN ends a power-down entry
+in the cycle in which the cleared bit reaches the channel, and nothing issues
+in that cycle.
 
-The exit conditions are listed below. PDX or SRX issues as soon as T_CKE (and
-T_CKESR for SRX) after the entry command allows.
+The exit conditions are listed below. PDX or SRX issues in the first cycle in
+which a condition holds and T_CKE (and T_CKESR for SRX) after the entry command
+allows.
 
 ================= ==========================================================
 State             Left when
 ================= ==========================================================
-Power-down        A request is admitted, refresh turns urgent, PD_EN is
-                  cleared, SR_REQ is set, the self-refresh idle count is
-                  reached, or a timing commit is pending (section 8.4)
+Power-down        A request has been admitted (from cycle A + 1), refresh
+                  turns urgent, PD_EN is cleared, SR_REQ is set, the
+                  self-refresh idle count is reached, or a timing commit is
+                  pending (section 8.4)
 Self-refresh      SR_REQ is clear and either the entry was made by SR_REQ or a
-                  request has been admitted since entry
+                  request has been admitted in the cycle of SRE or later (from
+                  cycle A + 1)
 ================= ==========================================================
+
+A request admitted in cycle A therefore brings PDX or SRX in cycle A + 1 at
+the earliest, one cycle after the admission.
 
 Requests admitted while a power state is in force are queued and wait for the
 exit. After PDX every command waits T_XP, and after SRX every command waits

@@ -391,6 +391,16 @@ flight, the write buffer, read path and response buffer empty. ``stk_power``
 also counts cycles since the last column command and enters only after
 ``quiet_cycles_i`` (max(RL, WL) + 1) of them.
 
+``enq_valid_i`` is registered once (``admit_q``) before any use. The admission
+strobe is combinational from the port heads through the arbiter, and every
+command of ``stk_power`` updates the bank timers in the same cycle, so the
+register keeps the path from the port queues to the bank timers within one
+cycle budget. Each decision of the unit therefore sees a request admitted in
+cycle A from cycle A + 1 on, as the interface specification (section 8.5)
+states: the idle counts, the end of an entry, and PDX or SRX on a request.
+A command of entry in cycle A still issues, and a PDE or SRE in cycle A is
+followed by PDX or SRX as soon as T_CKE (and T_CKESR) allows.
+
 6 Init
 ======
 

@@ -42,24 +42,40 @@ module stk_power
   state_e                  state_d;
   logic                    to_self_q;
   logic                    by_request_q;
+  logic                    admit_q;
   logic                    wake_q;
   logic   [PD_COUNT_W-1:0] pd_count_q;
   logic   [SR_COUNT_W-1:0] sr_count_q;
   logic   [   QUIET_W-1:0] quiet_q;
 
+  // ---- Admission -------------------------------------------------------------
+  // The admission strobe comes combinationally from the port heads through
+  // the arbiter, and the commands below update every bank timer in the same
+  // cycle. So a request is seen here only from the cycle after its admission,
+  // which is also the first cycle its entry is queued.
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      admit_q <= 1'b0;
+    end else begin
+      admit_q <= enq_valid_i;
+    end
+  end
+
   // ---- Idle counts -----------------------------------------------------------
-  // A cycle counts as idle when the channel holds no work and no request
-  // arrives. Both counts saturate and keep counting in power-down, so that
-  // self-refresh can follow power-down. They restart at self-refresh.
+  // A cycle counts as idle when the channel holds no work and no request was
+  // admitted in the cycle before. Both counts saturate and keep counting in
+  // power-down, so that self-refresh can follow power-down. They restart at
+  // self-refresh.
 
-  logic                    idle_cycle;
-  logic   [PD_COUNT_W-1:0] pd_count_d;
-  logic   [SR_COUNT_W-1:0] sr_count_d;
-  logic                    pd_go;
-  logic                    sr_auto_go;
-  logic                    sr_request;
+  logic                  idle_cycle;
+  logic [PD_COUNT_W-1:0] pd_count_d;
+  logic [SR_COUNT_W-1:0] sr_count_d;
+  logic                  pd_go;
+  logic                  sr_auto_go;
+  logic                  sr_request;
 
-  assign idle_cycle = enable_i && idle_i && !enq_valid_i && (state_q != ST_SELF);
+  assign idle_cycle = enable_i && idle_i && !admit_q && (state_q != ST_SELF);
 
   always_comb begin
     pd_count_d = '0;
@@ -138,7 +154,7 @@ module stk_power
   assign drain = enable_i && commit_i && owed_refresh;
 
   // A request wakes every state except a self-refresh held by software
-  assign wake = enq_valid_i || wake_q;
+  assign wake = admit_q || wake_q;
   assign abort = to_self_q ? (by_request_q ? !sr_request : wake) : (wake || !cfg_i.pd_enable);
   assign leave_down = wake || ref_req_i.urgent || sr_request || sr_auto_go || !cfg_i.pd_enable ||
       commit_i;
@@ -217,7 +233,7 @@ module stk_power
         wake_q       <= 1'b0;
       end else if (state_d == ST_ACTIVE) begin
         wake_q <= 1'b0;
-      end else if (enq_valid_i) begin
+      end else if (admit_q) begin
         wake_q <= 1'b1;
       end
     end
@@ -256,6 +272,27 @@ module stk_power
       (state_q == ST_SELF) |=> (state_q != ST_SELF) || !owed_refresh);
   a_disabled_active :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !enable_i |-> (state_q == ST_ACTIVE));
+
+  // Admission, one cycle after the strobe
+  a_admit_not_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) enq_valid_i |=> !pd_go && !sr_auto_go);
+  a_admit_ends_entry :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ((state_q == ST_ENTER) && admit_q && !by_request_q) |-> !cmd_o.valid && (state_d == ST_ACTIVE));
+  a_admit_leaves_down :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ((state_q == ST_DOWN) && admit_q && chan_now_i.pdx.ok) |->
+      cmd_o.valid && (cmd_o.op == ROW_PDX) && (state_d == ST_ACTIVE));
+  a_admit_leaves_self :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ((state_q == ST_SELF) && admit_q && !sr_request && chan_now_i.srx.ok) |->
+      cmd_o.valid && (cmd_o.op == ROW_SRX) && (state_d == ST_ACTIVE));
+  a_wake_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (wake && (state_q != ST_ACTIVE) && (state_d != ST_ACTIVE)) |=> wake);
+  a_admit_wakes :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (enq_valid_i && (state_d != ST_ACTIVE)) |=> wake);
 `endif
 
 endmodule
