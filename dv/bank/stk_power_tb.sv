@@ -184,6 +184,30 @@ module stk_power_tb
   int        owed_before;
   int        entry_credits;
   int        drain_refi;
+  int        seed;
+  bit        request_q;
+  bit        hold_q;
+  bit        wake;
+  bit        entry_by_request;
+  bit        request_at_entry;
+  longint    entry_start;
+  int        entries_kept;
+  int        ends_first;
+  int        wake_exits;
+
+  // ---- Random stream -----------------------------------------------------------
+  // The tests of this build share one simulator stream, so this test draws
+  // from its own xorshift generator. A change to its draws then leaves the
+  // draws of the other tests unchanged.
+
+  longint unsigned random_state;
+
+  function automatic int draw(int high, int low);
+    random_state = random_state ^ (random_state << 13);
+    random_state = random_state ^ (random_state >> 7);
+    random_state = random_state ^ (random_state << 17);
+    return low + int'(random_state % longint'(high - low + 1));
+  endfunction
 
   function automatic void fail(string message);
     errors++;
@@ -230,7 +254,7 @@ module stk_power_tb
         tb_row.op         = ROW_ACT;
         tb_row.bank_group = BG_W'(work_bank / 4);
         tb_row.bank       = BA_W'(work_bank % 4);
-        tb_row.addr       = CMD_ADDR_W'($urandom_range(32767, 0));
+        tb_row.addr       = CMD_ADDR_W'(draw(32767, 0));
         tb_row.slot       = ready_now[work_bank].act.slot;
       end
     end
@@ -250,14 +274,16 @@ module stk_power_tb
     bit   trigger;
     bit   was_enter;
     bit   self_at_start;
+    bit   sr_auto;
+    bit   exit_legal;
     cmd_t row;
     cmd_t col;
 
     enq_valid  = request;
     idle       = (work == 0);
     commit_req = 0;
-    if (commit_period != 0 && !commit_pending && $urandom_range(commit_period - 1, 0) == 0) begin
-      shadow       = ($urandom_range(1, 0) == 0) ? STK_TIMING_REF : commit_set;
+    if (commit_period != 0 && !commit_pending && draw(commit_period - 1, 0) == 0) begin
+      shadow       = (draw(1, 0) == 0) ? STK_TIMING_REF : commit_set;
       commit_req   = 1;
       commit_start = cycle;
       commits++;
@@ -265,6 +291,19 @@ module stk_power_tb
     #1;
     schedule();
     #1;
+
+    // A request in the cycle of PDE or SRE. The admission is registered in
+    // the power unit, so the command must stand.
+    if (request_at_entry && power_cmd.valid && power_cmd.op inside {ROW_PDE, ROW_SRE}) begin
+      stk_row_op_e entry_op;
+      entry_op         = power_cmd.op;
+      request          = 1;
+      enq_valid        = 1;
+      request_at_entry = 0;
+      #1;
+      if (!power_cmd.valid || power_cmd.op != entry_op)
+        fail("entry withdrawn by a request in its cycle");
+    end
 
     // Hold follows the model's idle count exactly
     if (hold !== expect_hold) fail($sformatf("hold %0b, expected %0b", hold, expect_hold));
@@ -279,6 +318,12 @@ module stk_power_tb
     if (overrun) fail("refresh overrun");
     if (commit_pending !== model.pending) fail("commit pending differs from the model");
     was_enter = hold && state == POWER_ACTIVE;
+    if (hold && !hold_q) entry_start = cycle;
+    hold_q = hold;
+
+    // The power unit sees a request from the cycle after its admission
+    idle_cycle = enable && idle && !request_q && !self_at_start;
+    sr_auto    = cfg.sr_enable && idle_cycle && (sr_count + 1 >= int'(cfg.sr_idle));
     // A credit that lands during entry must be refreshed before PDE or SRE
     if (was_enter && int'($signed(owed)) > owed_before && int'($signed(owed)) > 0) entry_credits++;
     owed_before = int'($signed(owed));
@@ -287,6 +332,25 @@ module stk_power_tb
     row = from_row(row_cmd);
     col = from_col(col_cmd);
     if (power_cmd.valid && (tb_row.valid || col_cmd.valid)) fail("power command beside another");
+
+    // A request ends an entry in the next cycle, with no command
+    if (was_enter && request_q && !cfg.sr_request) begin
+      aborts++;
+      if (cycle == entry_start) ends_first++;
+      if (power_cmd.valid) fail("command in the cycle a request ends the entry");
+    end
+
+    // After a request, PDX or SRX issues in the first cycle the timing allows
+    if (wake && (model.power == POWER_DOWN || model.power == POWER_SELF)) begin
+      kind_e exit_kind;
+      exit_kind  = (model.power == POWER_DOWN) ? K_PDX : K_SRX;
+      exit_legal = model.state_ok(exit_kind, 0) && (model.earliest(exit_kind, 0) <= 4 * cycle + 3) &&
+          !(exit_kind == K_SRX && cfg.sr_request);
+      if (exit_legal && !(power_cmd.valid && row.kind == exit_kind))
+        fail($sformatf("%s not issued in its first legal cycle after a request",
+                       kind_name(exit_kind)));
+      if (exit_legal) wake_exits++;
+    end
 
     // The drain of a commit issues only refresh work, and only while a
     // refresh is owed, unless an entry is under way
@@ -309,15 +373,22 @@ module stk_power_tb
           if (int'($signed(owed)) > 0) fail("entry with refresh owed");
           if (since_col < QUIET)
             fail($sformatf("entry %0d cycles after a column command", since_col));
-          if (request && !(cfg.sr_request && row.kind == K_SRE))
-            fail("entry in the cycle of a request");
+          if (request_q && !(cfg.sr_request && row.kind == K_SRE))
+            fail("entry in the cycle after a request");
+          if (request) entries_kept++;
           if (row.kind == K_PDE) entries_pd++;
           else entries_sr++;
         end
-        K_PDX: exits_pd++;
+        K_PDX: begin
+          exits_pd++;
+          if (!wake && !ref_req.urgent && !cfg.sr_request && cfg.pd_enable && !commit_pending &&
+              !sr_auto)
+            fail("PDX with no exit condition");
+        end
         K_SRX: begin
           exits_sr++;
           if (cfg.sr_request) fail("self-refresh left while requested");
+          if (!wake && !entry_by_request) fail("SRX with no exit condition");
         end
         K_REFAB, K_REFPB: entry_refreshes++;
         default: ;
@@ -330,31 +401,32 @@ module stk_power_tb
     if (tb_row.valid && tb_row.op == ROW_ACT) work_bank = int'({tb_row.bank_group, tb_row.bank});
     if (col_cmd.valid) begin
       work--;
-      work_bank = $urandom_range(15, 0);
+      work_bank = draw(15, 0);
       since_col = 0;
     end else if (since_col < 1000) begin
       since_col++;
     end
+    if (model.power == POWER_ACTIVE) wake = 0;
     if (request) begin
       work++;
-      if (state == POWER_DOWN || (state == POWER_SELF && !cfg.sr_request)) begin
+      if (model.power == POWER_DOWN || (model.power == POWER_SELF && !cfg.sr_request)) begin
+        wake = 1;
         if (wake_cycle < 0) wake_cycle = cycle;
       end
-      if (was_enter && !power_cmd.valid && !cfg.sr_request) aborts++;
       if (!hold && model.chan_last[K_PDX] >= 4 * (cycle - 4)) wakes_in_exit++;
     end
 
     // Expected hold in the next cycle
-    idle_cycle = enable && idle && !request && !self_at_start;
-    pd_count   = idle_cycle ? pd_count + 1 : 0;
-    sr_count   = idle_cycle ? sr_count + 1 : 0;
+    pd_count = idle_cycle ? pd_count + 1 : 0;
+    sr_count = idle_cycle ? sr_count + 1 : 0;
     if (!hold) begin
       trigger = enable && (cfg.sr_request ||
                            (cfg.sr_enable && idle_cycle && sr_count >= int'(cfg.sr_idle)) ||
                            (cfg.pd_enable && idle_cycle && pd_count >= int'(cfg.pd_idle)));
       expect_hold = trigger;
       target_self = cfg.sr_request || (cfg.sr_enable && idle_cycle && sr_count >= int'(cfg.sr_idle));
-    end else if (was_enter && request && !cfg.sr_request) begin
+      entry_by_request = cfg.sr_request;
+    end else if (was_enter && request_q && !cfg.sr_request) begin
       expect_hold = 0;
     end else if (power_cmd.valid && (row.kind == K_PDX || row.kind == K_SRX)) begin
       expect_hold = 0;
@@ -368,10 +440,11 @@ module stk_power_tb
     @(negedge clk_i);
     cycle++;
     enq_valid = 0;
+    request_q = request;
   endtask
 
   task automatic run(int cycles, int request_percent_x10);
-    repeat (cycles) step($urandom_range(999, 0) < request_percent_x10);
+    repeat (cycles) step(draw(999, 0) < request_percent_x10);
   endtask
 
   // ---- Scenarios ---------------------------------------------------------------
@@ -409,7 +482,18 @@ module stk_power_tb
     commit_req            = 0;
     owed_before           = 0;
     entry_credits         = 0;
+    request_q             = 0;
+    hold_q                = 0;
+    wake                  = 0;
+    entry_by_request      = 0;
+    request_at_entry      = 0;
+    entry_start           = -1;
+    entries_kept          = 0;
+    ends_first            = 0;
+    wake_exits            = 0;
     if (!$value$plusargs("drain_refi=%d", drain_refi)) drain_refi = 4096;
+    if (!$value$plusargs("verilator+seed+%d", seed)) seed = 1;
+    random_state = 64'h9e37_79b9_7f4a_7c15 ^ longint'(seed);
     shadow                = STK_TIMING_REF;
     rst_n                 = 0;
     enable                = 0;
@@ -446,6 +530,47 @@ module stk_power_tb
     run(6000, 6);
     run(3000, 40);
 
+    // A request in the last idle cycle of the count starts an entry that it
+    // ends in the first cycle. A first request wakes the channel, so that
+    // the count starts again from zero.
+    for (int i = 0; i < 8; i++) begin
+      int wait_cycles;
+      wait_cycles = 0;
+      step(1);
+      while (!(pd_count == int'(cfg.pd_idle) - 1 && !hold && work == 0) && wait_cycles < 2000) begin
+        step(0);
+        wait_cycles++;
+      end
+      if (wait_cycles >= 2000) fail("idle count never reached the limit");
+      step(1);
+      run(40, 0);
+    end
+
+    // A request in the cycle of PDE, then of SRE. The entry command stands
+    // and the exit follows as soon as its timing allows.
+    for (int target = 0; target < 2; target++) begin
+      cfg.pd_enable = (target == 0);
+      cfg.sr_enable = (target == 1);
+      cfg.sr_idle   = 24'd150;
+      for (int i = 0; i < 6; i++) begin
+        int wait_cycles;
+        step(1);
+        request_at_entry = 1;
+        wait_cycles      = 0;
+        while (request_at_entry && wait_cycles < 4000) begin
+          step(0);
+          wait_cycles++;
+        end
+        if (request_at_entry) fail("no entry command for the request to meet");
+        request_at_entry = 0;
+        run(300, 0);
+      end
+    end
+    cfg.pd_enable = 1;
+    cfg.sr_enable = 0;
+    cfg.sr_idle   = 24'd65536;
+    run(500, 6);
+
     // Power-down then self-refresh after the longer idle time, left on a
     // request
     cfg.sr_enable = 1;
@@ -475,6 +600,9 @@ module stk_power_tb
     sr_count              = 0;
     expect_hold           = 0;
     since_col             = 1000;
+    request_q             = 0;
+    hold_q                = 0;
+    wake                  = 0;
     ctrl.ref_mode         = REF_PER_BANK;
     ctrl.ref_postpone_max = 4'd6;
     rst_n                 = 1;
@@ -499,6 +627,9 @@ module stk_power_tb
       sr_count              = 0;
       expect_hold           = 0;
       since_col             = 1000;
+      request_q             = 0;
+      hold_q                = 0;
+      wake                  = 0;
       ctrl.ref_mode         = (mode == 0) ? REF_PER_BANK : REF_ALL_BANK;
       ctrl.ref_postpone_max = 4'd1;
       commit_set            = STK_TIMING_REF;
@@ -532,6 +663,9 @@ module stk_power_tb
     sr_count              = 0;
     expect_hold           = 0;
     since_col             = 1000;
+    request_q             = 0;
+    hold_q                = 0;
+    wake                  = 0;
     ctrl.ref_mode         = REF_PER_BANK;
     ctrl.ref_postpone_max = 4'd1;
     commit_set            = STK_TIMING_REF;
@@ -557,6 +691,11 @@ module stk_power_tb
     if (aborts == 0) fail("no request during entry");
     if (wakes_in_exit == 0) fail("no request during exit");
     if (entry_refreshes == 0) fail("no refresh issued at entry");
+    $display(
+        "stk_power: %0d entries ended in their first cycle, %0d PDE or SRE in the cycle of a request, %0d exits checked in their first legal cycle",
+        ends_first, entries_kept, wake_exits);
+    if (ends_first == 0 || entries_kept == 0 || wake_exits == 0)
+      fail("a case of the registered admission was not reached");
     $display("stk_power: %0d credits landed during an entry", entry_credits);
     if (entry_credits == 0) fail("no credit landed during an entry");
     $display(
