@@ -478,8 +478,14 @@ state rules. The test keeps its own idle count and checks in every cycle that
 ``hold_o`` rises exactly in the cycle after the idle limit, that PDE and SRE
 issue only with every bank closed, nothing owed and the data bus quiet, that
 owed stays zero in self-refresh, that SR_REQ holds self-refresh against
-requests, and that the reported state matches the model. Requests arrive at
-random, also during entry and in the T_XP window after PDX. The runs cover
+requests, and that the reported state matches the model. The model counts a
+request from the cycle after its admission. An entry must end, with no
+command, in the cycle after a request, and a PDX or SRX after a request must
+issue in the first cycle that its timing allows. A PDX or SRX with no exit
+condition is an error. Requests arrive at random, also during entry and in the
+T_XP window after PDX. Directed runs place a request in the last idle cycle of
+the count, which must start an entry that ends in its first cycle, and in the
+cycle of PDE and of SRE, where the command must stand. The runs cover
 all-bank and per-bank refresh. A last phase in each mode requests timing
 commits at random under traffic, power-down and self-refresh, at
 REF_POSTPONE_MAX 1, with every other commit taking the longest T_XS that the
@@ -487,7 +493,10 @@ refresh rule accepts at the reference T_REFI (583 in per-bank and 4,095 in
 all-bank mode). It checks that the commit hold matches the model, that only
 PDX and the drain commands issue while a commit is pending, that the drain
 issues only while a refresh is owed, that every commit is applied within
-4,000 cycles and that ``overrun_o`` never pulses.
+4,000 cycles and that ``overrun_o`` never pulses. The test draws from its own
+xorshift generator, seeded from the simulator seed, because the four tests
+share the simulator's stream and a change to one test's draws would otherwise
+change the draws of the others.
 
 The ``stk_init`` test checks every output in every cycle of eleven runs: a
 table with random waits, the full table, an empty table, a training error,
@@ -496,39 +505,44 @@ time-out and one cycle after it, and three runs in which ``mrs_ready_i`` is low
 until well after training or drops at random, with extra start pulses
 throughout.
 
-The results of ``make test-bank`` (seed 1) are listed below.
+The results of ``make test-bank`` (seed 1) at revision 5ab6464 are listed
+below.
 
 ================================================== ==========
 Result                                             Value
 ================================================== ==========
 Cycles of random traffic                           32,000
-Timing commits applied                             19
-Drain commands issued while a commit was pending   2
-Held cycles with the copy withheld                 48
-ACTs held back by the four-activate window         1,085
-Auto-precharges                                    1,864
-Column commands in consecutive cycles, same group  2,479
-Column commands in consecutive cycles, other group 6,196
+Timing commits applied                             20
+Drain commands issued while a commit was pending   30
+Held cycles with the copy withheld                 365
+ACTs held back by the four-activate window         1,177
+Auto-precharges                                    1,851
+Column commands in consecutive cycles, same group  1,756
+Column commands in consecutive cycles, other group 5,514
 ``ready_now`` views later than legal               0
 ``ready_next`` views later than legal              0
 Rule violations                                    0
 Per-bank refresh rounds checked                    12
-Per-bank REFPB requested ahead of urgency, taken   94
+Per-bank REFPB requested ahead of urgency, taken   86
 Overrun pulses of ``stk_ref``, expected 2          2
-Power-down entries and exits                       99, 98
-Self-refresh entries and exits                     7, 7
-Entries ended by a request                         22
-Requests in the T_XP window after PDX              32
-Refreshes issued by the power unit at entry        93
-Timing commits in the ``stk_power`` test           85
-Drain refreshes and PREA in the ``stk_power`` test 44, 10
-PDX issued for a commit                            2
-Longest commit in the ``stk_power`` test, cycles   1,146
+Power-down entries and exits                       133, 132
+Self-refresh entries and exits                     19, 19
+Entries ended by a request                         34
+Entries ended by a request in their first cycle    10
+PDE or SRE in the cycle of a request               14
+Exits on a request in the first legal cycle        125
+Requests in the T_XP window after PDX              180
+Refreshes issued by the power unit at entry        196
+Timing commits in the ``stk_power`` test           156
+Drain refreshes and PREA in the ``stk_power`` test 139, 27
+PDX issued for a commit                            1
+Longest commit in the ``stk_power`` test, cycles   1,088
 ================================================== ==========
 
-Seeds 2, 3 and 4 (``BANK_SEED``) were also run and pass. The random traffic
-runs 32,000 cycles, because at 24,000 seed 2 fell short of the 1,000
-same-group column pairs that the test requires once commits took their drain.
+Seeds 2, 3 and 4 (``BANK_SEED``) were also run at the same revision and pass.
+The random traffic runs 32,000 cycles, because at 24,000 seed 2 fell short of
+the 1,000 same-group column pairs that the test requires once commits took
+their drain.
 
 ``make test-bank`` does not check timing closure at 360 MHz. The synthesis of
 ``stk_bank`` alone (``make synth SYN_TOP=stk_bank SYN_F=rtl/bank/stk_bank.f``,
