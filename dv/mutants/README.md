@@ -40,6 +40,12 @@ rows now hold the statement's present text with the same operator change
 (`==` to `!=`) and its present line. m14, m36 and m42 took their new line
 numbers with their text unchanged.
 
+When stk_power came to register the admission strobe, the idle-cycle statement
+of m43 took the registered admission (`admit_q`) in place of `enq_valid_i`. The
+row now holds the statement's present text with the same operator change
+(`!=` to `==` on the self-refresh state) and its present line. m37 took its new
+line number with its text unchanged.
+
 `make mutants` (`run.py`) lints each mutant copy and runs its test. `run.py
 --rows m04 m06` runs the named rows only, and `--units` selects by unit. A failing
 test, the testbench's cycle watchdog included, kills the mutant. A build error
