@@ -281,6 +281,19 @@ states.
        design loses neither. This rests on reasoning. The ``complete`` run of
        ``make test-scrub`` sends missing read-valids but never drops a
        result. Host traffic would not be affected.
+   * - The commit-drain goals of the ``stk_bank`` test depend on the other tests' draws
+     - Verification gap
+     - The ``stk_bank``, ``stk_ref`` and ``stk_init`` tests of
+       ``make test-bank`` draw from the simulator's one random stream, so a
+       change to the number of draws of one test changes the stimulus of the
+       others. The ``stk_bank`` test requires at least one drain command and
+       one withheld copy while a commit is pending, and reaches them only by
+       chance draws. While the ``stk_power`` test was changed for the
+       registered admission and still drew from the shared stream, seeds 2
+       and 4 failed that goal ("no drain command or withheld copy") with no
+       change to ``stk_bank``. The ``stk_power`` test now has its own
+       generator, and seeds 1 to 4 pass at 5ab6464. A directed drain phase
+       in the ``stk_bank`` test would remove the dependence.
 
 2 Missed or unmeasured targets
 ==============================
