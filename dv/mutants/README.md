@@ -44,6 +44,11 @@ When stk_regs came to decode the error-log pulses in the APB setup phase,
 the statement of m35 took the setup-phase write decode as its first term and
 moved from line 136 to line 138 of stk_regs_err. The row holds the present
 statement with the same operator change (`==` to `!=`).
+When stk_power came to register the admission strobe, the idle-cycle statement
+of m43 took the registered admission (`admit_q`) in place of `enq_valid_i`. The
+row now holds the statement's present text with the same operator change
+(`!=` to `==` on the self-refresh state) and its present line. m37 took its new
+line number with its text unchanged.
 
 `make mutants` (`run.py`) lints each mutant copy and runs its test. `run.py
 --rows m04 m06` runs the named rows only, and `--units` selects by unit. A failing
