@@ -184,6 +184,13 @@ module stk_power_tb
   int        owed_before;
   int        entry_credits;
   int        drain_refi;
+  bit        sweep_commit;
+  bit        spec_on;
+  longint    spec_start;
+  longint    spec_refi;
+  int        spec_issued;
+  int        spec_peak;
+  longint    spec_slack;
 
   function automatic void fail(string message);
     errors++;
@@ -256,7 +263,13 @@ module stk_power_tb
     enq_valid  = request;
     idle       = (work == 0);
     commit_req = 0;
-    if (commit_period != 0 && !commit_pending && $urandom_range(commit_period - 1, 0) == 0) begin
+    if (sweep_commit) begin
+      shadow       = commit_set;
+      commit_req   = 1;
+      commit_start = cycle;
+      sweep_commit = 0;
+    end else if (commit_period != 0 && !commit_pending &&
+                 $urandom_range(commit_period - 1, 0) == 0) begin
       shadow       = ($urandom_range(1, 0) == 0) ? STK_TIMING_REF : commit_set;
       commit_req   = 1;
       commit_start = cycle;
@@ -277,6 +290,7 @@ module stk_power_tb
     if ((state == POWER_SELF) != self_at_start || (state == POWER_DOWN) != (model.power == POWER_DOWN))
       fail("power state differs from the model");
     if (overrun) fail("refresh overrun");
+    if (spec_on) check_owed();
     if (commit_pending !== model.pending) fail("commit pending differs from the model");
     was_enter = hold && state == POWER_ACTIVE;
     // A credit that lands during entry must be refreshed before PDE or SRE
@@ -327,6 +341,8 @@ module stk_power_tb
       end
     end
     model.issue(row, col, cycle);
+    if (spec_on && row.valid && row.kind == ((ctrl.ref_mode == REF_PER_BANK) ? K_REFPB : K_REFAB))
+      spec_refresh();
     if (tb_row.valid && tb_row.op == ROW_ACT) work_bank = int'({tb_row.bank_group, tb_row.bank});
     if (col_cmd.valid) begin
       work--;
@@ -374,6 +390,130 @@ module stk_power_tb
     repeat (cycles) step($urandom_range(999, 0) < request_percent_x10);
   endtask
 
+  // ---- Owed count of the specification -----------------------------------------
+  // Credit k of the interval counts from cycle ceil(k x T_REFI / step), where
+  // the step is 4 DRAM clocks a cycle in all-bank mode and 64 in per-bank
+  // mode, and a refresh counts from the cycle after it issues. T_REFI must
+  // not change while the count runs.
+
+  function automatic longint credit_step();
+    return (ctrl.ref_mode == REF_PER_BANK) ? longint'(SLOTS * NUM_BANKS) : longint'(SLOTS);
+  endfunction
+
+  function automatic void check_owed();
+    int want;
+    want = int'((cycle - spec_start) * credit_step() / spec_refi) - spec_issued;
+    if (want > spec_peak) spec_peak = want;
+    if (want != int'($signed(owed)))
+      fail($sformatf("owed %0d, the specification counts %0d", int'($signed(owed)), want));
+    if (want > int'(ctrl.ref_postpone_max) + 1)
+      fail($sformatf("owed %0d passes POSTPONE_MAX + 1 = %0d", want, ctrl.ref_postpone_max + 1));
+  endfunction
+
+  // A refresh issued at POSTPONE_MAX + 1 owed records the cycles left before
+  // the next credit would have passed the limit
+  function automatic void spec_refresh();
+    longint elapsed;
+    longint next_credit;
+    int     want;
+    elapsed = cycle - spec_start;
+    want = int'(elapsed * credit_step() / spec_refi) - spec_issued;
+    if (want > int'(ctrl.ref_postpone_max)) begin
+      next_credit = elapsed * credit_step() / spec_refi + 1;
+      next_credit = (next_credit * spec_refi + credit_step() - 1) / credit_step();
+      if (next_credit - elapsed - 1 < spec_slack) spec_slack = next_credit - elapsed - 1;
+    end
+    spec_issued++;
+  endfunction
+
+  // ---- Commit phase sweep ------------------------------------------------------
+  // The set at the restart edge of the refresh rule is committed under
+  // constant work at POSTPONE_MAX 1, once at every cycle offset of a credit
+  // period before a credit. All-bank mode uses T_REFI 623 with T_XS 1,127
+  // (2 x 623 = 1,127 + 103 + 16), per-bank mode the reference T_REFI with
+  // T_XS 583 (8 x (583 + 103 + 16) = 5,616). The edge set is taken before the
+  // interval starts, so T_REFI stays fixed while the owed count is checked.
+
+  task automatic sweep_commits(bit per_bank);
+    stk_timing_t edge_set;
+    longint      period;
+    longint      credit;
+    longint      target;
+    int          offsets;
+    int          at_limit;
+    int          peak;
+
+    edge_set = STK_TIMING_REF;
+    if (per_bank) begin
+      edge_set.t_xs = 12'd583;
+    end else begin
+      edge_set.t_refi = 16'd623;
+      edge_set.t_xs   = 12'd1127;
+    end
+
+    rst_n = 0;
+    repeat (2) @(negedge clk_i);
+    model.reset();
+    enable                = 0;
+    work                  = 0;
+    pd_count              = 0;
+    sr_count              = 0;
+    expect_hold           = 0;
+    since_col             = 1000;
+    commit_period         = 0;
+    cfg.pd_enable         = 0;
+    cfg.sr_enable         = 0;
+    cfg.sr_request        = 0;
+    ctrl.ref_mode         = per_bank ? REF_PER_BANK : REF_ALL_BANK;
+    ctrl.ref_postpone_max = 4'd1;
+    ctrl.ref_pullin_max   = 4'd0;
+    shadow                = STK_TIMING_REF;
+    commit_set            = edge_set;
+    rst_n                 = 1;
+
+    // Edge set before the interval
+    sweep_commit = 1;
+    run(200, 0);
+    if (commit_pending || timing != edge_set) fail("edge set not taken before the interval");
+
+    // Constant work, so refresh issues only when urgent
+    enable      = 1;
+    work        = 1 << 30;
+    spec_on     = 1;
+    spec_start  = cycle;
+    spec_refi   = longint'(edge_set.t_refi);
+    spec_issued = 0;
+    spec_peak   = 0;
+    spec_slack  = 1 << 20;
+    period      = (spec_refi + credit_step() - 1) / credit_step();
+    run(int'(4 * period), 0);
+
+    offsets  = 0;
+    at_limit = 0;
+    peak     = 0;
+    for (longint offset = 0; offset < period; offset++) begin
+      credit = (cycle + 2 * period - spec_start) * credit_step() / spec_refi + 1;
+      target = spec_start + (credit * spec_refi + credit_step() - 1) / credit_step() - offset;
+      while (cycle < target) step(0);
+      spec_peak    = 0;
+      sweep_commit = 1;
+      step(0);
+      if (!commit_pending) fail("sweep commit not pending");
+      while (commit_pending) step(0);
+      run(int'(3 * period), 0);
+      offsets++;
+      if (spec_peak > peak) peak = spec_peak;
+      if (spec_peak > int'(ctrl.ref_postpone_max)) at_limit++;
+    end
+
+    spec_on = 0;
+    work    = 0;
+    run(int'(2 * period), 0);
+    $display("stk_power: %s commit sweep, %0d offsets of a %0d-cycle credit period, owed up to %0d, %0d offsets at POSTPONE_MAX + 1, %0d cycles to spare at least",
+             per_bank ? "per-bank" : "all-bank", offsets, period, peak, at_limit, spec_slack);
+    if (at_limit == 0) fail("commit sweep did not reach POSTPONE_MAX + 1 at any offset");
+  endtask
+
   // ---- Scenarios ---------------------------------------------------------------
 
   initial begin
@@ -409,6 +549,13 @@ module stk_power_tb
     commit_req            = 0;
     owed_before           = 0;
     entry_credits         = 0;
+    sweep_commit          = 0;
+    spec_on               = 0;
+    spec_start            = 0;
+    spec_refi             = 1;
+    spec_issued           = 0;
+    spec_peak             = 0;
+    spec_slack            = 0;
     if (!$value$plusargs("drain_refi=%d", drain_refi)) drain_refi = 4096;
     shadow                = STK_TIMING_REF;
     rst_n                 = 0;
@@ -564,6 +711,11 @@ module stk_power_tb
         commits, drain_refreshes, drain_preas, commit_exits, worst_commit);
     if (commits < 50 || drain_refreshes == 0 || drain_preas == 0 || commit_exits == 0)
       fail("too few commits, drain refreshes or exits for a commit");
+
+    // Commits at every phase of the credit at the restart edge of the rule
+    sweep_commits(0);
+    sweep_commits(1);
+
     errors_o = errors + model.violations;
     $display("stk_power: %0d errors, %0d timing violations", errors, model.violations);
     rst_n  = 0;
