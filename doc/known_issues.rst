@@ -207,13 +207,42 @@ states.
        test of ``make test-bank`` applies every commit of that set at 3,968
        as well as at 4,096, and its drain issues each REFPB sooner than the
        stop needs, so the test would not show it either.
+       The restart condition is swept at its edge in both modes. The
+       ``stk_power`` test of ``make test-bank`` commits T_REFI 623 with T_XS
+       1,127 (all-bank) and the reference T_REFI with T_XS 583 (per-bank)
+       under constant work at POSTPONE_MAX 1, once at every cycle offset of
+       a credit period before a credit (156 and 88 offsets), and compares the
+       owed count of ``stk_ref`` in every cycle with the count of section
+       8.3. The count reaches POSTPONE_MAX + 1 after every commit and never
+       passes it, and the refresh that brings it back issues at least 29
+       cycles before the credit that would pass it, in both modes and on
+       seeds 1 to 4. Every timer restarts at the copy, so the close time C
+       runs inside S instead of after it, and C with the pipeline term is
+       the margin left. The sweep uses the stand-in scheduler of that test, not the
+       channel scheduler, and the other conditions of the rule are not
+       swept. The same sweep with T_XS past the edge (1,300 and 760), run on
+       a copy, fails with an owed count of 3.
        ``refresh_overrun`` (``make test-top``)
        commits the longest T_XS that the rule accepts at the all-bank edge
        (T_REFI 623, T_XS 1,127) four times under a row flood at
-       POSTPONE_MAX 1 and checks the PHY model's owed count. The ``stk_power``
-       test commits the longest accepted T_XS at the reference T_REFI in both
-       modes (583 per-bank, 4,095 all-bank) at POSTPONE_MAX 1 without an
-       overrun, and checks that no PDE or SRE issues with a refresh owed. No
+       POSTPONE_MAX 1 and checks the PHY model's owed count. At revision
+       a5e398a, whose APB read data is registered in the setup phase, it
+       fails on seeds 1 to 3 with an owed count of 3, and
+       ``commit_urgent_refresh`` fails with no commit taken. Both failures
+       are in the PHY model of the testbench, not in the design. The channel
+       pulls in one refresh in the first cycle after init completes (a REFAB,
+       or a REFPB to bank 0 in per-bank mode), and it now reaches the PHY
+       model before the STATUS read that shows INIT_DONE returns. The model
+       clears its refresh counts when that read returns, so its owed count is
+       one above the count of section 8.3 for the rest of the run. On seed 1
+       the owed count of ``stk_ref`` peaks at 2 (POSTPONE_MAX + 1) after the
+       first commit of T_XS 1,127, and the restart REFAB issues 44 cycles
+       before the credit that would take it to 3. In per-bank mode the
+       missing REFPB keeps the model's count of bank 0 one short, so
+       ``commit_urgent_refresh`` never sees the flooded bank last in a
+       round. The ``stk_power`` test also commits the longest accepted T_XS
+       at the reference T_REFI in both modes (583 per-bank, 4,095 all-bank)
+       at random under traffic at POSTPONE_MAX 1 without an overrun, and checks that no PDE or SRE issues with a refresh owed. No
        set that the rule accepts is known to raise REFRESH_OVERRUN. Its pulse
        in ``stk_ref`` is checked by ``make test-bank`` with a stand-in that
        stops serving refresh, and its interrupt bit by ``make test-regs``.

@@ -479,6 +479,22 @@ PDX and the drain commands issue while a commit is pending, that the drain
 issues only while a refresh is owed, that every commit is applied within
 4,000 cycles and that ``overrun_o`` never pulses.
 
+A final sweep in each mode commits the set at the restart edge of the refresh
+rule under constant work at REF_POSTPONE_MAX 1. All-bank mode uses T_REFI 623
+with T_XS 1,127 (2 x 623 = 1,127 + 103 + 16), and per-bank mode the reference
+T_REFI with T_XS 583 (8 x (583 + 103 + 16) = 5,616). One commit is made at
+every cycle offset of a credit period before a credit, 156 offsets in
+all-bank and 88 in per-bank mode, and each is followed for three credit
+periods after its copy. The edge set is taken before ``enable_i`` rises, so
+T_REFI stays fixed while the test counts owed refreshes as the interface
+specification defines them (section 8.3). In every cycle the owed count of
+``stk_ref`` must equal that count and stay within POSTPONE_MAX + 1, and at
+least one offset must reach POSTPONE_MAX + 1. For each refresh issued at
+POSTPONE_MAX + 1 the test records the cycles left before the next credit
+would have passed the limit. The same sweep with T_XS past the edge (1,300 in
+all-bank and 760 in per-bank mode, applied to a copy of the test) fails with
+an owed count of 3.
+
 The ``stk_init`` test checks every output in every cycle of eleven runs: a
 table with random waits, the full table, an empty table, a training error,
 error and done together, a time-out, done in the last cycle before the
@@ -486,37 +502,44 @@ time-out and one cycle after it, and three runs in which ``mrs_ready_i`` is low
 until well after training or drops at random, with extra start pulses
 throughout.
 
-The results of ``make test-bank`` (seed 1) are listed below.
+The results of ``make test-bank`` (seed 1) at revision 5cba8ca are listed below.
 
 ================================================== ==========
 Result                                             Value
 ================================================== ==========
 Cycles of random traffic                           32,000
 Timing commits applied                             19
-Drain commands issued while a commit was pending   2
-Held cycles with the copy withheld                 48
-ACTs held back by the four-activate window         1,085
-Auto-precharges                                    1,864
-Column commands in consecutive cycles, same group  2,479
-Column commands in consecutive cycles, other group 6,196
+Drain commands issued while a commit was pending   40
+Held cycles with the copy withheld                 162
+ACTs held back by the four-activate window         823
+Auto-precharges                                    2,208
+Column commands in consecutive cycles, same group  2,579
+Column commands in consecutive cycles, other group 6,185
 ``ready_now`` views later than legal               0
 ``ready_next`` views later than legal              0
 Rule violations                                    0
 Per-bank refresh rounds checked                    12
-Per-bank REFPB requested ahead of urgency, taken   94
+Per-bank REFPB requested ahead of urgency, taken   102
 Overrun pulses of ``stk_ref``, expected 2          2
-Power-down entries and exits                       99, 98
+Power-down entries and exits                       111, 110
 Self-refresh entries and exits                     7, 7
-Entries ended by a request                         22
-Requests in the T_XP window after PDX              32
-Refreshes issued by the power unit at entry        93
-Timing commits in the ``stk_power`` test           85
-Drain refreshes and PREA in the ``stk_power`` test 44, 10
-PDX issued for a commit                            2
-Longest commit in the ``stk_power`` test, cycles   1,146
+Entries ended by a request                         21
+Requests in the T_XP window after PDX              169
+Refreshes issued by the power unit at entry        173
+Timing commits in the ``stk_power`` test           162
+Drain refreshes and PREA in the ``stk_power`` test 118, 21
+PDX issued for a commit                            4
+Longest commit in the ``stk_power`` test, cycles   1,072
+Commit sweep offsets, all-bank and per-bank        156, 88
+Sweep offsets that reach POSTPONE_MAX + 1          156, 88
+Fewest cycles to spare at POSTPONE_MAX + 1         29, 31
 ================================================== ==========
 
-Seeds 2, 3 and 4 (``BANK_SEED``) were also run and pass. The random traffic
+Seeds 2 and 4 (``BANK_SEED``) were also run at that revision and pass. Seed 3
+fails one stimulus check of the ``stk_power`` test, because no PDX is issued
+for a commit on that seed (the test requires one), and it fails the same way
+at revision a5e398a, before the sweep was added. Its sweep passes with 29
+cycles to spare in both modes. The random traffic
 runs 32,000 cycles, because at 24,000 seed 2 fell short of the 1,000
 same-group column pairs that the test requires once commits took their drain.
 
