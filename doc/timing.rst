@@ -498,6 +498,22 @@ xorshift generator, seeded from the simulator seed, because the four tests
 share the simulator's stream and a change to one test's draws would otherwise
 change the draws of the others.
 
+A final sweep in each mode commits the set at the restart edge of the refresh
+rule under constant work at REF_POSTPONE_MAX 1. All-bank mode uses T_REFI 623
+with T_XS 1,127 (2 x 623 = 1,127 + 103 + 16), and per-bank mode the reference
+T_REFI with T_XS 583 (8 x (583 + 103 + 16) = 5,616). One commit is made at
+every cycle offset of a credit period before a credit, 156 offsets in
+all-bank and 88 in per-bank mode, and each is followed for three credit
+periods after its copy. The edge set is taken before ``enable_i`` rises, so
+T_REFI stays fixed while the test counts owed refreshes as the interface
+specification defines them (section 8.3). In every cycle the owed count of
+``stk_ref`` must equal that count and stay within POSTPONE_MAX + 1, and at
+least one offset must reach POSTPONE_MAX + 1. For each refresh issued at
+POSTPONE_MAX + 1 the test records the cycles left before the next credit
+would have passed the limit. The same sweep with T_XS past the edge (1,300 in
+all-bank and 760 in per-bank mode, applied to a copy of the test) fails with
+an owed count of 3.
+
 The ``stk_init`` test checks every output in every cycle of eleven runs: a
 table with random waits, the full table, an empty table, a training error,
 error and done together, a time-out, done in the last cycle before the
@@ -537,13 +553,7 @@ Timing commits in the ``stk_power`` test           156
 Drain refreshes and PREA in the ``stk_power`` test 139, 27
 PDX issued for a commit                            1
 Longest commit in the ``stk_power`` test, cycles   1,088
-================================================== ==========
-
-Seeds 2, 3 and 4 (``BANK_SEED``) were also run at the same revision and pass.
-The random traffic runs 32,000 cycles, because at 24,000 seed 2 fell short of
-the 1,000 same-group column pairs that the test requires once commits took
-their drain.
-
+================================================== ===
 ``make test-bank`` does not check timing closure at 360 MHz. The synthesis of
 ``stk_bank`` alone (``make synth SYN_TOP=stk_bank SYN_F=rtl/bank/stk_bank.f``,
 slow ASAP7 corner, before placement, 2.78 ns with 30 % of the period at each
