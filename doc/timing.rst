@@ -521,7 +521,7 @@ time-out and one cycle after it, and three runs in which ``mrs_ready_i`` is low
 until well after training or drops at random, with extra start pulses
 throughout.
 
-The results of ``make test-bank`` (seed 1) at revision 5ab6464 are listed
+The results of ``make test-bank`` (seed 1) at revision 85f849b are listed
 below.
 
 ================================================== ==========
@@ -553,7 +553,16 @@ Timing commits in the ``stk_power`` test           156
 Drain refreshes and PREA in the ``stk_power`` test 139, 27
 PDX issued for a commit                            1
 Longest commit in the ``stk_power`` test, cycles   1,088
-================================================== ===
+Commit sweep offsets, all-bank and per-bank        156, 88
+Sweep offsets that reach POSTPONE_MAX + 1          156, 88
+Fewest cycles to spare at POSTPONE_MAX + 1         29, 31
+================================================== ==========
+
+Seeds 2, 3 and 4 (``BANK_SEED``) were also run at the same revision and pass.
+The random traffic runs 32,000 cycles, because at 24,000 seed 2 fell short of
+the 1,000 same-group column pairs that the test requires once commits took
+their drain.
+
 ``make test-bank`` does not check timing closure at 360 MHz. The synthesis of
 ``stk_bank`` alone (``make synth SYN_TOP=stk_bank SYN_F=rtl/bank/stk_bank.f``,
 slow ASAP7 corner, before placement, 2.78 ns with 30 % of the period at each
