@@ -282,6 +282,23 @@ states.
        ``make test-scrub`` sends missing read-valids but never drops a
        result. Host traffic would not be affected.
 
+   * - read_slang drops writes to ``ref`` arguments
+     - Tool limitation, failing check (``make gate-top-ref-case``), avoided in the RTL
+     - The synthesis front end (read_slang of Yosys 0.69) drops every write
+       that a function makes through a ``ref`` argument, and reads a ``const
+       ref`` argument as unknown, both without a warning, while Verilator
+       and slang simulate and check them as written. The smallest case is
+       dv/tests/cases/read_slang_ref.sv, a function that writes one element
+       of a two-element list through a ``ref`` argument. Called twice on a
+       list set to all ones with 4'h3 and 4'h5, it gives 8'h53 in Verilator
+       and 8'hFF after read_slang. ``make gate-top-ref-case`` evaluates that
+       case and fails while the tool behaves so. The RTL avoids the
+       construct: a function returns the updated value instead, and ``make
+       lint`` fails on any ``ref`` argument or port in the slang AST of
+       either shipped build. The one such function, ``put`` of
+       ``stk_bank_ready``, made every command of the synthesized timing
+       checker ready in every cycle (section 2).
+
 2 Missed or unmeasured targets
 ==============================
 
@@ -319,7 +336,15 @@ below with its best figure and the make target that measured it.
        both ports (+128.1 ps and +711.2 ps). Paths between units across the
        block at this revision are therefore untimed. Synthesized alone,
        stk_bank meets with +1,050.7 ps (revision 8e28ef0) and stk_regs misses
-       by 1.1 ps (revision d4b5d7a, next row).
+       by 1.1 ps (revision d4b5d7a, next row). Every synthesis that holds
+       ``stk_bank_ready`` from revision bb3cc5a to 36106aa lost its
+       readiness merge and the registers of its views, because read_slang
+       dropped the writes of ``put`` (section 1). Elaborated for ``make
+       gate-top-elab``, the unit held no register before the fix and 491
+       register processes after it. The cell counts
+       and slacks of stk_bank, stk_chan and the whole block above, and the
+       netlist of ``make gate-top``, are therefore optimistic and must be
+       measured again.
    * - 360 MHz at the slow ASAP7 corner, stk_regs alone
      - -1.1 ps worst setup before placement, 99,467 cells, 13,591 um^2,
        register to register +651.2 ps (``make synth SYN_TOP=stk_regs
@@ -383,22 +408,27 @@ below with its best figure and the make target that measured it.
        testbenches and several unit testbenches build them, and on two cores
        the 37 mutant rows ran on for 105 minutes after the tests had ended.
    * - A top-level test of the synthesized netlist (``make gate-top``)
-     - The netlist builds and runs, and smoke:1 and random:1 fail at
-       revision e8bccb3 (``make gate-top``)
-     - The netlist of ``stk_gate_pkg::STK_CFG_GATE`` (1,668,446 cells) was
-       built in Verilator as per-block libraries and ran with the ASAP7 cell
-       models. It passes reset, the APB set-up and init, with the training
-       handshake, and fails right after init (cycle 345 of smoke, 337 of
-       random): every channel issues REFAB every two cycles against T_RFC_AB
-       of 504 clocks, then ACT and RD closer than T_RCD_RD, and a read inside
-       a tenant's window returns DECERR. The channel and the address map
-       act as if the committed timing set and map read zero. The cause was
-       not found. The shared channel module, the handling of unknown values
-       by the cell models and the hierarchical netlist itself are
-       candidates. The RTL of the same wrapper and configuration passes
-       smoke:1 and random:1 at the same revision (``make gate-top-rtl``), so
-       the fault is in the netlist or its simulation, not in the reduced
-       configuration.
+     - Not yet run on a netlist since the fix. The design as synthesis reads
+       it passes smoke:1 and random:1 through the same split and libraries at
+       revision 5078359 (``make gate-top-elab``)
+     - At revision e8bccb3 the netlist of ``stk_gate_pkg::STK_CFG_GATE``
+       (1,668,446 cells), built in Verilator as per-block libraries with the
+       ASAP7 cell models, passed reset, the APB set-up and init and then
+       failed smoke:1 and random:1: every channel issued REFAB every two
+       cycles against T_RFC_AB of 504 clocks, and ACT and RD closer than
+       T_RCD_RD. The cause was ``put`` of ``stk_bank_ready``, which wrote
+       the readiness lists through ``ref`` arguments that read_slang drops
+       (section 1), so every command of the synthesized timing checker was
+       ready in every cycle. The committed timing set, the library boundary
+       and the module sharing were right. The word-level design of ``make
+       gate-top-elab`` failed in the same way before the fix and passes
+       after it (verification plan, section 10.3). A read inside a tenant's
+       window that returned DECERR on the netlist was not reproduced by the
+       word-level design, whose scoreboard refused no response, and its cause
+       was not traced. The fixed RTL was synthesized at revision 66ff357
+       (``make gate-top``, 1,677,169 cells in 19 minutes), but its library
+       builds had not finished and its runs had not started when this
+       revision was written, so whether the netlist passes is not known.
 
 3 Features not yet built
 ========================

@@ -2025,11 +2025,30 @@ tests. The RTL ``stk_axi`` is compiled from a copy renamed ``stk_axi_rtl``,
 because the wrapper takes its name. A netlist failure that the RTL run does
 not show is a fault of the netlist or of the wrapper.
 
+``make gate-top-elab`` runs the design as the synthesis step reads it. It
+runs the flow's elaboration with the modules shared, writes the result as
+word-level Verilog (Yosys ``proc``, ``memory -nomap`` and ``bwmuxmap``,
+before any technology mapping) and passes it through ``gate-top-build`` and
+``gate-top-run`` with the same split, library boundaries, flags and runs as
+the netlist. It needs about ten minutes and 1 GB, and it waits for 3 GB of
+available memory (``GTOP_ELAB_MEM_GB``). When it passes and the netlist
+fails, the fault lies in technology mapping, the cell models or the
+simulation of the cells. When both fail, it lies in how synthesis reads the
+RTL, in the module sharing, in the split or in the library flow, and the
+word-level design can be changed and rebuilt in minutes to find it.
+
+``read_slang`` drops every write to a ``ref`` argument of a function and
+reads a ``const ref`` argument as unknown, without a warning. ``make lint``
+therefore searches the slang AST of each shipped build for ``ref`` arguments
+and ports (syn/stk_ref_args.py) and fails on any. ``make gate-top-ref-case``
+reads the smallest such case (dv/tests/cases/read_slang_ref.sv) and fails
+while the tool still drops the writes (Known Issues, section 2).
+
 10.3 Results
 ------------
 
-The runs below were made on revision e8bccb3, with ``dv/gate/unit.mk`` as it
-is now. The machine was shared with CI, layouts and other builds.
+The first runs were made on revision e8bccb3 and are listed below. The
+machine was shared with CI, layouts and other builds.
 
 ====================== ================================================= =========================
 Target                 Result                                            Time
@@ -2045,7 +2064,8 @@ Target                 Result                                            Time
                                                                          4.5 GB, testbench
                                                                          11 min
 ``gate-top-run``       ``smoke:1`` and ``random:1`` failed right after   Seconds
-                       init (Known Issues, section 2)
+                       init. Every channel issued REFAB every two
+                       cycles, and ACT and RD closer than T_RCD_RD
 ====================== ================================================= =========================
 
 Two changes made the build fit. Verilator by default joins the C++ files of
@@ -2069,6 +2089,90 @@ library build's flags, module inlining took 14 s of 46 s for ``stk_ecc_chien``
 The synthesis without module sharing was not tried. The flat synthesis of
 the earlier revision was stopped by the out-of-memory killer at 6.0 GB after
 59 minutes.
+
+The cause of the failure was found on revision 36106aa, whose
+``stk_bank_ready`` is that of e8bccb3, with the elaborated design in place of
+the netlist. The steps are listed below in the order they were run. Times
+are elapsed, and memory is the peak resident size of the largest process.
+Steps 2 to 4 were run by hand with the commands that ``make gate-top-elab``
+now runs, step 4 without the sharing script.
+
+==== ================================================== ============================= ======================
+Step Build                                              Result                        Time and memory
+==== ================================================== ============================= ======================
+1    Three small tops, each with a ``--lib-create``     The library saw every value   Seconds
+     library: a register reset to a nonzero value       as the plain build did, in
+     feeding the library, the same with ASAP7           and after reset
+     ``DFFASRHQNx1`` flops set and reset on both
+     sides, and inputs of 8, 64 and 300 bits
+2    Elaborated design with sharing, split, channel     ``smoke:1`` and ``random:1``  Elaboration 45 s at
+     and port libraries                                 failed as the netlist did,    1.05 GB, channel
+                                                        REFAB every two cycles from   library 44 s at
+                                                        cycle 348 of ``smoke``        0.58 GB, each port
+                                                                                      20 to 28 s at 0.30 GB,
+                                                                                      testbench 60 s
+3    The files of step 2 in one build, no libraries     Failed in the same way        5.5 min at 2.3 GB
+4    Elaborated design without sharing, eight           Failed in the same way        Channel libraries 50
+     libraries                                                                        to 81 s, testbench 92 s
+5    Step 2 with prints in the word-level channel       The committed set and the     Minutes per change
+                                                        refresh credit were right,
+                                                        and the REFAB spacing of 500
+                                                        clocks reached the channel
+                                                        timer, but ``stk_bank_ready``
+                                                        showed REFAB ready in every
+                                                        cycle
+6    Step 2 with ``stk_bank_ready`` fixed (5078359)     Both runs passed              Channel library 56 s,
+                                                                                      testbench 125 s
+==== ================================================== ============================= ======================
+
+Verilator passes every non-clock input of a library in one call, from an
+``always_comb`` block that runs at time zero and on every change, so a value
+set in reset reaches the library (step 1). Steps 3 and 4 cleared the library
+boundary and the module sharing as causes. The cause was in how synthesis
+reads the RTL. ``stk_bank_ready`` merged its readiness views through a
+function ``put`` that wrote two slot lists through ``ref`` arguments, and
+``read_slang`` dropped those writes. Every list therefore kept its free
+value, and every command was ready in every cycle, whatever the timers held.
+The function now returns the updated lists. No other ``ref`` argument is in
+the RTL (``make lint``). After the fix, ``random:1`` of the elaborated design
+counted the same 4,304 read lines, 4,236 write lines, 264,605 compared bytes
+and 99 DECERR beats as ``make gate-top-rtl``.
+
+With the error limit lifted, ``random:1`` of step 2 reported 11,964 errors,
+every one of them a PHY timing error, and no response that the scoreboard
+refused. The DECERR inside a tenant's window that the netlist of e8bccb3
+returned was therefore not reproduced, and its cause was not traced.
+Whether the fix removes it will show only in a netlist run.
+
+The runs after the fix are listed below.
+
+====================== ======== ============================================== ==========================
+Target                 Revision Result                                         Time and memory
+====================== ======== ============================================== ==========================
+``make gate-top-rtl``  5078359  ``smoke:1`` and ``random:1`` passed            3.9 min with the build
+``make gate-top-elab`` 5078359  ``smoke:1`` and ``random:1`` passed            7.5 min, of which 2 min
+                                                                               waiting for memory.
+                                                                               Elaboration 1.06 GB,
+                                                                               each build below 1.5 GB
+``make gate-top-elab`` 66ff357  Run in a copy with the ``stk_bank_ready`` of   9 min
+                                36106aa. Both runs failed as in step 2, with
+                                REFAB every two cycles from cycles 348 and
+                                340
+``gate-top-synth``     66ff357  Passed. 1,677,169 cells, of which 200 are      19 min after 39 min of
+                                register-file macros. ``stk_chan`` is one      waiting for 12 GB. Yosys
+                                module instantiated four times                 16 min at 1.41 GB, the
+                                                                               database step 48 s at
+                                                                               4.19 GB
+``gate-top-build``     66ff357  Started with the channel library, not finished
+                                at this revision
+``gate-top-run``       66ff357  Not reached
+====================== ======== ============================================== ==========================
+
+The first run of ``make gate-top-elab`` was made from the working tree of
+5078359 with the target as it was then committed in 66ff357. The RTL change
+was also checked by ``make test-bank``, ``make lint``, ``make elab``, ``make
+test-top`` (75 runs, 25 min with the build) and ``make test-top-nat`` (15
+runs, 12 min with the build), which all passed on the RTL of 5078359.
 
 11 Continuous integration
 =========================

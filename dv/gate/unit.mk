@@ -183,8 +183,9 @@ gate-top-run:
 # sends it through the same split, library builds and runs as the netlist.
 # It takes about ten minutes at 1 GB and waits for GTOP_ELAB_MEM_GB. A fault
 # of the synthesis reading, the sharing, the split or the library flow shows
-# here before the netlist is built. At e8bccb3 this design failed as the
-# netlist did, because read_slang dropped the writes to a ref argument.
+# here before the netlist is built. Before stk_bank_ready was fixed, this
+# design failed as the netlist of e8bccb3 did, because read_slang dropped
+# the writes to a ref argument.
 
 GTOP_ELAB_WORK    =  $(abspath $(GTOP_BUILD)/elab/syn)
 GTOP_ELAB_CANON   =  $(GTOP_ELAB_WORK)/results/asap7/stk_gate_axi/base/1_1_yosys_canonicalize.rtlil

@@ -79,7 +79,7 @@ Icarus Verilog.
 
 | Target | What it runs |
 |---|---|
-| `make lint` | Verilator -Wall and slang on each shipped build |
+| `make lint` | Verilator -Wall and slang on each shipped build, and no `ref` argument in the slang AST |
 | `make elab` | Yosys reads the whole design and finds no latch, initial value, loop, undriven or multiply driven net |
 | `make test` | Every unit test and the top-level tests on fixed seeds |
 | `make test-long` | More seeds and the 200,000-cycle share runs |
@@ -247,15 +247,27 @@ ports, channels, tenants, widths and bank geometry that the testbench is
 written for, and reduces queue_depth to 16, rd_outstanding and wr_outstanding
 to 16, chan_rsp_depth to 8, rmw_depth to 4 and init_table_depth to 8. The same
 wrapper and configuration on the RTL pass smoke:1 and random:1
-(`make gate-top-rtl`, 1,371 and 8,511 cycles, about three minutes with the
-build, at revision e8bccb3). The synthesis is hierarchical, with identical
-module copies shared first, so the four channels are one module synthesized
-once. At revision e8bccb3 it passed in 39 minutes and gave 1,668,446 cells
-(`make gate-top-synth`). The netlist is built in Verilator as one library for
-the channel and one for each port, each C++ file compiled on its own, and the
-testbench build links them (`make gate-top-build`, verification plan, section
-10.2). The channel library verilated in 31 minutes and each port in 8 to 14
-minutes at peaks of 4.3 to 4.5 GB, and the testbench build took 11 minutes.
-Several of these steps were stopped by the memory guard beside CI and layouts
-and went on from where they stopped. The netlist then ran smoke:1 and
-random:1 (`make gate-top-run`), and both fail (Known Issues, section 2).
+(`make gate-top-rtl`, about four minutes with the build, at revision 5078359).
+The synthesis is hierarchical, with identical module copies shared first, so
+the four channels are one module synthesized once. The netlist is built in
+Verilator as one library for the channel and one for each port, and the
+testbench build links them (`make gate-top-build`). At revision e8bccb3 the
+synthesis took 39 minutes and gave 1,668,446 cells, the channel library
+verilated in 31 minutes, each port in 8 to 14 minutes at peaks of 4.3 to
+4.5 GB, and the testbench build took 11 minutes. The netlist then failed
+smoke:1 and random:1 right after init, with every command of a channel
+issued as soon as it was requested.
+
+The cause was a function of stk_bank_ready that wrote its results through
+`ref` arguments, whose writes the synthesis front end (read_slang) drops
+without a warning, so every command looked ready to the synthesized timing
+checker. It was found by sending the design as synthesis reads it, before
+mapping, through the same split, libraries and runs, which takes about eight
+minutes and failed as the netlist did. That step is now `make gate-top-elab`
+(verification plan, section 10.2). The
+function now returns its results, `make lint` refuses `ref` arguments, and
+`make gate-top-elab` passes smoke:1 and random:1 at revision 5078359. The
+library boundary and the module sharing were ruled out on the way. At
+revision 66ff357 the synthesis of the fixed RTL took 19 minutes and gave
+1,677,169 cells, and the netlist build and runs had not finished at this
+revision (Known Issues, section 2).
