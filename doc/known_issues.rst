@@ -341,10 +341,10 @@ below with its best figure and the make target that measured it.
        readiness merge and the registers of its views, because read_slang
        dropped the writes of ``put`` (section 1). Elaborated for ``make
        gate-top-elab``, the unit held no register before the fix and 491
-       register processes after it. The cell counts
-       and slacks of stk_bank, stk_chan and the whole block above, and the
-       netlist of ``make gate-top``, are therefore optimistic and must be
-       measured again.
+       register processes after it. The figures above that were measured
+       from bb3cc5a on, among them stk_bank at 8e28ef0 and the channels at
+       0ce73cd, and the netlist of ``make gate-top`` at e8bccb3 are
+       therefore optimistic and must be measured again.
    * - 360 MHz at the slow ASAP7 corner, stk_regs alone
      - -1.1 ps worst setup before placement, 99,467 cells, 13,591 um^2,
        register to register +651.2 ps (``make synth SYN_TOP=stk_regs
