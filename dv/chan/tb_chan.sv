@@ -101,6 +101,17 @@ module tb_chan;
       .idle_o          (idle)
   );
 
+  // A port shows a line for the next cycle, so takes follow last cycle's view
+  logic [NUM_PORTS-1:0] rsp_held_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsp_held_q <= '0;
+    end else begin
+      rsp_held_q <= rsp_avail;
+    end
+  end
+
   // ---- Reference timing set --------------------------------------------------
   // The values of the Timing registers table in the interface specification
 
@@ -518,11 +529,11 @@ module tb_chan;
   task automatic choose_take();
     rsp_take = 1'b0;
     rsp_take_port = '0;
-    if (rsp_avail != '0 && $urandom_range(99, 0) < take_pct) begin
+    if (rsp_held_q != '0 && $urandom_range(99, 0) < take_pct) begin
       int unsigned first = $urandom_range(NUM_PORTS - 1, 0);
       for (int k = 0; k < NUM_PORTS; k++) begin
         int unsigned p = (first + k) % NUM_PORTS;
-        if (rsp_avail[p] && !rsp_take) begin
+        if (rsp_held_q[p] && !rsp_take) begin
           rsp_take = 1'b1;
           rsp_take_port = PORT_IDX_W'(p);
         end

@@ -55,6 +55,17 @@ module tb_chan_rsp;
       .empty_o        (empty)
   );
 
+  // A port shows a line for the next cycle, so takes follow last cycle's view
+  logic [NUM_PORTS-1:0] held_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_q <= '0;
+    end else begin
+      held_q <= avail;
+    end
+  end
+
   // ---- Reference model -------------------------------------------------------
 
   // Buffer lines are modelled too, because the datasheet takes the lowest
@@ -258,11 +269,11 @@ module tb_chan_rsp;
         push_port = PORT_IDX_W'(port_pushed);
         push_rsp = line;
       end
-      if (avail != '0 && $urandom_range(99, 0) < driver.take_percent) begin
+      if (held_q != '0 && $urandom_range(99, 0) < driver.take_percent) begin
         first = $urandom_range(NUM_PORTS - 1, 0);
         for (int k = 0; k < NUM_PORTS; k++) begin
           port = (first + k) % NUM_PORTS;
-          if (avail[port] && !take) begin
+          if (held_q[port] && !take) begin
             take      = 1'b1;
             take_port = PORT_IDX_W'(port);
             model.take(port);
@@ -276,7 +287,7 @@ module tb_chan_rsp;
       @(negedge clk);
       if (credit_return) model.credits++;
       if (model.credits > DEPTH) model.error("credits above depth");
-      model.check(avail, rsp_valid, rsp, credit_return, empty);
+      model.check(held_q, rsp_valid, rsp, credit_return, empty);
     end
 
     if (resets == 0) model.error("no reset was applied");

@@ -64,6 +64,7 @@ module tb_xbar #(
     int unsigned   lines;
     int unsigned   max_wait;
     int unsigned   arrive_pct [NUM_CHANNELS] [NUM_PORTS];
+    logic          [NUM_CHANNELS-1:0][NUM_PORTS-1:0] shown;
 
     function new();
       errors = 0;
@@ -78,6 +79,7 @@ module tb_xbar #(
         wait_cycles[c][p] = 0;
       end
       foreach (sent_valid[c]) sent_valid[c] = 1'b0;
+      shown = '0;
     endfunction
 
     function void error(string what);
@@ -115,7 +117,9 @@ module tb_xbar #(
     end
   endtask
 
-  // One cycle: lines taken last cycle leave, then this cycle's matching
+  // One cycle: lines taken last cycle leave, this cycle's registered takes
+  // are checked against the matching rules, and the next-cycle availability
+  // after the takes and arrivals is shown
   task automatic step(bit arrivals);
     logic [NUM_PORTS-1:0] served;
 
@@ -123,7 +127,6 @@ module tb_xbar #(
       chan_rsp_valid[c] = model.sent_valid[c];
       chan_rsp[c] = model.sent_valid[c] ? model.sent[c] : model.random_line();
     end
-    drive_avail();
     #1;
 
     // Ports receive what was taken for them last cycle
@@ -140,14 +143,30 @@ module tb_xbar #(
       end
     end
 
-    // Matching rules
+    // Waiting lines
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (model.queue[c][p].size() == 0 || (take[c] && take_port[c] == p)) begin
+          model.wait_cycles[c][p] = 0;
+        end else begin
+          model.wait_cycles[c][p]++;
+          if (model.wait_cycles[c][p] > model.max_wait) model.max_wait = model.wait_cycles[c][p];
+          if (model.wait_cycles[c][p] == WAIT_LIMIT + 1) begin
+            model.error($sformatf("channel %0d port %0d waited over %0d cycles", c, p, WAIT_LIMIT));
+          end
+        end
+      end
+    end
+
+    // Matching rules, applied to the takes made from last cycle's view
     served = '0;
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       model.sent_valid[c] = take[c];
       if (take[c]) begin
         int unsigned p = take_port[c];
-        if (p >= NUM_PORTS || !avail[c][p]) begin
-          model.error($sformatf("channel %0d took port %0d with nothing queued", c, p));
+        if (p >= NUM_PORTS || model.queue[c][p].size() == 0) begin
+          model.error($sformatf("channel %0d took port %0d with nothing held", c, p));
+          model.sent_valid[c] = 1'b0;
         end else begin
           if (served[p]) model.error($sformatf("port %0d served twice", p));
           served[p] = 1'b1;
@@ -158,23 +177,14 @@ module tb_xbar #(
       end
     end
     for (int c = 0; c < NUM_CHANNELS; c++) begin
-      if (!take[c] && (avail[c] & ~served) != '0) begin
+      if (!take[c] && (model.shown[c] & ~served) != '0) begin
         model.error($sformatf("channel %0d idle while a port it holds lines for is free", c));
       end
     end
 
-    // Waiting lines
+    // Arrivals, then the view for the next matching
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       for (int p = 0; p < NUM_PORTS; p++) begin
-        if (!avail[c][p] || (take[c] && take_port[c] == p)) begin
-          model.wait_cycles[c][p] = 0;
-        end else begin
-          model.wait_cycles[c][p]++;
-          if (model.wait_cycles[c][p] > model.max_wait) model.max_wait = model.wait_cycles[c][p];
-          if (model.wait_cycles[c][p] == WAIT_LIMIT + 1) begin
-            model.error($sformatf("channel %0d port %0d waited over %0d cycles", c, p, WAIT_LIMIT));
-          end
-        end
         if (arrivals && model.queue[c][p].size() < 8 && $urandom_range(
                 99, 0
             ) < model.arrive_pct[c][p]) begin
@@ -182,6 +192,8 @@ module tb_xbar #(
         end
       end
     end
+    drive_avail();
+    model.shown = avail;
     @(negedge clk);
   endtask
 

@@ -150,9 +150,13 @@ module stk_chan_rsp #(
 
   // ---- Outputs ---------------------------------------------------------------
 
+  // The crossbar registers its take, so a port shows a line when one is held
+  // for it in the next cycle, after this cycle's take and push
   always_comb begin
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-      avail_o[p] = (port_count_q[p] != '0);
+      avail_o[p] = push_here[p]
+                 || (port_count_q[p] > count_t'(1))
+                 || (port_count_q[p] == count_t'(1) && !take_here[p]);
     end
   end
 
@@ -172,7 +176,8 @@ module stk_chan_rsp #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    take_i |-> (32'(take_port_i) < NUM_PORTS));
   a_take_available :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) take_i |-> avail_o[take_port_i]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   take_i |-> (port_count_q[take_port_i] != '0));
   a_take_in_use :
   assert property (@(posedge clk_i) disable iff (!rst_ni) take_i |-> !free_q[take_idx]);
   a_used_range :
