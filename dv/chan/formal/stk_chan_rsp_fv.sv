@@ -99,6 +99,17 @@ module stk_chan_rsp_fv
   logic      taken_q;
   port_idx_t taken_port_q;
 
+  // Lines held for each port in the next cycle
+  count_t port_held_next[NUM_PORTS];
+
+  always_comb begin
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      port_held_next[p] = port_held_q[p]
+                        + count_t'(push_valid_i && (push_port_i == port_idx_t'(p)))
+                        - count_t'(take_i && (take_port_i == port_idx_t'(p)));
+    end
+  end
+
   assign push_line.chan = chan_idx_t'(CHANNEL);
   assign push_line.port = push_port_i;
   assign push_line.seq  = push_seq_q[push_port_i];
@@ -122,9 +133,7 @@ module stk_chan_rsp_fv
       taken_q      <= take_i;
       taken_port_q <= take_port_i;
       for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-        port_held_q[p] <= port_held_q[p]
-                        + count_t'(push_valid_i && (push_port_i == port_idx_t'(p)))
-                        - count_t'(take_i && (take_port_i == port_idx_t'(p)));
+        port_held_q[p] <= port_held_next[p];
       end
       if (push_valid_i) begin
         push_seq_q[push_port_i] <= push_seq_q[push_port_i] + 1'b1;
@@ -149,7 +158,7 @@ module stk_chan_rsp_fv
   always_comb begin
     env_legal[0] = !issue_i || (credit_q != '0);
     env_legal[1] = !push_valid_i || (owed_q != '0);
-    take_legal   = !take_i || avail[take_port_i];
+    take_legal   = !take_i || (port_held_q[take_port_i] != '0);
   end
 
   // The take rule belongs to the environment only without the crossbar
@@ -202,9 +211,9 @@ module stk_chan_rsp_fv
   assert property (@(posedge clk_i) !rst_ni || (empty == (held_q == '0)));
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
-    // a port shows a line exactly while one is held for it
+    // a port shows a line exactly when one is held for it in the next cycle
     a_avail :
-    assert property (@(posedge clk_i) !rst_ni || (avail[p] == (port_held_q[p] != '0)));
+    assert property (@(posedge clk_i) !rst_ni || (avail[p] == (port_held_next[p] != '0)));
     a_port_count :
     assert property (@(posedge clk_i) !rst_ni || (dut.port_count_q[p] == port_held_q[p]));
     a_port_seq :

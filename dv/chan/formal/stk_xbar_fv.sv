@@ -126,7 +126,7 @@ module stk_xbar_fv
           if (port_rsp_valid[p] && (port_rsp[p].chan == chan_idx_t'(c))) begin
             port_seq_q[c][p] <= port_seq_q[c][p] + 1'b1;
           end
-          if (!avail[c][p] || (take[c] && (take_port[c] == port_idx_t'(p)))) begin
+          if (!avail[c][p] || (dut.match_take[c] && (dut.match_port[c] == port_idx_t'(p)))) begin
             wait_q[c][p] <= '0;
           end else if (wait_q[c][p] != '1) begin
             wait_q[c][p] <= wait_q[c][p] + 1'b1;
@@ -142,7 +142,9 @@ module stk_xbar_fv
   // Each channel harness checks that a channel sends its lines in push order
   // to the port it took and that a take finds a line. Here every line a
   // channel sends must reach that port alone in the next cycle, and the
-  // lines of one channel must reach a port in push order.
+  // lines of one channel must reach a port in push order. The wait count
+  // follows the matching, which sees next-cycle availability and is taken
+  // one cycle later.
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     a_port_valid :

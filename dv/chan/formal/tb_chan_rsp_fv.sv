@@ -65,6 +65,17 @@ module tb_chan_rsp_fv #(
     assign xbar_owed[c]   = (fv_xbar.g_chan[c].u_chan.owed_q != '0);
   end
 
+  // A port shows a line for the next cycle, so takes follow last cycle's view
+  logic [NUM_PORTS-1:0] held_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_q <= '0;
+    end else begin
+      held_q <= avail;
+    end
+  end
+
   initial begin
     clk = 1'b0;
     forever #5 clk = ~clk;
@@ -73,7 +84,7 @@ module tb_chan_rsp_fv #(
   // ---- Stimulus ------------------------------------------------------------------
   // Inputs change at the falling edge and follow the harness rules: a read
   // issues only against a credit, a line is pushed only for an issued read,
-  // and a take names a port that shows a line.
+  // and a take names a port that holds a line.
 
   int unsigned seed;
   int unsigned cycles;
@@ -101,11 +112,11 @@ module tb_chan_rsp_fv #(
 
     take       = 1'b0;
     take_port  = '0;
-    shown      = 32'($countones(avail));
+    shown      = 32'($countones(held_q));
     if (shown != 0 && (($urandom % 100) < take_rate)) begin
       choice = $urandom % shown;
       for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-        if (avail[p]) begin
+        if (held_q[p]) begin
           if (choice == 0) begin
             take      = 1'b1;
             take_port = PORT_IDX_W'(p);
