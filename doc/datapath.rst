@@ -200,17 +200,20 @@ Signal               Dir    Meaning
 ``push_valid_i``     in     Decoded host line this cycle
 ``push_port_i``      in     Destination port
 ``push_rsp_i``       in     Slot, RESP and data
-``avail_o[p]``       out    Port p has a line queued
+``avail_o[p]``       out    Port p holds a line in the next cycle
 ``take_i``           in     Take the head line of ``take_port_i``
 ``rsp_valid_o``      out    Line taken in the previous cycle, on ``rsp_o``
 ``credit_return_o``  out    One read credit back to the scheduler
 ``empty_o``          out    No line held
 ==================== ====== =========================================================
 
-A line pushed in cycle t is visible on ``avail_o`` from cycle t+1. A take in
-cycle t reads the head line, which leaves on ``rsp_o`` in cycle t+1 together
-with its credit. Lines of one port leave in push order. Lines of different
-ports are independent.
+``avail_o`` looks one cycle ahead. In cycle t it shows the ports that will
+hold a line in cycle t+1, after the take and the push of cycle t, so a line
+pushed in cycle t is shown in cycle t. A take in cycle t must name a port that
+holds a line in cycle t, which is the port shown in cycle t-1. It reads the
+head line, which leaves on ``rsp_o`` in cycle t+1 together with its credit.
+Lines of one port leave in push order. Lines of different ports are
+independent.
 
 5 Response crossbar
 ===================
@@ -225,15 +228,62 @@ without a take only when every port it has lines for is already served. So
 one line leaves each channel and one line enters each port per cycle at most,
 and a port that is busy never holds back lines for other ports.
 
+The matching is made one cycle ahead and registered. The matching of cycle t
+uses the ``avail_o`` of cycle t, which already accounts for the take in
+flight and the push of cycle t, and becomes ``take_o`` and ``take_port_o`` in
+cycle t+1. The take and the buffer's RAM read address therefore leave from
+flops, and the matching runs from registered state to the take registers
+only. The next-cycle view is exact, so a line pushed in cycle t can be taken
+in cycle t+1, as before the take was registered, and no cycle is added to
+the read return path.
+
 A channel is first once in every ``num_channels`` cycles while it holds lines,
 and each of its turns as first advances its pointer past one port. A line at
 the head of a port queue therefore waits at most ``num_channels`` times
-``num_ports`` cycles (16 for ``stk_axi``, 32 for ``stk_nat``) before it is taken.
-Moving the pointer on every take would not keep this bound, because a later
-turn can step past a port that an earlier channel holds.
+``num_ports`` matchings (16 for ``stk_axi``, 32 for ``stk_nat``) before it is
+matched. Moving the pointer on every take would not keep this bound, because a
+later turn can step past a port that an earlier channel holds.
 
-A line taken in cycle t is on the port's ``rsp_valid_i`` and ``rsp_i`` in cycle
-t+1. The port writes it into its response buffer at its slot.
+A line pushed in cycle t is matched in cycle t at the earliest, taken in cycle
+t+1 and is on the port's ``rsp_valid_i`` and ``rsp_i`` in cycle t+2. The port
+writes it into its response buffer at its slot.
+
+5.1 Timing
+----------
+
+The four turns of the matching are in series, so its depth grows with the
+number of ports. With the take decided in the same cycle, the path ran from
+the port line counts of a channel through the matching to the RAM read address
+of every channel, and missed the 2.78 ns clock at eight ports. Registering the
+take removes the RAM read address and the read pointer multiplexer from that
+path, and the one-hot pick lets each turn mask the ports already used without
+a decoder. A shallower request-and-grant matching was not chosen, because a
+single round is not maximal and a channel would then hold lines for a free
+port while another channel takes the port it asked for.
+
+The crossbar alone was synthesized at eight ports before placement with
+``make synth SYN_TOP=stk_xbar VERILOG_TOP_PARAMS="CFG stk_pkg::STK_CFG_NAT"``
+(slow ASAP7 corner, unit constraints with 30 % of the period as external
+delay on every port), at revision 548bcc1 and, for comparison, with the
+crossbar of the previous revision (0306cbe). The results are listed below.
+
+========================================== ============== ==============
+Figure                                     0306cbe        548bcc1
+========================================== ============== ==============
+Worst setup slack                          -1195.6 ps     726.0 ps
+Worst register-to-register setup slack     191.8 ps       1384.4 ps
+Worst delay from ``avail_i``               2307.6 ps      1185.7 ps
+Cells                                      12381          11163
+Cell area                                  1450.7 um^2    1382.6 um^2
+========================================== ============== ==============
+
+The worst delay from ``avail_i`` ends at ``take_port_o`` in 0306cbe and at a
+pointer register in 548bcc1. Both exclude the external input delay.
+
+The worst path of 548bcc1 runs from ``avail_i`` through the four turns to a
+pointer register. In the whole block the same path starts at the line counts
+of a channel response buffer, which adds the next-cycle view of ``avail_o``
+and no RAM pin.
 
 6 Core
 ======

@@ -1756,10 +1756,12 @@ return a registered has-tokens vector to every channel.
 ---------------------
 
 The channel response buffer keeps one queue per destination port. It shows
-``rsp_avail_o[p]`` for every port with a line queued. Each cycle the crossbar in
-``stk_core`` computes a round-robin matching that takes at most one line from
-each channel and gives at most one line to each port (``rsp_take_i``,
-``rsp_take_port_i``). The taken line leaves the channel one cycle later
+``rsp_avail_o[p]`` for every port that holds a line in the next cycle, after
+the take and the push of this cycle. Each cycle the crossbar in ``stk_core``
+computes from these a round-robin matching that takes at most one line from
+each channel and gives at most one line to each port, and registers it as the
+takes of the next cycle (``rsp_take_i``, ``rsp_take_port_i``). A line pushed in
+cycle t can be taken in cycle t+1. The taken line leaves the channel one cycle later
 (``rsp_valid_o``, ``rsp_o`` of ``stk_line_rsp_t``) and is written into the port
 response buffer at its slot (``rsp_valid_i``, ``rsp_i`` on the port). The
 channel returns one read credit to its scheduler per line taken.
