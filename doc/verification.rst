@@ -1778,7 +1778,7 @@ environment are listed below.
 Item                       Setting
 ========================== ==================================================================
 Buffer (``rsp`` task)      4 lines, 4 ports, takes free in every cycle for any port that
-                           shows a line, so every back-pressure pattern is included
+                           holds a line, so every back-pressure pattern is included
 Crossbar (``xbar`` task)   2 channels of 4 lines each, 4 ports. 4 lines keep up a take per
                            cycle, because a credit comes back 4 cycles after its read.
 Reads                      Issued only against a credit. The scheduler starts with one
@@ -1803,14 +1803,14 @@ Property                             Statement
 ``a_own_port``, ``a_push_order``     port taken and to this channel, and carries the next sequence
                                      number of that port, so no line is lost, repeated or misrouted
                                      and every port keeps push order.
-``a_avail``, ``a_empty``             A port shows a line exactly while one is held for it, and
-                                     ``empty_o`` is set exactly when none is held.
+``a_avail``, ``a_empty``             A port shows a line exactly when one is held for it in the
+                                     next cycle, and ``empty_o`` is set exactly when none is held.
 ``a_take_legal``                     With the crossbar, every take names a port with a line.
 ``a_port_valid``, ``a_one_source``,  With the crossbar, every taken line reaches its port alone in
 ``a_routed_line``, ``a_own_port``,   the next cycle, unchanged, and each port receives the lines of
 ``a_port_order``                     each channel in push order.
-``a_bounded_wait``                   With the crossbar, a port with a line at a channel goes at most
-                                     ``num_channels`` times ``num_ports`` cycles (8) without a take.
+``a_bounded_wait``                   With the crossbar, a port shown by a channel goes at most
+                                     ``num_channels`` times ``num_ports`` matchings (8) unmatched.
 ==================================== ================================================================
 
 The strengthening invariants walk every port's list from its head: the
