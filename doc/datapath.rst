@@ -263,9 +263,10 @@ port while another channel takes the port it asked for.
 
 The crossbar alone was synthesized at eight ports before placement with
 ``make synth SYN_TOP=stk_xbar VERILOG_TOP_PARAMS="CFG stk_pkg::STK_CFG_NAT"``
-(slow ASAP7 corner, unit constraints with 30 % of the period as external
-delay on every port), at revision 548bcc1 and, for comparison, with the
-crossbar of the previous revision (0306cbe). The results are listed below.
+and a file list (``SYN_F``) of ``stk_pkg.sv`` and ``stk_xbar.sv``, at the slow
+ASAP7 corner with the unit constraints, which give every port 30 % of the
+period as external delay. It was run at revision 548bcc1 and, for comparison,
+with the crossbar of revision 0306cbe. The results are listed below.
 
 ========================================== ============== ==============
 Figure                                     0306cbe        548bcc1
@@ -284,6 +285,11 @@ The worst path of 548bcc1 runs from ``avail_i`` through the four turns to a
 pointer register. In the whole block the same path starts at the line counts
 of a channel response buffer, which adds the next-cycle view of ``avail_o``
 and no RAM pin.
+
+The ports see the same lines in the same cycles as before. The ``stk_axi``
+top-level runs ``random_util`` and ``r10_stream`` on seed 1
+(dv/top/run_top.sh) gave identical logs with the RTL of 0306cbe and of
+548bcc1.
 
 6 Core
 ======
