@@ -127,7 +127,11 @@ Refresh is checked per bank. The owed count is the number of T_REFI periods
 since STATUS.INIT_DONE minus the refreshes issued, a REFAB counting for every
 bank. It must never exceed POSTPONE_MAX + 1. INIT_DONE is polled back to back,
 so its cycle is known within two cycles, and each bound is taken at the
-lenient end.
+lenient end. A read returns STATUS as it stood in its setup phase (interface
+specification, section 2.1), so the window runs from the setup phase of the
+last poll that saw INIT_DONE clear to the setup phase of the first that saw it
+set. Every check in this plan that times an event against a register read
+takes the read's setup phase as the cycle of the value.
 
 The pull-in check counts refreshes in the unit of the refresh mode, one REFAB
 in all-bank mode and one REFPB of any bank in per-bank mode, against credits
@@ -138,7 +142,7 @@ remainder is kept. Part of a period therefore earns nothing, and in per-bank
 mode a credit is one REFPB, earned every T_REFI / 16. The refreshes issued
 since the interval started may never exceed the credits by more than
 PULLIN_MAX, so with PULLIN_MAX 0 no refresh may issue before its credit. The
-phase starts at the early end of the INIT_DONE poll, or three cycles before
+phase starts at the early end of the INIT_DONE window, or three cycles before
 SRX, and counts one cycle ahead. It stops in self-refresh, and while a commit
 window is open it uses the shortest T_REFI of the sets the channel can still
 be in. Each doubt thus favours the design by at most four cycles of phase.
@@ -604,11 +608,12 @@ Test                        Stimulus and checks                                 
 =========================== ====================================================== ==========
 ``map_settle``              Every map register of tenants 0 and 1, the global map  3.4
                             registers and every PORT_CFG rewritten with its value
-                            at rest, twice. STATUS is read at W + 2 and W + 4 of
-                            the write access W, and an AR or AW is presented from
-                            W + 1. MAP_CONFLICT must read 1 at W + 2 and 0 at
-                            W + 4, and the request must not be taken before
-                            W + 3.
+                            at rest, twice. Two STATUS reads sample W + 1 and
+                            W + 3 of the write access W in the first round and
+                            W + 2 and W + 4 in the second, and an AR or AW is
+                            presented from W + 1. MAP_CONFLICT must read 1 at
+                            W + 1 and W + 2 and 0 at W + 3 and W + 4, and the
+                            request must not be taken before W + 3.
 ``init_start_repeat``       CTRL.INIT_START written again during a training of     12.1, 11
                             400 cycles, four times under random traffic and once
                             at rest. No PSLVERR, CTRL reads 0, STATUS keeps
@@ -778,10 +783,11 @@ The agents also check the rules below.
   128 reads or 64 writes, and at every quiet point each port holds 128 read and
   64 write credits again.
 * No credit or response is seen while ``rst_ni`` is low or in the two cycles
-  after it rises. The first credit of every port comes after the last STATUS
-  poll that showed the port closed plus one cycle and no later than the cycle
-  after the first poll that showed it open, and the first 128 read and 64 write
-  credits come in consecutive cycles.
+  after it rises. The first credit of every port comes no earlier than two
+  cycles after the setup phase of the last STATUS poll that showed the port
+  closed and no later than the cycle after the setup phase of the first poll
+  that showed it open, and the first 128 read and 64 write credits come in
+  consecutive cycles.
 
 7.3 Tenant counters and histograms
 ----------------------------------

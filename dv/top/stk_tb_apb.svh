@@ -10,6 +10,7 @@ class stk_tb_apb_op;
   bit          [31:0] rdata;
   bit                 slverr;
   bit                 done;
+  longint             setup_cycle;
   longint             cycle;
 endclass
 
@@ -51,6 +52,7 @@ class stk_tb_apb;
       0: begin
         if (queue.size() != 0) begin
           current = queue.pop_front();
+          current.setup_cycle = clock.cycle;
           req.psel    = 1;
           req.penable = 0;
           req.pwrite  = current.write;
@@ -137,13 +139,15 @@ class stk_tb_apb;
     end
   endtask
 
+  // A read returns the register as it stood in its setup phase, so that is
+  // the cycle given back, one before the access phase that carries PRDATA.
   task read_at(int unsigned addr, output bit [31:0] data, output longint cycle);
     stk_tb_apb_op op;
     op = new();
     op.addr = addr;
     access (op);
     data  = op.rdata;
-    cycle = op.cycle;
+    cycle = op.setup_cycle;
     if (op.slverr) stk_tb_log::error($sformatf("APB read 0x%03h: PSLVERR", addr));
   endtask
 

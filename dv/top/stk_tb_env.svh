@@ -199,6 +199,7 @@ class stk_tb_env;
 
   task program_registers();
     bit [31:0] value;
+    longint    cycle;
     apb.expect_read(REG_ID, ID_VALUE, '1, "ID");
     apb.expect_read(REG_CONFIG, 32'h0000_0844, 32'h0000_0FFF, "CONFIG");
 
@@ -218,8 +219,8 @@ class stk_tb_env;
     for (int i = 0; i < int'(setup.init_len); i++)
       apb.write(REG_INIT_ENTRY + 4 * i, setup.init_entry[i]);
     apb.write(REG_IRQ_ENABLE, 32'h73);
-    apb.read(REG_STATUS, value);
-    note_status(clock.cycle, value);
+    apb.read_at(REG_STATUS, value, cycle);
+    note_status(cycle, value);
   endtask
 
   task program_map();

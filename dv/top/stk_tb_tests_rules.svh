@@ -22,9 +22,12 @@ endtask
 
 // ---- map_settle: MAP_CONFLICT and closed ports after a map write ---------------
 // Every map register is written with the value it already holds, with no
-// request outstanding. STATUS is read in the two accesses that follow, at
-// W + 2 and W + 4. An AR or AW is presented from cycle W + 1, so a port that
-// opens before the settle ends takes it in W + 1 or W + 2.
+// request outstanding. Two STATUS reads follow, back to back, and each
+// returns STATUS as it stood in its setup phase. The first round samples
+// W + 1 and W + 3, and the second starts one cycle later and samples W + 2
+// and W + 4, so both settle cycles and both cycles after it are seen. An AR
+// or AW is presented from cycle W + 1, so a port that opens before the
+// settle ends takes it in W + 1 or W + 2.
 
 task map_settle();
   int unsigned       addrs    [$];
@@ -91,27 +94,35 @@ task map_settle();
       first_read  = apb_op(0, REG_STATUS);
       second_read = apb_op(0, REG_STATUS);
       env.apb.queue.push_back(write_op);
-      env.apb.queue.push_back(first_read);
-      env.apb.queue.push_back(second_read);
+      if (round == 0) begin
+        env.apb.queue.push_back(first_read);
+        env.apb.queue.push_back(second_read);
+      end
       wait_op(write_op);
       env.axi[port].push(txn);
+      if (round == 1) begin
+        @(env.clock.tick);
+        env.apb.queue.push_back(first_read);
+        env.apb.queue.push_back(second_read);
+      end
       wait_op(second_read);
       wait_done(txn);
 
       if (write_op.slverr) stk_tb_log::error({what, ": PSLVERR with no request outstanding"});
-      if (first_read.cycle != write_op.cycle + 2 || second_read.cycle != write_op.cycle + 4) begin
+      if (first_read.setup_cycle != write_op.cycle + 1 + round ||
+          second_read.setup_cycle != write_op.cycle + 3 + round) begin
         stk_tb_log::error($sformatf(
-                          "%s: STATUS accesses at %0d and %0d, write access at %0d",
+                          "%s: STATUS sampled at %0d and %0d, write access at %0d",
                           what,
-                          first_read.cycle,
-                          second_read.cycle,
+                          first_read.setup_cycle,
+                          second_read.setup_cycle,
                           write_op.cycle
                           ));
       end
       if (!first_read.rdata[ST_MAP_CONFLICT])
-        stk_tb_log::error({what, ": MAP_CONFLICT clear two cycles after the write"});
+        stk_tb_log::error($sformatf("%s: MAP_CONFLICT clear at W + %0d", what, 1 + round));
       if (second_read.rdata[ST_MAP_CONFLICT])
-        stk_tb_log::error({what, ": MAP_CONFLICT still set four cycles after the write"});
+        stk_tb_log::error($sformatf("%s: MAP_CONFLICT still set at W + %0d", what, 3 + round));
       if (txn.t_addr < write_op.cycle + 3) begin
         stk_tb_log::error($sformatf(
                           "%s: request taken %0d cycles after the write access, inside the settle",

@@ -239,6 +239,7 @@ class stk_nat_tb_env;
 
   task program_registers();
     bit [31:0] value;
+    longint    cycle;
     apb.expect_read(REG_ID, ID_VALUE, '1, "ID");
     apb.expect_read(REG_CONFIG, 32'h0000_0848, 32'h0000_0FFF, "CONFIG");
     for (int i = 0; i < NUM_TIMING; i++) apb.write(REG_TIMING + 4 * i, setup.timing[i]);
@@ -254,8 +255,8 @@ class stk_nat_tb_env;
     for (int i = 0; i < int'(setup.init_len); i++)
       apb.write(REG_INIT_ENTRY + 4 * i, setup.init_entry[i]);
     apb.write(REG_IRQ_ENABLE, 32'h73);
-    apb.read(REG_STATUS, value);
-    note_status(clock.cycle, value);
+    apb.read_at(REG_STATUS, value, cycle);
+    note_status(cycle, value);
   endtask
 
   task program_map();
@@ -316,8 +317,8 @@ class stk_nat_tb_env;
   endtask
 
   // The ports open in the cycle after INIT_DONE is first set, which lies
-  // after the last poll that saw it clear and no later than the first that
-  // saw it set. The first 128 read and 64 write credits come in consecutive
+  // after the setup phase of the last poll that saw it clear and no later
+  // than the setup phase of the first that saw it set. The first 128 read and 64 write credits come in consecutive
   // cycles.
   function void check_open(string what);
     foreach (nat[p]) begin
