@@ -130,8 +130,10 @@ so its cycle is known within two cycles, and each bound is taken at the
 lenient end. A read returns STATUS as it stood in its setup phase (interface
 specification, section 2.1), so the window runs from the setup phase of the
 last poll that saw INIT_DONE clear to the setup phase of the first that saw it
-set. Every check in this plan that times an event against a register read
-takes the read's setup phase as the cycle of the value.
+set. A refresh issued after the early end of that window counts in the new
+interval, even when it is seen before the poll completes. Every check in this
+plan that times an event against a register read takes the read's setup phase
+as the cycle of the value.
 
 The pull-in check counts refreshes in the unit of the refresh mode, one REFAB
 in all-bank mode and one REFPB of any bank in per-bank mode, against credits

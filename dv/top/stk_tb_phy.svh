@@ -123,6 +123,9 @@ typedef struct {
 // Reopen window of an explicit PRE, in cycles
 localparam int unsigned PRE_REOPEN_CYCLES = 64;
 
+// Refreshes kept for the start of the refresh interval, in cycles
+localparam int unsigned REFRESH_HISTORY = 64;
+
 // ---- One pseudo-channel ----------------------------------------------------
 
 typedef enum int {
@@ -213,6 +216,7 @@ class stk_tb_phy_chan;
   longint            pullin_credits;
   longint            pullin_cycle;
   longint            ahead_peak;
+  stk_tb_cmd_t       recent_refresh              [              $];
 
   // ---- Data pipelines --------------------------------------------------------
   stk_tb_phy_read    read_queue                  [              $];
@@ -385,6 +389,7 @@ class stk_tb_phy_chan;
     last_srx    = none;
     last_mrs_cmd = none;
     act_window.delete();
+    recent_refresh.delete();
     power = PW_ACTIVE;
     refresh_on = 0;
     commit_open = 0;
@@ -415,6 +420,9 @@ class stk_tb_phy_chan;
     phase = (setup.init_len == 0) ? PH_RUN : PH_MRS;
   endfunction
 
+  // The poll that shows INIT_DONE completes after the cycle it sampled, so a
+  // refresh can issue before the interval is started here. Every refresh
+  // after the early end belongs to the new interval and is counted again.
   function void start_refresh(longint early_cycle, longint late_cycle);
     refresh_on = 1;
     refresh_start_early = early_cycle;
@@ -425,6 +433,21 @@ class stk_tb_phy_chan;
     owed_refpb_peak = 0;
     start_pullin(early_cycle);
     ahead_peak = 0;
+    foreach (recent_refresh[i]) begin
+      if (recent_refresh[i].cycle <= early_cycle) continue;
+      if (recent_refresh[i].kind == K_REFAB) begin
+        foreach (refresh_count[b]) refresh_count[b]++;
+      end else begin
+        refresh_count[recent_refresh[i].bank]++;
+        refpb_issued++;
+      end
+    end
+  endfunction
+
+  // Refreshes of the last REFRESH_HISTORY cycles, for start_refresh
+  function void note_refresh(stk_tb_cmd_t cmd);
+    recent_refresh.push_back(cmd);
+    while (recent_refresh[0].cycle + REFRESH_HISTORY < cmd.cycle) void'(recent_refresh.pop_front());
   endfunction
 
   // The pull-in phase runs from the early end of the start window
@@ -764,6 +787,7 @@ class stk_tb_phy_chan;
         last_refab = cmd;
         foreach (refresh_count[b]) refresh_count[b]++;
         count_refab++;
+        note_refresh(cmd);
       end
       K_REFPB: begin
         if (pre_pending[cmd.bank]) count_pre_refresh++;
@@ -772,6 +796,7 @@ class stk_tb_phy_chan;
         refresh_count[cmd.bank]++;
         refpb_issued++;
         count_refpb++;
+        note_refresh(cmd);
       end
       K_MRS:   last_mrs_cmd = cmd;
       K_PDE: begin
