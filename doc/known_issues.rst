@@ -27,28 +27,36 @@ states.
    * - Issue
      - Kind
      - Reason
-   * - Random 2:1 traffic meets 60 % of the data bus by a small margin
-     - Weakness, target met by 0.1 %
-     - ``random_util`` measures 60.1 % on the lowest channel and 60.7 % mean
-       on seed 1 (``make test-top``, target 60 %). Seeds 2 and 3 give 60.5 %
-       and 60.6 % on the lowest channel (60.8 % and 61.0 % mean). Nearly every access is a
+   * - Random 2:1 traffic misses 60 % of the data bus on seed 1
+     - Missed target, 0.6 % short on one of three seeds
+     - ``random_util`` measures 59.4 % on the lowest channel (channel 1) and
+       59.8 % mean on seed 1 (``make test-top``, revision a534c9a, RTL of
+       ffa15b3, target 60 %), so ``random_util:1`` is in the known-failure list
+       of ``make test-top``. Seeds 2 and 3 give 60.4 % and 60.6 % on the
+       lowest channel (60.6 % and 60.9 % mean). Before the registered APB
+       read of ffa15b3, seed 1 gave 60.1 % and 60.7 % mean. The change moves
+       the steps of the testbench by about two cycles, and the same seed then
+       draws its traffic against another refresh phase, so the figure moves
+       within a spread of about 1 % between runs. Nearly every access is a
        row miss, so the activate rate bounds the data bus. T_RRD_S of the
        reference set (6 DRAM clocks) allows two ACTs in three cycles, a
        ceiling of 66.7 %, and every REFPB stops ACTs for T_RREFD (12 clocks).
-       A per-bank REFPB is now requested as soon as it is owed and its bank
-       has no queued work, and issues only in a row-lane cycle that carries
-       no other command, so it starts T_RREFD one or two clocks after the ACT
-       before it. The row-lane counters of the testbench give, over the
-       window, the shares of cycles below (channel 1 is the lowest).
-       Channel 0: 61.1 % with an ACT, 31.3 % held by T_RRD_S, 3.4 % with a
-       REFPB or within T_RREFD after it, 0.4 % whose ACT of the last ACT's
-       bank group was held by T_RRD_L, 3.6 % with no ACT registered and
-       0.1 % with a PRE. Channel 1: 60.1, 31.0, 3.5, 0.5, 4.8 and 0.1 %.
-       The REFPB share is unchanged from the previous revision (3.4 %), but
-       its cycles now overlap those that T_RRD_S would have held. The
-       cycles with no ACT registered are those in which no queued miss has
-       its bank closed and ready, and no change of the row ranking or the
-       idle close was made for them. With the same change ``r10_stream``
+       A per-bank REFPB is requested as soon as it is owed and its bank has
+       no queued work, and issues only in a row-lane cycle that carries no
+       other command, so it starts T_RREFD one or two clocks after the ACT
+       before it. The row-lane counters of the testbench give the shares of
+       the window below for seed 1.
+
+       ======= ====== ======= ================ ======= ============== =====
+       Channel ACT    T_RRD_S REFPB or T_RREFD T_RRD_L No ACT held    PRE
+       ======= ====== ======= ================ ======= ============== =====
+       0       59.9 % 30.7 %  3.5 %            0.6 %   5.1 %          0.1 %
+       1       59.3 % 30.5 %  3.5 %            0.5 %   6.1 %          0.0 %
+       ======= ====== ======= ================ ======= ============== =====
+
+       The cycles with no ACT held are those in which no queued miss has its
+       bank closed and ready, and no change of the row ranking or the idle
+       close was made for them. With the per-bank REFPB change ``r10_stream``
        fell from 93.7 % to 92.2 % on seed 1 (target 85 %), and to 91.1 % once
        a read also waits for all its lines to be admitted before it starts on
        R. The cause of either step was not traced.

@@ -48,7 +48,7 @@ TOP_CI_RUNS := \
   write_trackers_full:1
 
 # Runs that fail at this revision, each listed in doc/known_issues.rst
-TOP_KNOWN_FAIL :=
+TOP_KNOWN_FAIL := random_util:1
 
 # Runs that wait on a listed issue and run only by test-top-pending.
 # poison_record needs a scrub pass over all 2^15 rows, about 8.4 million

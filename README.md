@@ -112,7 +112,7 @@ A figure recorded earlier was not printed again by that run. The runs of `make t
 | Streaming-read data-bus utilization, lowest channel | 85 % | 91.1 % | `make test-top` (r10_stream) | 25c0323, 6,000 cycles |
 | Shares of four saturating tenants at quanta 4:3:2:1 over 200,000 cycles, at the data bus | within 5 % | 40.00 / 30.00 / 20.00 / 10.00 % | `make test-top-long` (fair_share) | be71e33, passed. Tenants confined to channel 0, one third writes, per-bank refresh, 193,329 data-bus cycles in the window (channel 0 busy 96.7 %). The run was started alone by dv/top/run_top.sh on the model of `make test-top-long`. |
 | Latency-class p99 read latency, idle against three row-thrashing writers | rise of at most 20 % | 82 to 89 cycles, 8.5 % | `make test-top` (lc_isolation) | 57928f9, 3,000 reads per phase, per-bank refresh |
-| Random 64-byte 2:1 read/write traffic, lowest channel | 60 % | 60.1 % (mean 60.7 %) | `make test-top` (random_util) | dfc62c0, 20,000 cycles, per-bank refresh |
+| Random 64-byte 2:1 read/write traffic, lowest channel | 60 % | 59.4 % (mean 59.8 %), missed, known issue | `make test-top` (random_util) | a534c9a, 20,000 cycles, per-bank refresh |
 | Shares at quanta 1:1, then 3:1 after a QoS commit under traffic | within 5 % | 50.04 / 49.96 %, 75.00 / 25.00 % | `make test-top` (qos_commit) | 1700ea8, 15,000 cycles per phase |
 | p99 read latency of a tenant beside a throttled tenant on its AXI port, against the same tenant alone | rise of at most 20 % | 157 to 156 cycles, -0.6 % | `make test-top` (tenant_r_isolation) | e1cb769, two windows of 10,000 cycles |
 | stk_nat shares at quanta 4:3:2:1, reads only, 20,000 cycles | within 5 % | 39.82 / 29.85 / 20.06 / 10.27 % | `make test-top-nat` (fair_share_read_short) | fff227b |
