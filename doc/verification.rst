@@ -168,8 +168,9 @@ section 8.4). The checker keeps for each channel the newest set that its
 commands so far have shown it to be in. A command must meet that set or a
 newer one, and when it meets only a newer one the channel is in that set
 from then on. A command that meets only an older set is an error, and so is
-one that meets none. Once TIMING_PENDING is seen clear, only the last set is
-in force. A set that is stricter than another in every spacing shows no sign
+one that meets none. Every command after the setup phase of the read that
+shows TIMING_PENDING clear must meet the last set, and from then on only the
+last set is in force. A set that is stricter than another in every spacing shows no sign
 of its copy, and the checker cannot tell whether a channel copied the first
 set before or after the second COMMIT was accepted.
 

@@ -24,6 +24,7 @@ class stk_tb_env;
   longint           max_cycles;
   logic             irq;
   longint           init_done_cycle;
+  longint           status_clear_cycle;
   bit               counter_check;
   bit               apb_in_reset;
   bit               irq_in_reset_checked;
@@ -45,6 +46,7 @@ class stk_tb_env;
     traffic_depth = 6;
     reset_asserted = 1;
     first_ready_cycle = -1;
+    status_clear_cycle = -1;
     watchdog_limit = 20000;
     max_cycles = 400000;
     counter_check = !$test$plusargs("no_counter_check");
@@ -255,12 +257,18 @@ class stk_tb_env;
     end
   endtask
 
+  // status_clear_cycle is the cycle of the value that showed the bit clear
   task wait_status_clear(int unsigned bit_index, int unsigned limit, string what);
     bit [31:0] value;
+    longint    cycle;
     for (int i = 0; i < int'(limit); i++) begin
-      apb.read(REG_STATUS, value);
-      if (!value[bit_index]) return;
+      apb.read_at(REG_STATUS, value, cycle);
+      if (!value[bit_index]) begin
+        status_clear_cycle = cycle;
+        return;
+      end
     end
+    status_clear_cycle = clock.cycle;
     stk_tb_log::error($sformatf(
                       "%s: STATUS bit %0d still set after %0d polls", what, bit_index, limit));
   endtask

@@ -166,6 +166,8 @@ class stk_tb_phy_chan;
   int unsigned       set_floor;
   longint            set_seen_cycle              [       MAX_SETS];
   bit                commit_open;
+  longint            older_only_cycle;
+  string             older_only_problem;
 
   int unsigned       read_latency;
   int unsigned       write_latency;
@@ -466,6 +468,7 @@ class stk_tb_phy_chan;
       num_sets  = 1;
       set_floor = 0;
       set_seen_cycle[0] = stk_tb_log::cycle;
+      older_only_cycle = -1;
     end
     if (num_sets == MAX_SETS) begin
       fail("testbench: more than two timing commits pending");
@@ -477,9 +480,18 @@ class stk_tb_phy_chan;
     commit_open = 1;
   endfunction
 
-  // The newest set is in force once STATUS.TIMING_PENDING is seen clear
-  function void close_commit();
+  // The newest set is in force from the cycle after the setup phase of the
+  // read that saw STATUS.TIMING_PENDING clear. The window closes only when
+  // that read completes, so the commands in between are checked here.
+  function void close_commit(longint clear_cycle);
     if (!commit_open) return;
+    if (older_only_cycle > clear_cycle)
+      fail($sformatf(
+           "command at cycle %0d, after TIMING_PENDING read clear at cycle %0d, misses the last set: %s",
+           older_only_cycle,
+           clear_cycle,
+           older_only_problem
+           ));
     for (int i = 0; i < NUM_TIMING; i++) timing[0][i] = timing[num_sets-1][i];
     num_sets    = 1;
     set_floor   = 0;
@@ -943,6 +955,10 @@ class stk_tb_phy_chan;
       if (met > int'(set_floor)) begin
         set_floor = met;
         set_seen_cycle[met] = cmd.cycle;
+      end
+      if (first_problem[num_sets-1] != "") begin
+        older_only_cycle   = cmd.cycle;
+        older_only_problem = first_problem[num_sets-1];
       end
       return;
     end

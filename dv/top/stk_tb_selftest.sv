@@ -455,12 +455,21 @@ module stk_tb_selftest;
     chan.command(cmd(K_ACT, 300, 2, 1));
     chan.command(cmd(K_RD, 312, 2, 0));
     expect_clean("commit applied between two commands");
-    chan.close_commit();
+    chan.close_commit(78);
     chan.command(cmd(K_PRE, 400, 0));
     chan.command(cmd(K_ACT, 420, 0, 3));
     chan.command(cmd(K_PRE, 490, 0));
     chan.command(cmd(K_ACT, 515, 0, 3));
     expect_caught("T_RC ACT to ACT same bank (100", "new T_RC after the commit");
+
+    // an ACT that meets only the old set after TIMING_PENDING read clear
+    chan = fresh(setup);
+    chan.open_commit(changed);
+    chan.command(cmd(K_ACT, 100, 0, 1));
+    chan.command(cmd(K_PRE, 150, 0));
+    chan.command(cmd(K_ACT, 170, 0, 2));
+    chan.close_commit(41);
+    expect_caught("misses the last set", "old set after TIMING_PENDING read clear");
 
     // two commits in one window: the first set lengthens T_RC and shortens
     // T_RCD_WR, the second shortens T_RCD_RD. The first set may be skipped,

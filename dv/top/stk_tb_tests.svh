@@ -779,7 +779,7 @@ class stk_tb_tests;
     foreach (env.phy.chan[c]) env.phy.chan[c].open_commit(timing);
     env.apb.write(REG_COMMIT, 32'h1);
     env.wait_status_clear(ST_TIMING_PENDING, 2000, what);
-    foreach (env.phy.chan[c]) env.phy.chan[c].close_commit();
+    foreach (env.phy.chan[c]) env.phy.chan[c].close_commit(env.status_clear_cycle);
     stk_tb_log::info({what, " applied"});
   endtask
 

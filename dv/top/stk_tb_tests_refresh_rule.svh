@@ -173,7 +173,7 @@ task commit_set(stk_tb_timing_t timing, bit per_bank, bit running, string what,
                                 timing[T_XP], timing[T_RFC_AB], timing[T_RFC_PB]));
   if (taken) begin
     env.wait_status_clear(ST_TIMING_PENDING, 2000, what);
-    if (running) foreach (env.phy.chan[c]) env.phy.chan[c].close_commit();
+    if (running) foreach (env.phy.chan[c]) env.phy.chan[c].close_commit(env.status_clear_cycle);
   end else begin
     if (running) foreach (env.phy.chan[c]) env.phy.chan[c].cancel_commit();
     env.apb.read(REG_STATUS, value);

@@ -560,7 +560,7 @@ task commit_pair(stk_tb_timing_t first, stk_tb_timing_t second, int unsigned gap
                          env.phy.chan[c].set_seen_cycle[2], first_cycle
                      )
                      ));
-    env.phy.chan[c].close_commit();
+    env.phy.chan[c].close_commit(seen);
   end
   stk_tb_log::info($sformatf(
                    "commit_while_pending %s: second COMMIT %0d cycles after the first, TIMING_PENDING seen clear %0d cycles after it",
