@@ -53,7 +53,7 @@ task script_run(string what);
                    "%s: %0d transfers from cycle %0d to %0d, %0d reads, %0d to be refused",
                    what,
                    script_op.size(),
-                   script_op[0].start_cycle,
+                   script_op[0].setup_cycle,
                    script_op[$].cycle,
                    reads,
                    refused
@@ -61,20 +61,20 @@ task script_run(string what);
   foreach (script_op[i]) begin
     stk_tb_apb_op op;
     op = script_op[i];
-    if (i > 0 && op.start_cycle != script_op[i-1].cycle + 1)
+    if (i > 0 && op.setup_cycle != script_op[i-1].cycle + 1)
       stk_tb_log::error($sformatf(
                         "%s: %s set up at cycle %0d, the previous access phase was at %0d",
                         what,
                         op_text(op),
-                        op.start_cycle,
+                        op.setup_cycle,
                         script_op[i-1].cycle
                         ));
-    if (op.cycle != op.start_cycle + 1)
+    if (op.cycle != op.setup_cycle + 1)
       stk_tb_log::error($sformatf(
                         "%s: %s completed %0d cycles after its setup phase",
                         what,
                         op_text(op),
-                        op.cycle - op.start_cycle
+                        op.cycle - op.setup_cycle
                         ));
     if (op.slverr != script_error[i])
       stk_tb_log::error($sformatf(
@@ -611,17 +611,17 @@ task apb_setup_value();
         if (write_op.slverr || read_op.slverr)
           stk_tb_log::error($sformatf("apb_setup_value: PSLVERR on the write of 0x%03h or the read",
                                       addrs[i]));
-        if (read_op.start_cycle != write_op.cycle + 1 + gap)
+        if (read_op.setup_cycle != write_op.cycle + 1 + gap)
           stk_tb_log::error($sformatf(
                             "apb_setup_value: testbench set STATUS up at W + %0d, meant W + %0d",
-                            read_op.start_cycle - write_op.cycle,
+                            read_op.setup_cycle - write_op.cycle,
                             1 + gap
                             ));
         if (read_op.rdata[ST_MAP_CONFLICT] != expected)
           stk_tb_log::error($sformatf(
                             "apb_setup_value: write of 0x%03h, STATUS set up at W + %0d and accessed at W + %0d reads MAP_CONFLICT %0d, expected %0d",
                             addrs[i],
-                            read_op.start_cycle - write_op.cycle,
+                            read_op.setup_cycle - write_op.cycle,
                             read_op.cycle - write_op.cycle,
                             read_op.rdata[ST_MAP_CONFLICT],
                             expected
