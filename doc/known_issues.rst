@@ -318,26 +318,6 @@ states.
        design loses neither. This rests on reasoning. The ``complete`` run of
        ``make test-scrub`` sends missing read-valids but never drops a
        result. Host traffic would not be affected.
-   * - An APB read returns the value of its access phase, not of its setup phase
-     - Open fault, failing test ``apb_setup_value``
-     - The APB slave of stk_regs is being changed to decode a read in its
-       setup phase and register the data for the access phase, so that a
-       read returns the register's value at the end of its setup phase. The
-       change is meant to take the read-data select off the PADDR to PRDATA
-       path of the stk_regs entry of section 2. The interface specification
-       at this revision states only that PRDATA is valid in the access
-       phase (sections 2.1 and 12.1 there). ``apb_setup_value``
-       (``make test-top``, listed in ``TOP_KNOWN_FAIL``) writes a map
-       register with the value it holds in access phase W and reads STATUS
-       with its setup phase at W + 1 to W + 4. MAP_CONFLICT reads 1 for
-       the two cycles after a map write (interface specification, section
-       3.4), so a read set up at W + 2 must return 1. At revision 36106aa
-       the read set up at W + 2 (access phase W + 3) returns 0 for each of
-       the 14 writes of seed 1 and of seed 2, and the reads set up at
-       W + 1, W + 3 and W + 4 return 1, 0 and 0 as expected. The other APB
-       tests of the verification plan (section 4) pass at that revision,
-       because the registers they read do not change between the setup and
-       the access phase.
    * - The commit-drain goals of the ``stk_bank`` test depend on the other tests' draws
      - Verification gap
      - The ``stk_bank``, ``stk_ref`` and ``stk_init`` tests of

@@ -712,13 +712,14 @@ Test                       Stimulus and checks                                  
                            the setup phase falls in one of the two cycles after
                            the write and 0 after them. The read set up at W + 2
                            has its access phase at W + 3, so it returns 1 only if
-                           it takes the value of its setup phase. It fails at this
-                           revision (Known Issues, section 1).
+                           it takes the value of its setup phase.
 ========================== ======================================================= ==========
 
 The tests other than ``apb_setup_value`` read only registers whose value does
-not change between the setup and the access phase of the read, so they pass
-whether a read takes the value of its setup or of its access phase.
+not change between the setup and the access phase of the read, so they would
+pass whether a read took the value of its setup or of its access phase.
+``apb_setup_value`` failed on the earlier APB slave, whose read returned the
+value of its access phase, and passes on the present one.
 
 An APB access started during reset and one started in the first cycle after
 ``rst_ni`` rises have no new test, because ``reset_first_cycle`` (above, and

@@ -295,7 +295,7 @@ task apb_write_read();
   void'(script_read(REG_TIMING + 4 * T_RC, env.setup.timing[T_RC], '1));
   script_run("apb_write_read COMMIT.TIMING");
   env.wait_status_clear(ST_TIMING_PENDING, 2000, "apb_write_read timing commit");
-  foreach (env.phy.chan[c]) env.phy.chan[c].close_commit();
+  foreach (env.phy.chan[c]) env.phy.chan[c].close_commit(env.status_clear_cycle);
 
   // The committed T_RC is 100 and the shadow 65, so the PHY model fails any
   // ACT to a bank closer than 100 DRAM clocks to the one before.
