@@ -70,8 +70,18 @@ endif
 PNR_UTIL_stk_xbar      := 5
 PNR_UTIL_stk_core_wsel := 5
 
+# The write ports of the stk_rmw buffers take 1,089 data bits straight from
+# unit inputs, whose minimum input delay (139 ps) counts from an ideal launch
+# clock, while the macros' write clock arrives about 250 ps late at BC and
+# holds its data for 50 ps more. Each pin needs about 135 ps of hold buffers,
+# about 10,000 in all, so its repair after clock-tree synthesis may insert
+# buffers up to 80 % of the instances (syn/pnr_cts.tcl) instead of the flow's
+# 20 %. The limit applies to that step only.
+PNR_HOLD_BUFFERS_stk_rmw := 80
+
 PNR_SOURCES        = $(PNR_SOURCES_$(SYN_TOP))
 PNR_UTIL           = $(PNR_UTIL_$(SYN_TOP))
+PNR_HOLD_BUFFERS   = $(PNR_HOLD_BUFFERS_$(SYN_TOP))
 PNR_F              = $(or $(SYN_F),$(if $(PNR_SOURCES),$(SYN_WORK)/sources.f))
 PNR_RESULTS        = $(SYN_WORK)/results/asap7/$(SYN_TOP)/base
 PNR_LOGS           = $(SYN_WORK)/logs/asap7/$(SYN_TOP)/base
@@ -103,7 +113,9 @@ pnr:
 pnr-layout: synth-netlist
 	@echo "pnr: layout of $(SYN_TOP), $$(free -g | awk '/^Mem:/ {print $$7}') GB available, log in $(SYN_WORK)/pnr.log"
 	@start=$$(date +%s); \
-	 $(SYN_FLOW) $(if $(PNR_UTIL),CORE_UTILIZATION=$(PNR_UTIL)) finish > $(SYN_WORK)/pnr.log 2>&1 \
+	 $(SYN_FLOW) $(if $(PNR_UTIL),CORE_UTILIZATION=$(PNR_UTIL)) \
+	   $(if $(PNR_HOLD_BUFFERS),PRE_CTS_TCL=$(abspath syn/pnr_cts.tcl) PNR_HOLD_BUFFERS=$(PNR_HOLD_BUFFERS)) \
+	   finish > $(SYN_WORK)/pnr.log 2>&1 \
 	   || { tail -20 $(SYN_WORK)/pnr.log; echo "FAIL: pnr $(SYN_TOP) layout"; exit 1; }; \
 	 echo "pnr: $(SYN_TOP) layout took $$(( ($$(date +%s) - start + 30) / 60 )) min"
 
