@@ -196,8 +196,14 @@ UNITS = {
             "rd_hit_o": "rd_return_i && hits_held != 0",
         },
     },
+    # The buffers have no reset, so the random phase issues a write only for
+    # a line that was enqueued and an RMW only for a filled slot.
     "stk_rmw": {
+        "stimulus": "write_buffer",
         "types": {
+            "alloc_i": "stk_pkg::stk_wbuf_alloc_t",
+            "fill_i": "stk_pkg::stk_rmw_fill_t",
+            "wr_issue_i": "stk_pkg::stk_wr_issue_t",
             "rmw_done_o": "stk_pkg::stk_rmw_done_t",
             "wbuf_free_o": "stk_pkg::stk_entry_evt_t",
             "rmw_free_o": "stk_pkg::stk_rmw_evt_t",
@@ -284,8 +290,32 @@ UNITS = {
     },
     "stk_ecc_init": {},
     "stk_ecc_bm_stage": {},
-    "stk_ecc_chien": {},
-    "stk_ecc_correct": {},
+    # A zero locator is zero at every lane, so every lane is a root, and the
+    # length is (8 + f - k) / 2 = 4 at f = 0 and k = 0 (ECC datasheet,
+    # sections 4.4 and 4.5).
+    "stk_ecc_chien": {
+        "reset": {
+            "root_o": (1 << 72) - 1,
+            "numerator_o": 0,
+            "denominator_o": 0,
+            "degree_o": 0,
+            "length_o": 4,
+            "length_ok_o": 1,
+            "erasures_o": 0,
+        },
+    },
+    # A nonzero syndrome with k < 0 fails a check, so the word is
+    # uncorrectable and passes through unchanged (ECC datasheet, section 4.6).
+    # status_o is given whole, ECC_UNCORRECTABLE (2) in its top two bits above
+    # zero counts, because the field probe does not size an enum field. Reset
+    # clears the status register to ECC_CLEAN, so the check starts a cycle on.
+    "stk_ecc_correct": {
+        "settle": 1,
+        "reset": {
+            "data_o": 0,
+            "status_o": 2 << 9,
+        },
+    },
 
     # ---- Register groups ------------------------------------------------------
     # Reset values of the register tables (interface specification, section 12)
@@ -743,7 +773,47 @@ def read_release_rules(widths, ranges):
     return declarations + functions, constrain, observe
 
 
+# A WR reads the write buffer no earlier than the cycle after the line of its
+# enqueue is written, and the RMW buffer after the fill of its slot (datapath
+# datasheet, sections 2.1 and 2.4). WL stays at its reset value of 6
+# (interface specification, section 12). An entry or slot once written stays
+# readable, because the check is only that no unknown line is read.
+WRITE_LATENCY = 6
+
+
+def write_buffer_rules(widths, ranges):
+    entry_high, entry_low = ranges[("wr_issue_i", "entry")]
+    slot_high, slot_low = ranges[("wr_issue_i", "rmw_slot")]
+    entries = 1 << (entry_high - entry_low + 1)
+    slots = 1 << (slot_high - slot_low + 1)
+    issue = expression("wr_issue_i.valid", ranges)
+    entry = expression("wr_issue_i.entry", ranges)
+    rmw = expression("wr_issue_i.rmw", ranges)
+    slot = expression("wr_issue_i.rmw_slot", ranges)
+    declarations = [
+        f"  reg [{entries - 1}:0] line_written = '0;",
+        f"  reg [{slots - 1}:0] slot_filled = '0;",
+    ]
+    constrain = [
+        f"    wl_i = {WRITE_LATENCY};",
+        f"    if ({issue} && (!line_written[{entry}] || ({rmw} && !slot_filled[{slot}]))) begin",
+        f"      {issue} = 1'b0;",
+        "      refused = refused + 1;",
+        "    end",
+    ]
+    observe = [
+        f"    if ({expression('alloc_i.valid', ranges)}) line_written[{expression('alloc_i.entry', ranges)}] = 1'b1;",
+        f"    if ({expression('fill_i.valid', ranges)}) slot_filled[{expression('fill_i.slot', ranges)}] = 1'b1;",
+    ]
+    return declarations, constrain, observe
+
+
 STIMULUS = {
+    "write_buffer": {
+        "fields": ["wr_issue_i.valid", "wr_issue_i.entry", "wr_issue_i.rmw", "wr_issue_i.rmw_slot",
+                   "alloc_i.valid", "alloc_i.entry", "fill_i.valid", "fill_i.slot"],
+        "rules": write_buffer_rules,
+    },
     "tracker_queue": {
         "fields": ["push_data_i.tracker", "data_o.tracker"],
         "rules": tracker_queue_rules,
