@@ -341,7 +341,7 @@ below with its best figure and the make target that measured it.
        either corner (``make pnr``)
      - stk_power, stk_ref, stk_init, stk_elog, stk_ecc_enc, stk_xbar,
        stk_core_wsel, stk_poison_rec, stk_chan_rsp, stk_qos, stk_amap,
-       stk_scrub, the register groups stk_regs_err, stk_regs_ecc,
+       stk_scrub, stk_rmw, the register groups stk_regs_err, stk_regs_ecc,
        stk_regs_timing, stk_regs_map, stk_regs_qos, stk_regs_conflict and
        the counter bank stk_regs_cnt_tenant, and
        the decoder stages stk_ecc_syndrome, stk_ecc_init, stk_ecc_erasure and
@@ -350,8 +350,13 @@ below with its best figure and the make target that measured it.
        layouts run at once. stk_rmw (14,281 cells with 21 register-file
        macros) stopped in clock-tree synthesis on its first attempt, where
        hold repair reached the flow's limit of inserted buffers (3,833) with
-       -95.8 ps of hold slack left on the write-data pins of the macros. No
-       change to the flow or the SDC was tried for it. stk_ecc_chien was
+       -95.8 ps of hold slack left on the write-data pins of the macros. Those
+       pins take unit inputs, whose minimum input delay of 139 ps is counted
+       from an ideal launch clock, against a macro write clock about 250 ps
+       late at BC and a macro hold time of 50 ps. It passed on its second
+       attempt with the hold-buffer limit of that repair raised to 80 % for
+       stk_rmw alone (9,726 buffers, README, Layout), and its detailed route
+       then peaked at 9.9 GB. stk_ecc_chien was
        stopped in detailed route on its first attempt to leave memory for
        the netlist build of ``make gate-top``. stk_port_txq (at 32 trackers)
        and stk_port_release (at ``STK_CFG_PNR``) were stopped unfinished in
@@ -359,6 +364,12 @@ below with its best figure and the make target that measured it.
        first iteration with 2,980 violations left at 90 % and release in pin
        access. stk_ecc_correct, stk_bank (30,291 cells), stk_sched (35,223
        cells at ``STK_CFG_PNR``) and stk_port_tq have not been laid out.
+       stk_ecc_correct synthesizes to 49,453 cells, 5,200.6 um^2 and
+       +798.7 ps at WC before placement (``make synth
+       SYN_TOP=stk_ecc_correct SYN_F=rtl/ecc/stk_ecc.f``, revision 36106aa),
+       more than three times the units above, so its detailed route is
+       expected to exceed the 8 GB that a job on the shared machine may
+       take.
        stk_regs_cnt (69,369 cells) is laid out by one of its eight identical
        tenant banks, stk_regs_cnt_tenant, and the logic it keeps beside the
        banks (about 9,400 cells by difference) is not laid out.

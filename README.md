@@ -190,6 +190,7 @@ floorplan to finish, with two threads on the shared machine.
 | stk_scrub (patrol scrub and error log) | 17,309 | 2,387.5 | +838.0 ps | +36.0 ps | 0 | 85 min wall (three threads, three layouts at once) | `make pnr SYN_TOP=stk_scrub` |
 | stk_amap (stk_axi configuration) | 16,098 | 1,884.4 | +426.2 ps | +48.1 ps | 0 | 93 min wall (three threads, three layouts at once) | `make pnr SYN_TOP=stk_amap` |
 | stk_regs_cnt_tenant (tenant bank of stk_regs_cnt, revision 72e248e) | 8,547 | 1,128.2 | +405.7 ps | +35.7 ps | 0 | 32 min wall (three threads) | `make pnr SYN_TOP=stk_regs_cnt_tenant` |
+| stk_rmw (21 register-file macros and 9,726 hold buffers, revision 51e49da) | 27,157 | 6,585.5 | +678.2 ps | +14.0 ps | 0 | 85 min wall (three threads, beside the block timing, lint and test builds) | `make pnr SYN_TOP=stk_rmw` |
 
 Units past about 50,000 cells are laid out by their own submodules (the
 decoder stages of stk_ecc_dec, the register groups of stk_regs, the tenant
@@ -228,16 +229,36 @@ check of stk_poison_rec passed when run again after the expected values of
 dv/gate/stk_gate_tb.py were corrected, because its read hit is the head of a
 FIFO without reset and is checked only at a pop with a hit held.
 
-The rows from stk_ecc_syndrome down were laid out from revision e8bccb3, whose
-RTL of these units is unchanged at this revision, with three layouts, the
-netlist build of `make gate-top` and CI sharing the machine. stk_rmw (14,281
-cells with 21 register-file macros) stopped in clock-tree synthesis, where
-hold repair reached the flow's limit of inserted buffers (3,833) with -95.8 ps
-of hold slack left on the write-data pins of the macros, and stk_ecc_chien
-was stopped in detailed route to leave memory for the netlist build. The
-units not yet laid out are stk_rmw, stk_ecc_chien, stk_ecc_correct,
-stk_bank, stk_sched, stk_port_tq, stk_port_release and stk_port_txq (Known
-Issues, section 2).
+The rows from stk_ecc_syndrome to stk_regs_cnt_tenant were laid out from
+revision e8bccb3, whose RTL of these units is unchanged at this revision, with
+three layouts, the netlist build of `make gate-top` and CI sharing the
+machine. stk_ecc_chien was stopped in detailed route at that time to leave
+memory for the netlist build.
+
+stk_rmw synthesizes to 14,281 cells with 21 register-file macros. The write
+ports of its write buffer and RMW buffer take 1,089 data bits straight from
+unit inputs. The minimum input delay of 139 ps is counted from an ideal
+launch clock, while the propagated clock reaches the write clock pins of the
+macros about 250 ps after the clock port at BC, and the macros hold their
+data for 50 ps. Each write-data pin therefore needs about 135 ps of added
+delay, about 10,000 buffers in all. The first attempt stopped in clock-tree
+synthesis when hold repair reached the flow's limit of 20 % of the
+instances (3,833 buffers) with -95.8 ps left. For stk_rmw alone, syn/pnr.mk raises that limit
+to 80 % through a clock-tree hook (syn/pnr_cts.tcl), and the repair then
+inserted 9,726 hold buffers and met hold. The clock, the SDC and the hold
+requirement are unchanged. Detailed route took 69 of the 85 minutes and
+peaked at 9.9 GB. In the block these inputs are launched by the core and
+the channel's read path on the same clock tree, so their hold margin would
+depend on clock skew, not on the whole clock latency, and most of these
+buffers would not be needed there. This rests on reasoning and was not
+measured. A write-port register in stk_rmw would do the same inside the
+unit, but it adds a cycle to the buffer write, which the earliest WR of the
+datapath datasheet (section 2.1) does not allow without a bypass, and it was
+not built.
+
+The units not yet laid out are stk_ecc_chien, stk_ecc_correct, stk_bank,
+stk_sched, stk_port_tq, stk_port_release and stk_port_txq (Known Issues,
+section 2).
 
 The top-level test of a synthesized netlist (`make gate-top`, outside CI,
 doc/verification.rst, section 10.2) uses the reduced configuration
