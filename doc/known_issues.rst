@@ -344,8 +344,8 @@ below with its best figure and the make target that measured it.
        stk_scrub, stk_rmw, the register groups stk_regs_err, stk_regs_ecc,
        stk_regs_timing, stk_regs_map, stk_regs_qos, stk_regs_conflict and
        the counter bank stk_regs_cnt_tenant, and
-       the decoder stages stk_ecc_syndrome, stk_ecc_init, stk_ecc_erasure and
-       stk_ecc_bm_stage pass ``make pnr`` and ``make gate`` (README, Layout)
+       the decoder stages stk_ecc_syndrome, stk_ecc_init, stk_ecc_erasure,
+       stk_ecc_bm_stage and stk_ecc_chien pass ``make pnr`` and ``make gate`` (README, Layout)
      - The block is laid out unit by unit, and memory limits how many
        layouts run at once. stk_rmw (14,281 cells with 21 register-file
        macros) stopped in clock-tree synthesis on its first attempt, where
@@ -358,7 +358,7 @@ below with its best figure and the make target that measured it.
        stk_rmw alone (9,726 buffers, README, Layout), and its detailed route
        then peaked at 9.9 GB. stk_ecc_chien was
        stopped in detailed route on its first attempt to leave memory for
-       the netlist build of ``make gate-top``. stk_port_txq (at 32 trackers)
+       the netlist build of ``make gate-top`` and passed on its second. stk_port_txq (at 32 trackers)
        and stk_port_release (at ``STK_CFG_PNR``) were stopped unfinished in
        detailed route after about an hour on their first attempt, txq in its
        first iteration with 2,980 violations left at 90 % and release in pin
@@ -379,7 +379,8 @@ below with its best figure and the make target that measured it.
        a core utilization of 5 %. Detailed route took about 2.4 GB for units
        of 5,000 to 7,000 cells and 5 to 6 GB at 10,000 to 17,000 cells. The
        decoder stages other than the erasure bank have no control output, so
-       their gate check shows only that the outputs are known. ``make gate``
+       the gate checks of stk_ecc_init and stk_ecc_bm_stage show only that
+       the outputs are known. ``make gate``
        has expected reset values for the units listed in
        dv/gate/stk_gate_tb.py and fails for any other.
    * - CI time of about half an hour for the six targets

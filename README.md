@@ -191,6 +191,7 @@ floorplan to finish, with two threads on the shared machine.
 | stk_amap (stk_axi configuration) | 16,098 | 1,884.4 | +426.2 ps | +48.1 ps | 0 | 93 min wall (three threads, three layouts at once) | `make pnr SYN_TOP=stk_amap` |
 | stk_regs_cnt_tenant (tenant bank of stk_regs_cnt, revision 72e248e) | 8,547 | 1,128.2 | +405.7 ps | +35.7 ps | 0 | 32 min wall (three threads) | `make pnr SYN_TOP=stk_regs_cnt_tenant` |
 | stk_rmw (21 register-file macros and 9,726 hold buffers, revision 51e49da) | 27,157 | 6,585.5 | +678.2 ps | +14.0 ps | 0 | 85 min wall (three threads, beside the block timing, lint and test builds) | `make pnr SYN_TOP=stk_rmw` |
+| stk_ecc_chien (decoder stage of stk_ecc_dec, revision 51e49da) | 16,280 | 2,692.8 | +1,107.0 ps | +71.7 ps | 0 | 33 min wall (three threads, shared with other jobs) | `make pnr SYN_TOP=stk_ecc_chien` |
 
 Units past about 50,000 cells are laid out by their own submodules (the
 decoder stages of stk_ecc_dec, the register groups of stk_regs, the tenant
@@ -233,7 +234,9 @@ The rows from stk_ecc_syndrome to stk_regs_cnt_tenant were laid out from
 revision e8bccb3, whose RTL of these units is unchanged at this revision, with
 three layouts, the netlist build of `make gate-top` and CI sharing the
 machine. stk_ecc_chien was stopped in detailed route at that time to leave
-memory for the netlist build.
+memory for the netlist build, and passed on its second attempt at revision
+51e49da, whose RTL of the decoder is that of e8bccb3. Its detailed route took
+27 minutes and peaked at 7.0 GB.
 
 stk_rmw synthesizes to 14,281 cells with 21 register-file macros. The write
 ports of its write buffer and RMW buffer take 1,089 data bits straight from
@@ -256,9 +259,8 @@ unit, but it adds a cycle to the buffer write, which the earliest WR of the
 datapath datasheet (section 2.1) does not allow without a bypass, and it was
 not built.
 
-The units not yet laid out are stk_ecc_chien, stk_ecc_correct, stk_bank,
-stk_sched, stk_port_tq, stk_port_release and stk_port_txq (Known Issues,
-section 2).
+The units not yet laid out are stk_ecc_correct, stk_bank, stk_sched,
+stk_port_tq, stk_port_release and stk_port_txq (Known Issues, section 2).
 
 The top-level test of a synthesized netlist (`make gate-top`, outside CI,
 doc/verification.rst, section 10.2) uses the reduced configuration
