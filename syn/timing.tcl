@@ -4,7 +4,6 @@
 # ============================================================================
 
 source $::env(SCRIPTS_DIR)/load.tcl
-# A whole-block run links the channel netlist in 1_2_block.v
 load_design $::env(SYN_NETLIST) 1_synth.sdc
 
 # The reset net is unbuffered until placement, so its fanout would swamp the
@@ -16,6 +15,43 @@ set_false_path -from [get_ports rst_ni]
 set reset_sync [get_cells -quiet -hierarchical *rst_sync*sync_q*]
 if { [llength $reset_sync] > 0 } {
   set_false_path -from $reset_sync
+}
+
+# ---- Units -------------------------------------------------------------------
+# A unit is the instance path at most two levels deep. A kept hierarchy
+# separates instances with a slash and a flattened one with a dot, so both
+# split levels. Every generate scope is named g_*, and it is joined to the
+# name that follows it, which gives units such as u_core/g_chan[0].u_chan.
+# Cells of the top module belong to "top" and ports to "port".
+
+set unit_depth 2
+
+proc unit_of_cell { name } {
+  set levels  {}
+  set pending ""
+  foreach token [split [string map {\\ ""} $name] /.] {
+    if { [regexp {^g_\w*(\[\d+\])?$} $token] } {
+      append pending $token .
+    } else {
+      lappend levels $pending$token
+      set pending ""
+    }
+  }
+  if { $pending ne "" } {
+    lappend levels [string trimright $pending .]
+  }
+  set depth [expr {min([llength $levels] - 1, $::unit_depth)}]
+  if { $depth <= 0 } {
+    return top
+  }
+  return [join [lrange $levels 0 [expr {$depth - 1}]] /]
+}
+
+proc unit_of_pin { pin } {
+  if { [get_property $pin is_port] } {
+    return port
+  }
+  return [unit_of_cell [get_full_name [get_cells -of_objects $pin]]]
 }
 
 # ---- Worst slack per corner --------------------------------------------------
@@ -42,20 +78,48 @@ if { [llength $internal_paths] > 0 } {
   set internal_slack [get_property [lindex $internal_paths 0] slack]
 }
 
-# Worst setup slack by the unit that holds the endpoint register. A kept
-# hierarchy separates instances with a slash and a flattened one with a dot,
-# and units are taken at most two instance levels deep.
+# ---- Worst slack by endpoint unit --------------------------------------------
+
 set endpoint_groups [dict create]
 foreach cell [all_registers] {
-  set name  [get_full_name $cell]
-  set parts [split $name /]
-  if { [llength $parts] == 1 } {
-    set parts [split $name .]
-  }
-  set depth [expr {min([llength $parts] - 1, 2)}]
-  set group [expr {$depth > 0 ? [join [lrange $parts 0 [expr {$depth - 1}]] /] : "top"}]
-  dict lappend endpoint_groups $group $cell
+  dict lappend endpoint_groups [unit_of_cell [get_full_name $cell]] $cell
 }
+
+set endpoint_slack [dict create]
+foreach group [lsort [dict keys $endpoint_groups]] {
+  set pins [get_pins -of_objects [dict get $endpoint_groups $group] -filter "direction == input"]
+  set paths [find_timing_paths -path_delay max -corner WC -sort_by_slack -to $pins]
+  if { [llength $paths] > 0 } {
+    dict set endpoint_slack $group [get_property [lindex $paths 0] slack]
+  }
+}
+
+# ---- Worst slack by start and end unit ---------------------------------------
+# The worst path to each of the SYN_PAIR_ENDPOINTS worst endpoints is sorted
+# by the units of its startpoint and endpoint. A path between two units shows
+# here even where each unit meets on its own paths.
+
+set pair_endpoints 5000
+if { [info exists ::env(SYN_PAIR_ENDPOINTS)] && $::env(SYN_PAIR_ENDPOINTS) ne "" } {
+  set pair_endpoints $::env(SYN_PAIR_ENDPOINTS)
+}
+
+set pair_slack  [dict create]
+set pair_count  [dict create]
+set pair_paths  [find_timing_paths -path_delay max -corner WC -sort_by_slack \
+                   -group_path_count $pair_endpoints -endpoint_path_count 1]
+foreach path $pair_paths {
+  set pair  [list [unit_of_pin [get_property $path startpoint]] \
+                  [unit_of_pin [get_property $path endpoint]]]
+  set slack [get_property $path slack]
+  if { ![dict exists $pair_slack $pair] || $slack < [dict get $pair_slack $pair] } {
+    dict set pair_slack $pair $slack
+  }
+  dict incr pair_count $pair
+}
+set pair_order [lsort -real -stride 2 -index 1 $pair_slack]
+
+# ---- Report ------------------------------------------------------------------
 
 set report  $::env(SYN_TIMING_REPORT)
 set channel [open $report w]
@@ -68,13 +132,13 @@ if { $hold_slack ne "" } {
 if { $internal_slack ne "" } {
   puts $channel [format "corner WC register_to_register_slack %.1f" $internal_slack]
 }
-foreach group [lsort [dict keys $endpoint_groups]] {
-  set pins [get_pins -of_objects [dict get $endpoint_groups $group] -filter "direction == input"]
-  set paths [find_timing_paths -path_delay max -corner WC -sort_by_slack -to $pins]
-  if { [llength $paths] > 0 } {
-    puts $channel [format "endpoint %s worst_setup_slack %.1f" $group \
-                     [get_property [lindex $paths 0] slack]]
-  }
+dict for {group slack} $endpoint_slack {
+  puts $channel [format "endpoint %s worst_setup_slack %.1f" $group $slack]
+}
+puts $channel [format "pairs endpoints %d of %d requested" [llength $pair_paths] $pair_endpoints]
+foreach {pair slack} $pair_order {
+  puts $channel [format "pair %s %s worst_setup_slack %.1f endpoints %d" \
+                   [lindex $pair 0] [lindex $pair 1] $slack [dict get $pair_count $pair]]
 }
 close $channel
 
