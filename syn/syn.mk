@@ -51,85 +51,78 @@ synth-netlist:
 	  || { tail -20 $(SYN_WORK)/synth.log; echo "FAIL: synth $(SYN_TOP)"; exit 1; }
 
 # ---- Whole block -------------------------------------------------------------
-# make -j2 synth-block SYN_TOP=stk_axi (or stk_nat)
-# The four channels are the same netlist, so stk_chan is synthesized once with
-# its hierarchy kept and the top's configuration, the rest of the block with
-# the channels as black boxes, and the block is timed with both netlists
-# linked. The two syntheses are independent and run together under -j2.
-# Cells and area add four channels to the rest. read_slang refuses a black box
-# with type parameters, so the channels are emptied after elaboration
-# instead, with a nominal cost that the flow's hierarchy pass needs.
-# The rest stops at the Yosys netlist: the flow's database step needs a
-# layout view of every cell and the channel black boxes have none, so the
-# block is first read as a whole in the timing run.
-# make synth-block-report links and times the two netlists again.
+# make synth-block SYN_TOP=stk_axi (or stk_nat)
+# The block is synthesized whole with its hierarchy kept. Elaboration gives
+# every instance its own module, so dv/gate/stk_gate_share.tcl first points
+# identical copies at one of them. The four channels, with the decoder inside
+# each, are then one module synthesized once, and so is every port unit that
+# does not depend on the port's index. The netlist is timed whole.
+# make synth-block-report times an existing netlist again, and
+# make synth-block-units lists its cells and area by instance. Both take
+# SYN_WORK= to read another work folder.
 
-SYN_CHAN_CFG_stk_nat := CFG stk_pkg::STK_CFG_NAT
-SYN_CHAN_CFG          = $(SYN_CHAN_CFG_$(SYN_TOP))
-SYN_CHAN_WORK         = $(abspath $(BUILD)/syn/stk_chan_$(SYN_TOP))
-SYN_CHAN_NETLIST      = $(SYN_CHAN_WORK)/results/asap7/stk_chan/base/1_2_yosys.v
-SYN_CHAN_STAT         = $(SYN_CHAN_WORK)/reports/asap7/stk_chan/base/synth_stat.txt
-SYN_RESULTS           = $(SYN_WORK)/results/asap7/$(SYN_TOP)/base
-SYN_CANON             = $(SYN_RESULTS)/1_1_yosys_canonicalize.rtlil
+SYN_BLOCK_TOPS      := stk_axi stk_nat
+SYN_BLOCK_CORES     ?= 4
+SYN_BLOCK_DEPTH     ?= 3
+SYN_SHARE_TCL        = $(abspath dv/gate/stk_gate_share.tcl)
+SYN_RESULTS          = $(SYN_WORK)/results/asap7/$(SYN_TOP)/base
+SYN_NETLIST_FILE     = $(SYN_RESULTS)/1_2_yosys.v
+SYN_SHARE_LOG        = $(SYN_WORK)/logs/asap7/$(SYN_TOP)/base/1_1_yosys_canonicalize.log
+SYN_UNITS            = $(SYN_WORK)/units.txt
 
-.PHONY: synth-block-chan synth-block-rest
+# Each module below must be defined once in the netlist and instantiated the
+# given number of times.
+SYN_SHARED           := stk_chan:4 stk_ecc_dec:1
 
-synth-block: synth-block-chan synth-block-rest
+.PHONY: synth-block-report synth-block-units
+
+synth-block:
+	@test -n "$(filter $(SYN_TOP),$(SYN_BLOCK_TOPS))" \
+	  || { echo "FAIL: synth-block takes SYN_TOP=stk_axi or stk_nat, not $(SYN_TOP)"; exit 1; }
+	@start=$$(date +%s); \
+	 $(MAKE) --no-print-directory synth-netlist SYN_TOP=$(SYN_TOP) SYN_CORES=$(SYN_BLOCK_CORES) \
+	   SYNTH_HIERARCHICAL=1 SYNTH_CANONICALIZE_TCL=$(SYN_SHARE_TCL) || exit 1; \
+	 echo "synth-block: synthesis of $(SYN_TOP) took $$(( ($$(date +%s) - start + 30) / 60 )) min"
 	@$(MAKE) --no-print-directory synth-block-report SYN_TOP=$(SYN_TOP)
 
-synth-block-chan:
-	@test -n "$(SYN_F)" -a -f "$(SYN_F)" || { echo "FAIL: synth-block has no file list for $(SYN_TOP)"; exit 1; }
-	@$(MAKE) --no-print-directory synth-netlist SYN_TOP=stk_chan SYN_F=rtl/chan/stk_chan.f \
-	  SYNTH_HIERARCHICAL=1 SYN_WORK=$(SYN_CHAN_WORK) \
-	  $(if $(SYN_CHAN_CFG),VERILOG_TOP_PARAMS="$(SYN_CHAN_CFG)")
-
-synth-block-rest:
-	@test -n "$(FLOW_HOME)" || { echo "FAIL: synth-block needs FLOW_HOME"; exit 1; }
-	@test -n "$(SYN_F)" -a -f "$(SYN_F)" || { echo "FAIL: synth-block has no file list for $(SYN_TOP)"; exit 1; }
-	@mkdir -p $(SYN_WORK)
-	@rm -f $(SYN_TIMING)
-	@echo "synth-block: $(SYN_TOP) without its channels, log in $(SYN_WORK)/synth.log"
-	@$(SYN_FLOW) SYNTH_HIERARCHICAL=1 $(SYN_CANON) > $(SYN_WORK)/synth.log 2>&1 \
-	  || { tail -20 $(SYN_WORK)/synth.log; echo "FAIL: synth-block $(SYN_TOP) elaboration"; exit 1; }
-	@$(YOSYS) -q -p "read_rtlil $(SYN_CANON); blackbox stk_chan\$$$(SYN_TOP).u_core.g_chan*; \
-	  setattr -mod -set gate_cost_equivalent 100000 =stk_chan\$$$(SYN_TOP).u_core.g_chan*; \
-	  write_rtlil $(SYN_CANON)" >> $(SYN_WORK)/synth.log 2>&1 \
-	  || { echo "FAIL: synth-block $(SYN_TOP) channel black boxes"; exit 1; }
-	@$(SYN_FLOW) SYNTH_HIERARCHICAL=1 $(SYN_RESULTS)/1_2_yosys.v >> $(SYN_WORK)/synth.log 2>&1 \
-	  || { tail -20 $(SYN_WORK)/synth.log; echo "FAIL: synth-block $(SYN_TOP)"; exit 1; }
-	@cp $(SYN_RESULTS)/1_2_yosys.sdc $(SYN_RESULTS)/1_synth.sdc
-
-.PHONY: synth-block-report
-synth-block-report:
-	@channels=$$(grep -c '^ *\\stk_chan\$$$(SYN_TOP)\.u_core\.g_chan\[[0-9]*\]\.u_chan ' $(SYN_RESULTS)/1_2_yosys.v); \
-	 test "$$channels" = 4 || { echo "FAIL: synth-block $(SYN_TOP): $$channels channel instances, not 4"; exit 1; }; \
-	 sed 's/^\( *\)\\stk_chan\$$$(SYN_TOP)\.u_core\.g_chan\[[0-9]*\]\.u_chan /\1stk_chan /' \
-	   $(SYN_RESULTS)/1_2_yosys.v > $(SYN_RESULTS)/1_2_block.v; \
-	 cat $(SYN_CHAN_NETLIST) >> $(SYN_RESULTS)/1_2_block.v
+synth-block-report: synth-block-units
 	@$(SYN_TIME_AND_REPORT)
 
-# ---- Timing and report -------------------------------------------------------
-# A block run adds four channels (the netlist 1_2_block.v) to the cells and
-# area of the rest, whose count holds the four black boxes as cells.
+synth-block-units:
+	@test -f $(SYN_NETLIST_FILE) || { echo "FAIL: synth-block: no netlist $(SYN_NETLIST_FILE)"; exit 1; }
+	@grep '^stk_gate_share: [0-9]* modules' $(SYN_SHARE_LOG) \
+	   || { echo "FAIL: synth-block: no module sharing in $(SYN_SHARE_LOG)"; exit 1; }
+	@for expected in $(SYN_SHARED); do \
+	   unit=$${expected%:*}; \
+	   counts=$$(awk -v unit=$$unit 'BEGIN {prefix = "\\" unit "$$"} \
+	      $$1 == "module" && index($$2, prefix) == 1 {defined++} \
+	      $$1 != "module" && index($$1, prefix) == 1 && NF > 2 {used++} \
+	      END {print defined + 0, used + 0}' $(SYN_NETLIST_FILE)); \
+	   set -- $$counts; \
+	   echo "synth-block: $$unit defined $$1 time(s), instantiated $$2 time(s)"; \
+	   test "$$1:$$2" = "1:$${expected#*:}" \
+	     || { echo "FAIL: synth-block: $$unit is not one module instantiated $${expected#*:} time(s)"; exit 1; }; \
+	 done
+	@$(PYTHON) syn/stk_syn_units.py --depth $(SYN_BLOCK_DEPTH) $(SYN_NETLIST_FILE) \
+	   $(SYN_REPORTS)/synth_stat.txt $(SYN_TOP) > $(SYN_UNITS) \
+	   || { echo "FAIL: synth-block: no unit table for $(SYN_TOP)"; exit 1; }
+	@sed 's/^/synth-block: /' $(SYN_UNITS)
 
-SYN_BLOCK = $(filter synth-block-report,$(MAKECMDGOALS))
+# ---- Timing and report -------------------------------------------------------
+# The SYN_PAIRS worst pairs of start and end unit are printed, and every pair
+# found is in the report.
+
+SYN_PAIRS ?= 20
 
 define SYN_TIME_AND_REPORT
-SYN_TIMING_REPORT=$(SYN_TIMING) SYN_NETLIST=$(if $(SYN_BLOCK),1_2_block.v,1_2_yosys.v) \
+start=$$(date +%s); \
+SYN_TIMING_REPORT=$(SYN_TIMING) SYN_NETLIST=1_2_yosys.v \
   $(SYN_FLOW) run RUN_SCRIPT=$(abspath syn/timing.tcl) > $(SYN_WORK)/timing.log 2>&1 \
   || { tail -20 $(SYN_WORK)/timing.log; echo "FAIL: timing $(SYN_TOP)"; exit 1; }; \
+echo "synth: timing of $(SYN_TOP) took $$(( ($$(date +%s) - start + 30) / 60 )) min"; \
 cells=$$(awk '/cells$$/ && $$1 ~ /^[0-9]+$$/ {n = $$1} END {print n}' $(SYN_REPORTS)/synth_stat.txt); \
 area=$$(awk '/Chip area/ {a = $$NF} END {print a}' $(SYN_REPORTS)/synth_stat.txt); \
 test -n "$$cells" -a -n "$$area" || { echo "FAIL: synth $(SYN_TOP): no cell count in synth_stat.txt"; exit 1; }; \
-if test -n "$(SYN_BLOCK)"; then \
-  chan_cells=$$(awk '/cells$$/ && $$1 ~ /^[0-9]+$$/ {n = $$1} END {print n}' $(SYN_CHAN_STAT)); \
-  chan_area=$$(awk '/Chip area/ {a = $$NF} END {print a}' $(SYN_CHAN_STAT)); \
-  test -n "$$chan_cells" -a -n "$$chan_area" || { echo "FAIL: synth-block: no stk_chan cell count"; exit 1; }; \
-  echo "synth: stk_chan cells $$chan_cells, area $$chan_area um^2 (each of four)"; \
-  echo "synth: $(SYN_TOP) without channels cells $$((cells - 4)), area $$area um^2"; \
-  cells=$$((cells - 4 + 4 * chan_cells)); \
-  area=$$(awk -v a="$$area" -v c="$$chan_area" 'BEGIN {printf "%.1f", a + 4 * c}'); \
-fi; \
 slack=$$(awk '$$1 == "corner" && $$2 == "WC" && $$3 == "worst_setup_slack" {print $$4}' $(SYN_TIMING)); \
 hold=$$(awk '$$1 == "corner" && $$2 == "BC" && $$3 == "worst_hold_slack" {print $$4}' $(SYN_TIMING)); \
 inner=$$(awk '$$1 == "corner" && $$2 == "WC" && $$3 == "register_to_register_slack" {print $$4}' $(SYN_TIMING)); \
@@ -139,6 +132,9 @@ echo "synth: $(SYN_TOP) worst setup slack $$slack ps at WC, worst hold slack $$h
 if test -n "$$inner"; then echo "synth: $(SYN_TOP) worst register-to-register setup slack $$inner ps at WC"; \
 else echo "synth: $(SYN_TOP) has no register-to-register path"; fi; \
 awk '$$1 == "endpoint" {printf "synth: $(SYN_TOP)   endpoints in %-32s slack %s ps\n", $$2, $$4}' $(SYN_TIMING); \
+grep '^pairs ' $(SYN_TIMING) | sed 's/^/synth: $(SYN_TOP) /' \
+  || { echo "FAIL: synth $(SYN_TOP): no start and end unit pairs in $(SYN_TIMING)"; exit 1; }; \
+awk '$$1 == "pair" && n++ < $(SYN_PAIRS) {printf "synth: $(SYN_TOP)   from %-36s to %-36s slack %s ps\n", $$2, $$3, $$5}' $(SYN_TIMING); \
 echo "synth: ten worst paths in $(SYN_TIMING)"; \
 awk -v s="$$slack" 'BEGIN {exit !(s + 0 >= 0)}' || { echo "FAIL: synth $(SYN_TOP): negative setup slack"; exit 1; }; \
 echo "PASS: synth $(SYN_TOP)"
