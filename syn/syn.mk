@@ -27,6 +27,7 @@ SYN_MACRO_LEFS     = $(foreach m,$(SYN_MACROS),$(FLOW_HOME)/platforms/asap7/lef/
 SYN_MACRO_LIBS     = $(foreach m,$(SYN_MACROS),$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(m).lib)
 SYN_REPORTS        = $(SYN_WORK)/reports/asap7/$(SYN_TOP)/base
 SYN_TIMING         = $(SYN_WORK)/timing_wc.rpt
+SYN_TIMING_HOLD    = $(SYN_WORK)/timing_bc.rpt
 SYN_FLOW           = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
                      DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(SYN_WORK) \
                      SYN_DIR=$(abspath syn) SYN_TOP=$(SYN_TOP) SYN_FILES="$(SYN_FILES)" \
@@ -45,7 +46,7 @@ synth-netlist:
 	@test -n "$(SYN_F)" -a -f "$(SYN_F)" || { echo "FAIL: synth has no file list for $(SYN_TOP) (set SYN_F)"; exit 1; }
 	@test -n "$(SYN_LIST)" || { echo "FAIL: synth cannot expand $(SYN_F)"; exit 1; }
 	@mkdir -p $(SYN_WORK)
-	@rm -f $(SYN_TIMING)
+	@rm -f $(SYN_TIMING) $(SYN_TIMING_HOLD)
 	@echo "synth: $(SYN_TOP) from $(SYN_F), log in $(SYN_WORK)/synth.log"
 	@$(SYN_FLOW) synth > $(SYN_WORK)/synth.log 2>&1 \
 	  || { tail -20 $(SYN_WORK)/synth.log; echo "FAIL: synth $(SYN_TOP)"; exit 1; }
@@ -109,24 +110,30 @@ synth-block-units:
 	@sed 's/^/synth-block: /' $(SYN_UNITS)
 
 # ---- Timing and report -------------------------------------------------------
-# The SYN_PAIRS worst pairs of start and end unit are printed, and every pair
+# The netlist is timed from the flow's database, once per corner, because the
+# whole block timed at both corners in one process ran past 13 GB. The
+# SYN_PAIRS worst pairs of start and end unit are printed, and every pair
 # found is in the report.
 
 SYN_PAIRS ?= 20
 
 define SYN_TIME_AND_REPORT
 start=$$(date +%s); \
-SYN_TIMING_REPORT=$(SYN_TIMING) SYN_NETLIST=1_2_yosys.v \
-  $(SYN_FLOW) run RUN_SCRIPT=$(abspath syn/timing.tcl) > $(SYN_WORK)/timing.log 2>&1 \
-  || { tail -20 $(SYN_WORK)/timing.log; echo "FAIL: timing $(SYN_TOP)"; exit 1; }; \
+for corner in WC BC; do \
+  name=$$(echo $$corner | tr A-Z a-z); \
+  SYN_TIMING_REPORT=$(SYN_WORK)/timing_$$name.rpt SYN_NETLIST=1_synth.odb \
+    $(SYN_FLOW) CORNERS=$$corner RUN_LOG_NAME_STEM=timing_$$name run RUN_SCRIPT=$(abspath syn/timing.tcl) \
+    > $(SYN_WORK)/timing_$$name.log 2>&1 \
+    || { tail -20 $(SYN_WORK)/timing_$$name.log; echo "FAIL: timing $(SYN_TOP) at $$corner"; exit 1; }; \
+done; \
 echo "synth: timing of $(SYN_TOP) took $$(( ($$(date +%s) - start + 30) / 60 )) min"; \
 cells=$$(awk '/cells$$/ && $$1 ~ /^[0-9]+$$/ {n = $$1} END {print n}' $(SYN_REPORTS)/synth_stat.txt); \
 area=$$(awk '/Chip area/ {a = $$NF} END {print a}' $(SYN_REPORTS)/synth_stat.txt); \
 test -n "$$cells" -a -n "$$area" || { echo "FAIL: synth $(SYN_TOP): no cell count in synth_stat.txt"; exit 1; }; \
 slack=$$(awk '$$1 == "corner" && $$2 == "WC" && $$3 == "worst_setup_slack" {print $$4}' $(SYN_TIMING)); \
-hold=$$(awk '$$1 == "corner" && $$2 == "BC" && $$3 == "worst_hold_slack" {print $$4}' $(SYN_TIMING)); \
+hold=$$(awk '$$1 == "corner" && $$2 == "BC" && $$3 == "worst_hold_slack" {print $$4}' $(SYN_TIMING_HOLD)); \
 inner=$$(awk '$$1 == "corner" && $$2 == "WC" && $$3 == "register_to_register_slack" {print $$4}' $(SYN_TIMING)); \
-test -n "$$slack" -a -n "$$hold" || { echo "FAIL: synth $(SYN_TOP): no slack in $(SYN_TIMING)"; exit 1; }; \
+test -n "$$slack" -a -n "$$hold" || { echo "FAIL: synth $(SYN_TOP): no slack in $(SYN_TIMING) or $(SYN_TIMING_HOLD)"; exit 1; }; \
 echo "synth: $(SYN_TOP) cells $$cells, area $$area um^2"; \
 echo "synth: $(SYN_TOP) worst setup slack $$slack ps at WC, worst hold slack $$hold ps at BC (before placement)"; \
 if test -n "$$inner"; then echo "synth: $(SYN_TOP) worst register-to-register setup slack $$inner ps at WC"; \

@@ -1,6 +1,6 @@
 # ============================================================================
 # timing.tcl
-# Pre-placement timing of a synthesized unit at both corners
+# Pre-placement timing of a synthesized unit at one or both corners
 # ============================================================================
 
 source $::env(SCRIPTS_DIR)/load.tcl
@@ -54,7 +54,7 @@ proc unit_of_pin { pin } {
   return [unit_of_cell [get_full_name [get_cells -of_objects $pin]]]
 }
 
-# ---- Worst slack per corner --------------------------------------------------
+# ---- Worst slack ---------------------------------------------------------------
 
 proc worst_slack { corner delay } {
   set worst ""
@@ -68,84 +68,99 @@ proc worst_slack { corner delay } {
   return $worst
 }
 
-set setup_slack [worst_slack WC max]
-set hold_slack  [worst_slack BC min]
+# ---- Hold --------------------------------------------------------------------
 
-set internal_paths [find_timing_paths -path_delay max -corner WC -sort_by_slack \
-                      -from [all_registers -clock_pins] -to [all_registers -data_pins]]
-set internal_slack ""
-if { [llength $internal_paths] > 0 } {
-  set internal_slack [get_property [lindex $internal_paths 0] slack]
-}
-
-# ---- Worst slack by endpoint unit --------------------------------------------
-
-set endpoint_groups [dict create]
-foreach cell [all_registers] {
-  dict lappend endpoint_groups [unit_of_cell [get_full_name $cell]] $cell
-}
-
-set endpoint_slack [dict create]
-foreach group [lsort [dict keys $endpoint_groups]] {
-  set pins [get_pins -of_objects [dict get $endpoint_groups $group] -filter "direction == input"]
-  set paths [find_timing_paths -path_delay max -corner WC -sort_by_slack -to $pins]
-  if { [llength $paths] > 0 } {
-    dict set endpoint_slack $group [get_property [lindex $paths 0] slack]
+proc report_hold { report } {
+  set hold_slack [worst_slack BC min]
+  if { $hold_slack ne "" } {
+    set channel [open $report a]
+    puts $channel [format "corner BC worst_hold_slack %.1f" $hold_slack]
+    close $channel
   }
 }
 
-# ---- Worst slack by start and end unit ---------------------------------------
-# The worst path to each of the SYN_PAIR_ENDPOINTS worst endpoints is sorted
-# by the units of its startpoint and endpoint. A path between two units shows
-# here even where each unit meets on its own paths.
+# ---- Setup ---------------------------------------------------------------------
 
-set pair_endpoints 5000
-if { [info exists ::env(SYN_PAIR_ENDPOINTS)] && $::env(SYN_PAIR_ENDPOINTS) ne "" } {
-  set pair_endpoints $::env(SYN_PAIR_ENDPOINTS)
-}
-
-set pair_slack  [dict create]
-set pair_count  [dict create]
-set pair_paths  [find_timing_paths -path_delay max -corner WC -sort_by_slack \
-                   -group_path_count $pair_endpoints -endpoint_path_count 1]
-foreach path $pair_paths {
-  set pair  [list [unit_of_pin [get_property $path startpoint]] \
-                  [unit_of_pin [get_property $path endpoint]]]
-  set slack [get_property $path slack]
-  if { ![dict exists $pair_slack $pair] || $slack < [dict get $pair_slack $pair] } {
-    dict set pair_slack $pair $slack
+proc report_setup { report } {
+  set channel [open $report a]
+  set setup_slack [worst_slack WC max]
+  if { $setup_slack ne "" } {
+    puts $channel [format "corner WC worst_setup_slack %.1f" $setup_slack]
   }
-  dict incr pair_count $pair
-}
-set pair_order [lsort -real -stride 2 -index 1 $pair_slack]
 
-# ---- Report ------------------------------------------------------------------
+  # Worst slack by endpoint unit
+  set endpoint_groups [dict create]
+  foreach cell [all_registers] {
+    dict lappend endpoint_groups [unit_of_cell [get_full_name $cell]] $cell
+  }
+  foreach group [lsort [dict keys $endpoint_groups]] {
+    set pins [get_pins -of_objects [dict get $endpoint_groups $group] -filter "direction == input"]
+    set paths [find_timing_paths -path_delay max -corner WC -sort_by_slack -to $pins]
+    if { [llength $paths] > 0 } {
+      puts $channel [format "endpoint %s worst_setup_slack %.1f" $group \
+                       [get_property [lindex $paths 0] slack]]
+    }
+  }
 
-set report  $::env(SYN_TIMING_REPORT)
-set channel [open $report w]
-if { $setup_slack ne "" } {
-  puts $channel [format "corner WC worst_setup_slack %.1f" $setup_slack]
-}
-if { $hold_slack ne "" } {
-  puts $channel [format "corner BC worst_hold_slack %.1f" $hold_slack]
-}
-if { $internal_slack ne "" } {
-  puts $channel [format "corner WC register_to_register_slack %.1f" $internal_slack]
-}
-dict for {group slack} $endpoint_slack {
-  puts $channel [format "endpoint %s worst_setup_slack %.1f" $group $slack]
-}
-puts $channel [format "pairs endpoints %d of %d requested" [llength $pair_paths] $pair_endpoints]
-foreach {pair slack} $pair_order {
-  puts $channel [format "pair %s %s worst_setup_slack %.1f endpoints %d" \
-                   [lindex $pair 0] [lindex $pair 1] $slack [dict get $pair_count $pair]]
-}
-close $channel
+  # The worst path to each of the SYN_PAIR_ENDPOINTS worst endpoints is
+  # sorted by the units of its startpoint and endpoint. A path between two
+  # units shows here even where each unit meets on its own paths.
+  set pair_endpoints 5000
+  if { [info exists ::env(SYN_PAIR_ENDPOINTS)] && $::env(SYN_PAIR_ENDPOINTS) ne "" } {
+    set pair_endpoints $::env(SYN_PAIR_ENDPOINTS)
+  }
+  set pair_slack [dict create]
+  set pair_count [dict create]
+  set pair_paths [find_timing_paths -path_delay max -corner WC -sort_by_slack \
+                    -group_path_count $pair_endpoints -endpoint_path_count 1]
+  foreach path $pair_paths {
+    set pair  [list [unit_of_pin [get_property $path startpoint]] \
+                    [unit_of_pin [get_property $path endpoint]]]
+    set slack [get_property $path slack]
+    if { ![dict exists $pair_slack $pair] || $slack < [dict get $pair_slack $pair] } {
+      dict set pair_slack $pair $slack
+    }
+    dict incr pair_count $pair
+  }
+  puts $channel [format "pairs endpoints %d of %d requested" [llength $pair_paths] $pair_endpoints]
+  foreach {pair slack} [lsort -real -stride 2 -index 1 $pair_slack] {
+    puts $channel [format "pair %s %s worst_setup_slack %.1f endpoints %d" \
+                     [lindex $pair 0] [lindex $pair 1] $slack [dict get $pair_count $pair]]
+  }
+  close $channel
 
-# ---- Worst paths ---------------------------------------------------------------
+  report_checks -path_delay max -corner WC -group_path_count 10 -endpoint_path_count 1 \
+    -fields {fanout cap slew} -digits 1 >> $report
 
-report_checks -path_delay max -corner WC -group_path_count 10 -endpoint_path_count 1 \
-  -fields {fanout cap slew} -digits 1 >> $report
-report_checks -path_delay max -corner WC -group_path_count 3 -endpoint_path_count 1 \
-  -from [all_registers -clock_pins] -to [all_registers -data_pins] \
-  -fields {fanout cap slew} -digits 1 >> $report
+  # Ports and RAM macros are cut off last, instead of searching again from
+  # the register clock pins, because a filtered search keeps a second set of
+  # arrivals, which the whole block cannot afford.
+  set_false_path -from [all_inputs]
+  set_false_path -to [all_outputs]
+  set macros [get_cells -quiet -hierarchical -filter "ref_name =~ fakeregfile_*"]
+  if { [llength $macros] > 0 } {
+    set_false_path -from $macros
+    set_false_path -to $macros
+  }
+  set internal_slack [worst_slack WC max]
+  if { $internal_slack ne "" } {
+    set channel [open $report a]
+    puts $channel [format "corner WC register_to_register_slack %.1f" $internal_slack]
+    close $channel
+    report_checks -path_delay max -corner WC -group_path_count 3 -endpoint_path_count 1 \
+      -fields {fanout cap slew} -digits 1 >> $report
+  }
+}
+
+# ---- Report --------------------------------------------------------------------
+# The flow defines the corners of CORNERS. A block is timed once per corner,
+# so that one process holds the arrivals of one corner only.
+
+set report $::env(SYN_TIMING_REPORT)
+close [open $report w]
+if { "BC" in $::env(CORNERS) } {
+  report_hold $report
+}
+if { "WC" in $::env(CORNERS) } {
+  report_setup $report
+}
