@@ -65,6 +65,8 @@ synth-netlist:
 SYN_BLOCK_TOPS      := stk_axi stk_nat
 SYN_BLOCK_CORES     ?= 4
 SYN_BLOCK_DEPTH     ?= 3
+SYN_BLOCK_MEM_GB    ?= 14
+SYN_BLOCK_MEM_WAIT  ?= 120
 SYN_SHARE_TCL        = $(abspath dv/gate/stk_gate_share.tcl)
 SYN_RESULTS          = $(SYN_WORK)/results/asap7/$(SYN_TOP)/base
 SYN_NETLIST_FILE     = $(SYN_RESULTS)/1_2_yosys.v
@@ -86,7 +88,18 @@ synth-block:
 	 echo "synth-block: synthesis of $(SYN_TOP) took $$(( ($$(date +%s) - start + 30) / 60 )) min"
 	@$(MAKE) --no-print-directory synth-block-report SYN_TOP=$(SYN_TOP)
 
+# The timing of a whole block is large (stk_axi timed at both corners in one
+# process was stopped by the kernel at 13.5 GB), so it first waits for
+# SYN_BLOCK_MEM_GB of available memory, and fails after SYN_BLOCK_MEM_WAIT
+# minutes.
 synth-block-report: synth-block-units
+	@waited=0; \
+	 while avail=$$(free -g | awk '/^Mem:/ {print $$7}'); test "$$avail" -lt $(SYN_BLOCK_MEM_GB); do \
+	   test $$waited -lt $(SYN_BLOCK_MEM_WAIT) \
+	     || { echo "FAIL: synth-block: $$avail GB available after $$waited min, $(SYN_BLOCK_MEM_GB) GB needed"; exit 1; }; \
+	   echo "synth-block: $$avail GB available, waiting for $(SYN_BLOCK_MEM_GB) GB"; \
+	   sleep 60; waited=$$((waited + 1)); \
+	 done
 	@$(SYN_TIME_AND_REPORT)
 
 synth-block-units:
@@ -110,8 +123,8 @@ synth-block-units:
 	@sed 's/^/synth-block: /' $(SYN_UNITS)
 
 # ---- Timing and report -------------------------------------------------------
-# The netlist is timed from the flow's database, once per corner, because the
-# whole block timed at both corners in one process ran past 13 GB. The
+# The netlist is timed from the flow's database, once per corner, so that one
+# process holds the timing of one corner only. The
 # SYN_PAIRS worst pairs of start and end unit are printed, and every pair
 # found is in the report.
 
