@@ -58,9 +58,10 @@ synth-netlist:
 # identical copies at one of them. The four channels, with the decoder inside
 # each, are then one module synthesized once, and so is every port unit that
 # does not depend on the port's index. The netlist is timed whole.
-# make synth-block-report times an existing netlist again, and
-# make synth-block-units lists its cells and area by instance. Both take
-# SYN_WORK= to read another work folder.
+# make synth-block-report times an existing netlist again, first building the
+# flow's database from it when that is missing, and make synth-block-units
+# lists its cells and area by instance. Both take SYN_WORK= to read another
+# work folder.
 
 SYN_BLOCK_TOPS      := stk_axi stk_nat
 SYN_BLOCK_CORES     ?= 4
@@ -100,6 +101,10 @@ synth-block-report: synth-block-units
 	   echo "synth-block: $$avail GB available, waiting for $(SYN_BLOCK_MEM_GB) GB"; \
 	   sleep 60; waited=$$((waited + 1)); \
 	 done
+	@test -f $(SYN_RESULTS)/1_synth.odb || { \
+	   echo "synth-block: no database of $(SYN_TOP), building it from $(SYN_NETLIST_FILE)"; \
+	   $(SYN_FLOW) do-1_synth > $(SYN_WORK)/database.log 2>&1 \
+	     || { tail -20 $(SYN_WORK)/database.log; echo "FAIL: synth-block: database of $(SYN_TOP)"; exit 1; }; }
 	@$(SYN_TIME_AND_REPORT)
 
 synth-block-units:
