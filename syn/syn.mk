@@ -89,10 +89,10 @@ synth-block:
 	 echo "synth-block: synthesis of $(SYN_TOP) took $$(( ($$(date +%s) - start + 30) / 60 )) min"
 	@$(MAKE) --no-print-directory synth-block-report SYN_TOP=$(SYN_TOP)
 
-# The timing of a whole block is large (stk_axi timed at both corners in one
-# process was stopped by the kernel at 13.5 GB), so it first waits for
-# SYN_BLOCK_MEM_GB of available memory, and fails after SYN_BLOCK_MEM_WAIT
-# minutes.
+# The timing of a whole block is large. stk_axi took 9.9 GB with one corner
+# per process, and at both corners in one process the kernel stopped it at
+# 13.5 GB. It therefore first waits for SYN_BLOCK_MEM_GB of available memory,
+# and fails after SYN_BLOCK_MEM_WAIT minutes.
 synth-block-report: synth-block-units
 	@waited=0; \
 	 while avail=$$(free -g | awk '/^Mem:/ {print $$7}'); test "$$avail" -lt $(SYN_BLOCK_MEM_GB); do \
