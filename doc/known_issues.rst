@@ -296,30 +296,32 @@ below with its best figure and the make target that measured it.
      - Best figure
      - Reason
    * - 360 MHz at the slow ASAP7 corner, whole design
-     - -526.9 ps worst setup before placement, 2,733,245 cells,
-       387,209 um^2 (``make synth-block SYN_TOP=stk_axi``, earlier revision).
-       No whole-block figure of this revision, and none of stk_nat.
-     - The earlier figure came from the second attempt, which synthesized
-       stk_chan once, the rest with the channels emptied, and timed the linked
-       block. Its ten worst paths started at one timing register of stk_regs,
-       whose inverter drove 453 bank-timer inputs of four channels, unbuffered
-       before placement, and every other unit met inside the block (stk_regs
-       +89.3 ps, ports +383.4 ps or more). stk_chan now registers its timing
-       set, control, power and policy fields at its boundary. Two later
-       attempts at the whole block did not finish on the shared machine: the
-       rest of stk_axi once ran 4.5 hours through Yosys and then stopped at
-       the flow's database step, which needs a layout view of the channel
-       black boxes (``synth-block-rest`` now stops at the Yosys netlist), and
-       at revision 0ce73cd the rest of stk_axi and of stk_nat were stopped in
-       the technology mapping of Yosys after 3.1 and 2.6 hours, so that the
-       other work on the machine could finish (Timing
-       Checker, Refresh and Init datasheet, section 8). The channels of that
-       revision meet alone in both configurations (+157.9 ps, +336.9 ps
-       register to register, ``make synth SYN_TOP=stk_chan ...``), and so do
-       both ports (+128.1 ps and +711.2 ps). Paths between units across the
-       block at this revision are therefore untimed. Synthesized alone,
-       stk_bank meets with +1,050.7 ps (revision 8e28ef0) and stk_regs misses
-       by 1.1 ps (revision d4b5d7a, next row).
+     - stk_axi -43.5 ps worst setup before placement, register to register
+       -43.5 ps, hold +1.1 ps at BC, 2,555,601 cells, 373,195 um^2
+       (``make synth-block SYN_TOP=stk_axi``, revision 36106aa).
+       stk_nat synthesized (2,562,156 cells, 399,231 um^2) but not timed
+       at this revision.
+     - Both blocks were synthesized whole with their hierarchy kept and
+       identical module copies shared, and timed whole with the block's
+       constraints, so the paths between units are timed. The limiting
+       paths of stk_axi run between units that each meet on their own
+       paths: from a read pointer of the tenant queues of a port
+       (``g_port[1].u_port/u_tq``), through the admission arbiter of a
+       channel, where the enqueue leaves at 1,335 ps, into ``stk_power``,
+       whose wake ends an entry or issues PDX in the same cycle, and from
+       the power command into the timers of every bank (1,262 failing
+       endpoints in channel 2 at -43.5 ps and 1,213 in channel 1 at
+       -21.5 ps). Before placement one buffer in ``stk_bank`` drives that
+       command to 76 loads (214 ps). Taking the wake of ``stk_power`` from a
+       register, one cycle after the enqueue, takes it off these paths, at
+       one cycle more from an admission to the end of an entry or to PDX.
+       That change was not made at this revision. The timing of stk_nat (``make synth-block-report
+       SYN_TOP=stk_nat``) waits for 14 GB of available memory, which the
+       shared machine did not offer while these figures were recorded, so
+       paths between its units are untimed. The earlier
+       figure of the whole block (-526.9 ps, revision 9a169db) came from one
+       channel netlist linked into the rest of the block. The Data Path
+       datasheet (section 9) lists both blocks by unit.
    * - 360 MHz at the slow ASAP7 corner, stk_regs alone
      - -1.1 ps worst setup before placement, 99,467 cells, 13,591 um^2,
        register to register +651.2 ps (``make synth SYN_TOP=stk_regs

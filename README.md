@@ -132,31 +132,75 @@ again by that run. The runs of `make test-top-long` and
 | stk_qos at eight ports (stk_nat): cells, worst setup slack | 0 ps or more | 17,990 cells, 2,240 um^2, +223.2 ps (register to register +1,635.3 ps) | `make synth SYN_TOP=stk_qos SYN_F=rtl/qos/stk_qos.f VERILOG_TOP_PARAMS="CFG stk_pkg::STK_CFG_NAT"` | As above |
 | stk_port_axi with its RAM macros: cells, worst setup slack | 0 ps or more | 232,328 cells, 37,866 um^2, 30 macros, +128.1 ps (register to register +320.9 ps) | `make synth SYN_TOP=stk_port_axi SYN_F=rtl/port/stk_port_axi.f SYNTH_HIERARCHICAL=1` | 9482b4d. The port RTL has since gained only an assertion outside synthesis. |
 | stk_port_nat with its RAM macros: cells, worst setup slack | 0 ps or more | 110,836 cells, 21,471 um^2, 26 macros, +711.2 ps (register to register +773.9 ps) | `make synth SYN_TOP=stk_port_nat SYN_F=rtl/port/stk_port_nat.f SYNTH_HIERARCHICAL=1` | As above |
-| Whole stk_axi (four channels, four ports, RAMs on register-file macros) | 0 ps or more | 2,733,245 cells, 387,209 um^2, -526.9 ps, missed | `make synth-block SYN_TOP=stk_axi` | 9a169db, an earlier channel boundary (below) |
-| Whole stk_nat | 0 ps or more | not measured | `make synth-block SYN_TOP=stk_nat` | Stopped in technology mapping at 0ce73cd (below) |
+| Whole stk_axi (four channels, four ports, RAMs on register-file macros) | 0 ps or more | 2,555,601 cells, 373,195 um^2, 252 macros, -43.5 ps, missed (register to register -43.5 ps, hold +1.1 ps at BC) | `make synth-block SYN_TOP=stk_axi` | 36106aa. Synthesized by the same flow steps, `make synth SYN_TOP=stk_axi SYN_F=rtl/stk_axi.f SYN_CORES=4 SYNTH_HIERARCHICAL=1 SYNTH_CANONICALIZE_TCL=dv/gate/stk_gate_share.tcl`, in 33 minutes (Yosys 24 minutes at 2.6 GB, the flow's database 6.2 GB), and timed by `make synth-block-report` in 6 minutes at 9.9 GB (below) |
+| Whole stk_nat (four channels, eight ports, RAMs on register-file macros) | 0 ps or more | 2,562,156 cells, 399,231 um^2, 340 macros, timing not measured | `make synth-block SYN_TOP=stk_nat` | 36106aa. Synthesized by the same flow steps, `make synth-netlist SYN_TOP=stk_nat SYN_F=rtl/stk_nat.f SYN_CORES=2 SYNTH_HIERARCHICAL=1 SYNTH_CANONICALIZE_TCL=dv/gate/stk_gate_share.tcl`, in 27 minutes (Yosys 25 minutes at 2.4 GB), whose database step was stopped. `make synth-block-report` built the database, and its timing waited for 14 GB of available memory, which the shared machine did not offer (below) |
 | stk_chan, stk_axi configuration: 64-entry scheduler, timing checker, refresh, RMW and decoder | 0 ps or more | 352,320 cells, 48,643 um^2, +157.9 ps (register to register +336.9 ps) | `make synth SYN_TOP=stk_chan SYN_F=rtl/chan/stk_chan.f SYNTH_HIERARCHICAL=1` | 0ce73cd |
 | stk_chan, stk_nat configuration (eight ports) | 0 ps or more | 354,128 cells, 48,853 um^2, +157.9 ps (register to register +336.9 ps) | `make synth SYN_TOP=stk_chan SYN_F=rtl/chan/stk_chan.f SYNTH_HIERARCHICAL=1 VERILOG_TOP_PARAMS="CFG stk_pkg::STK_CFG_NAT"` | As above |
 
-The whole-block figure is from revision 9a169db. It linked one stk_chan
-netlist four times into the rest of the block, and its worst paths started at
-one timing register of stk_regs, whose inverter drove 453 bank-timer inputs of
-the four channels across the hierarchy, unbuffered before placement. stk_chan
-now registers the committed timing set, the channel control, the power fields
-and the scheduling-policy fields at its boundary. The two stk_chan rows are
-the channel netlists of `make -j2 synth-block` at revision 0ce73cd, timed
-alone, and their worst path runs from the `enable_i` input, given 30 % of the
-period as input delay, into a bank timer. The rest of stk_axi and of stk_nat
-was synthesized at the same revision, and both were stopped in the
-technology mapping of Yosys after about three hours on the shared machine
-(Timing Checker, Refresh and Init datasheet, section 8), so no whole-block figure of this revision
-exists. The port rows are of
-the current port RTL. The synthesis of stk_qos alone was run with its inputs
-given 30 % of the period as port delay, although they come from registers in
-the block. doc/known_issues.rst lists these with the open faults.
+The whole-block rows are from revision 36106aa. `make synth-block` keeps the
+hierarchy and first points identical module copies at one module, so the
+four channels, with the decoder inside each, are one module synthesized once,
+and so is every port unit that does not depend on the port's index. The
+netlist is timed whole at WC for setup and at BC for hold, from the flow's
+database, with the block's constraints (the clock at 2.78 ns, 30 % of the
+period as maximum and 5 % as minimum delay at every port), so the paths
+between units are timed as well. The report gives the worst slack by pair of
+start unit and end unit. stk_axi misses on such paths, each unit meeting on
+its own: from a read pointer of the tenant queues of a port, through the
+admission arbiter of a channel and the enqueue into `stk_power`, whose wake
+ends an entry or issues PDX in the same cycle, into the timers of every bank
+of the channel (-43.5 ps, 1,262 endpoints in channel 2, and -21.5 ps in
+channel 1). Outside the channels every endpoint unit of stk_axi meets, the
+worst being stk_regs at +243.6 ps. stk_nat was synthesized but not timed at
+this revision. The Data Path datasheet (section 9) gives the limiting paths
+and both blocks by unit. The make of
+the stk_axi synthesis also timed the netlist at both corners in one process,
+and the kernel stopped that at 13.5 GB, so `make synth-block-report` now
+times one corner per process. The earlier whole-block figure (-526.9 ps at
+revision 9a169db) linked one channel netlist into the rest of the block,
+whose worst paths started at a timing register of stk_regs driving 453 bank
+timer inputs.
+
+The cells and area of both blocks by unit are listed below, summed over
+instances from the hierarchical statistics of the runs above
+(`make synth-block-units`).
+
+| Unit | stk_axi cells | stk_axi area (um^2) | stk_nat cells | stk_nat area (um^2) |
+|---|---|---|---|---|
+| Host ports with their RAM macros (4 in stk_axi, 8 in stk_nat) | 927,155 | 151,217.7 | 868,944 | 169,060.0 |
+| of which address maps | 54,172 | 6,837.6 | 108,616 | 13,710.4 |
+| Admission arbiters, QoS (4) | 41,312 | 5,064.0 | 70,380 | 8,793.6 |
+| Write-data steering (4) | 20,348 | 1,861.2 | 38,596 | 3,258.8 |
+| Registers, stk_regs | 104,021 | 14,155.9 | 112,098 | 15,121.9 |
+| Token buckets | 9,209 | 1,014.3 | 9,008 | 995.8 |
+| Response crossbar | 5,552 | 696.8 | 11,391 | 1,367.8 |
+| Scrub and error log | 16,943 | 2,326.0 | 16,947 | 2,336.7 |
+| Init | 2,599 | 242.1 | 2,427 | 239.7 |
+| Core and top glue | 10 | 1.5 | 16,697 | 2,956.4 |
+| Channels (4) | 1,428,452 | 196,615.2 | 1,415,668 | 195,101.2 |
+| One channel | 357,113 | 49,153.8 | 353,917 | 48,775.3 |
+| of which scheduler | 161,221 | 19,155.4 | 158,960 | 18,927.5 |
+| of which ECC decoder | 127,034 | 16,848.1 | 126,197 | 16,739.5 |
+| of which timing checker, stk_bank | 41,232 | 4,659.0 | 39,691 | 4,480.5 |
+| of which RMW with its encoder | 14,260 | 5,373.2 | 14,246 | 5,358.9 |
+| of which poison record | 4,061 | 588.4 | 3,882 | 562.5 |
+| of which response buffer | 2,465 | 1,289.9 | 4,025 | 1,458.9 |
+| of which refresh and power | 1,622 | 193.0 | 1,698 | 200.6 |
+| of which glue and read return | 5,218 | 1,046.9 | 5,218 | 1,046.9 |
+| Whole block | 2,555,601 | 373,194.7 | 2,562,156 | 399,231.4 |
+
+In stk_nat the top module of each port is flattened into the block top, so
+its cells are in the glue row. The two stk_chan rows of the table above were
+synthesized alone at revision 0ce73cd, and their worst path runs from the
+`enable_i` input, given 30 % of the period as input delay, into a bank timer.
+The port rows are of the current port RTL. The synthesis of stk_qos alone
+was run with its inputs given 30 % of the period as port delay, although
+they come from registers in the block. The known issues (section 2) list
+these with the open faults.
 
 ### Layout
 
-The block holds about 2.7 million cells, far past 40,000, so `make pnr` lays
+The block holds about 2.6 million cells, far past 40,000, so `make pnr` lays
 it out unit by unit.
 Each unit is laid out at its full size from the shared configuration and SDC,
 with its ports constrained as in synthesis. The units in the table below pass
