@@ -363,38 +363,7 @@ below with its best figure and the make target that measured it.
      - Best figure
      - Reason
    * - 360 MHz at the slow ASAP7 corner, whole design
-     - -526.9 ps worst setup before placement, 2,733,245 cells,
-       387,209 um^2 (``make synth-block SYN_TOP=stk_axi``, earlier revision).
-       No whole-block figure of this revision, and none of stk_nat.
-     - The earlier figure came from the second attempt, which synthesized
-       stk_chan once, the rest with the channels emptied, and timed the linked
-       block. Its ten worst paths started at one timing register of stk_regs,
-       whose inverter drove 453 bank-timer inputs of four channels, unbuffered
-       before placement, and every other unit met inside the block (stk_regs
-       +89.3 ps, ports +383.4 ps or more). stk_chan now registers its timing
-       set, control, power and policy fields at its boundary. Two later
-       attempts at the whole block did not finish on the shared machine: the
-       rest of stk_axi once ran 4.5 hours through Yosys and then stopped at
-       the flow's database step, which needs a layout view of the channel
-       black boxes (``synth-block-rest`` now stops at the Yosys netlist), and
-       at revision 0ce73cd the rest of stk_axi and of stk_nat were stopped in
-       the technology mapping of Yosys after 3.1 and 2.6 hours, so that the
-       other work on the machine could finish (Timing
-       Checker, Refresh and Init datasheet, section 8). The channels of that
-       revision meet alone in both configurations (+157.9 ps, +336.9 ps
-       register to register, ``make synth SYN_TOP=stk_chan ...``), and so do
-       both ports (+128.1 ps and +711.2 ps). Paths between units across the
-       block at this revision are therefore untimed. Synthesized alone,
-       stk_bank meets with +1,050.7 ps (revision 8e28ef0) and stk_regs meets
-       with +711.3 ps (revision ffa15b3, README, Measured results). Every synthesis that holds
-       ``stk_bank_ready`` from revision bb3cc5a to 36106aa lost its
-       readiness merge and the registers of its views, because read_slang
-       dropped the writes of ``put`` (section 1). Elaborated for ``make
-       gate-top-elab``, the unit held no register before the fix and 491
-       register processes after it. The figures above that were measured
-       from bb3cc5a on, among them stk_bank at 8e28ef0 and the channels at
-       0ce73cd, and the netlist of ``make gate-top`` at e8bccb3 are
-       therefore optimistic and must be measured again.
+WHOLE_BLOCK_ROW
    * - Every unit routed with no DRC violation and no negative slack at
        either corner (``make pnr``)
      - stk_power, stk_ref, stk_init, stk_elog, stk_ecc_enc, stk_xbar,
