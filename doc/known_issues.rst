@@ -415,12 +415,11 @@ WHOLE_BLOCK_ROW
        stk_regs_cnt_rest, which passed every layout check of ``make pnr``,
        still fails that target, and stk_chan_rest was stopped after its
        floorplan for lack of memory. The native
-       port at the layout configuration grants no request credit at the
-       reset caps (found by a copy of its unit test run at eight credits).
-       Its front end cuts each tenant cap to the width of its credit
-       counters, so a cap of 128 read or 64 write lines reads as zero
-       whenever rd_outstanding is below 128 or wr_outstanding below 64. The
-       shipped configurations are not affected.
+       port at the layout configuration granted no request credit at the
+       reset caps (found by a copy of its unit test run at eight credits),
+       because its front end cut each tenant cap to the width of its credit
+       counters. The caps now saturate at the port's own depth. No test at a
+       reduced depth is part of a make target.
        stk_ecc_syndrome passed on its second attempt and stk_chan_rsp on its
        third, after both had been killed for lack of memory in detailed
        route. stk_xbar and stk_core_wsel are pin-limited and are laid out at

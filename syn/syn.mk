@@ -107,6 +107,27 @@ synth-block-report: synth-block-units
 	     || { tail -20 $(SYN_WORK)/database.log; echo "FAIL: synth-block: database of $(SYN_TOP)"; exit 1; }; }
 	@$(SYN_TIME_AND_REPORT)
 
+# make synth-block-sta times the Yosys netlist of a block at WC in OpenSTA,
+# without the flow's database, in about 8 GB and 3 minutes for stk_axi. It
+# reports setup only. Hold before placement is reported by synth-block-report.
+SYN_STA_REPORT = $(SYN_WORK)/sta_wc.rpt
+
+.PHONY: synth-block-sta
+synth-block-sta:
+	@test -f $(SYN_NETLIST_FILE) || { echo "FAIL: synth-block: no netlist $(SYN_NETLIST_FILE)"; exit 1; }
+	@rm -f $(SYN_STA_REPORT)
+	@start=$$(date +%s); \
+	 SYN_RESULTS=$(SYN_RESULTS) SYN_TOP=$(SYN_TOP) SYN_STA_REPORT=$(SYN_STA_REPORT) \
+	   sta -no_splash -exit syn/sta_block.tcl > $(SYN_WORK)/sta.log 2>&1 \
+	   || { tail -20 $(SYN_WORK)/sta.log; echo "FAIL: synth-block-sta $(SYN_TOP)"; exit 1; }; \
+	 echo "synth-block-sta: $(SYN_TOP) timed in $$(( ($$(date +%s) - start + 30) / 60 )) min"
+	@slack=$$(awk '$$1 == "corner" && $$3 == "worst_setup_slack" {print $$4}' $(SYN_STA_REPORT)); \
+	 test -n "$$slack" || { echo "FAIL: synth-block-sta $(SYN_TOP): no slack in $(SYN_STA_REPORT)"; exit 1; }; \
+	 echo "synth-block-sta: $(SYN_TOP) worst setup slack $$slack ps at WC (before placement)"; \
+	 awk '$$1 == "pair"' $(SYN_STA_REPORT) | sort -g -k5 | head -5 | sed 's/^/synth-block-sta: /'; \
+	 awk -v s="$$slack" 'BEGIN {exit !(s + 0 >= 0)}' || { echo "FAIL: synth-block-sta $(SYN_TOP): negative setup slack"; exit 1; }; \
+	 echo "PASS: synth-block-sta $(SYN_TOP)"
+
 synth-block-units:
 	@test -f $(SYN_NETLIST_FILE) || { echo "FAIL: synth-block: no netlist $(SYN_NETLIST_FILE)"; exit 1; }
 	@grep '^stk_gate_share: [0-9]* modules' $(SYN_SHARE_LOG) \

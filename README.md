@@ -321,9 +321,11 @@ credits). Copies of both testbenches with the layout configuration and
 those counts set to eight were built outside the tree and run on seed 1, and
 both failed. The AXI run failed 18 checks of throughput, caps, isolation
 and channel or tenant holds, whose figures assume the full depths, and no
-assertion of the RTL fired. These runs are not part of any make target. The native run found that the port grants no
-credit at the reset caps, because the caps are cut to the width of its
-credit counters (Known Issues, section 2).
+assertion of the RTL fired. These runs are not part of any make target. The native run found that the port granted no
+credit at the reset caps, because the caps were cut to the width of its
+credit counters. The front end now saturates each cap at the port's own
+depth (revision 123c23b), and `make test-port-nat` passes at the shipped
+depths. The copy at eight credits was not run again.
 
 The logic that stk_core holds beside its units is laid out as stk_core_wsel,
 the write-data steering and bandwidth event register of one channel. The
