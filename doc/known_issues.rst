@@ -362,8 +362,27 @@ below with its best figure and the make target that measured it.
    * - Target
      - Best figure
      - Reason
-   * - 360 MHz at the slow ASAP7 corner, whole design
-WHOLE_BLOCK_ROW
+   * - 360 MHz at the slow ASAP7 corner, whole design, after placement
+     - Met before placement: stk_axi +50.4 ps (revision a61bbd1) and stk_nat
+       +258.6 ps (revision d4bb66e) worst setup slack at WC (``make
+       synth-block`` and ``make synth-block-sta``, README, Measured results).
+       Not laid out whole.
+     - Both blocks are synthesized and timed whole before placement, and
+       the paths between units meet. The margin of stk_axi is 50 ps, inside
+       each channel from the scheduler's pickers into the bank timers, and
+       placement adds wire delay across the block, so the whole block is not
+       known to close after layout. The blocks are laid out unit by unit
+       (next row). Hold before placement was not timed for these netlists.
+       The first runs of this revision missed (stk_axi -43.5 ps, stk_nat
+       -391.9 ps) on paths between units that each met alone, and both were
+       fixed in the RTL (README, Measured results). Every synthesis holding
+       ``stk_bank_ready`` from revision bb3cc5a to 36106aa lost its
+       readiness merge and the registers of its views, because read_slang
+       dropped the writes of ``put`` (section 1). The unit figures measured
+       in that span, among them the stk_chan rows of the README at 0ce73cd
+       and the netlist of ``make gate-top`` at e8bccb3, are therefore
+       optimistic. stk_bank alone was synthesized again at 662a71e and meets
+       with +915.0 ps.
    * - Every unit routed with no DRC violation and no negative slack at
        either corner (``make pnr``)
      - stk_power, stk_ref, stk_init, stk_elog, stk_ecc_enc, stk_xbar,

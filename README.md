@@ -126,71 +126,74 @@ A figure recorded earlier was not printed again by that run. The runs of `make t
 | CI time of the six targets on 8 cores | about 30 minutes | 72 minutes, not measured on an idle machine | `.ci/run` (`make ci`) | d4b5d7a, clean clone, empty HOME, 8 cores shared with two layouts and a netlist build at a load average of about 18 |
 | stk_ecc_dec: cells, worst setup slack | 0 ps or more | 120,968 cells, +1,047 ps | `make synth SYN_TOP=stk_ecc_dec` | 94cb77c. rtl/ecc is unchanged since. |
 | stk_ecc_enc: cells, worst setup slack | 0 ps or more | 9,271 cells, +1,368 ps | `make synth SYN_TOP=stk_ecc_enc` | 94cb77c |
-| stk_bank: cells, worst setup slack | 0 ps or more | 30,291 cells, 3,556 um^2, +1,050.7 ps (register to register +1,493.7 ps) | `make synth SYN_TOP=stk_bank SYN_F=rtl/bank/stk_bank.f` | 8e28ef0 |
+| stk_bank: cells, worst setup slack | 0 ps or more | 35,488 cells, 4,303.7 um^2, +915.0 ps (register to register +1,433.2 ps) | `make synth SYN_TOP=stk_bank SYN_F=rtl/bank/stk_bank.f` | 662a71e. The earlier figure (30,291 cells, +1,050.7 ps at 8e28ef0) was of a netlist that had lost the readiness merge of `stk_bank_ready` (Known Issues, section 1). |
 | stk_regs: cells, worst setup slack | 0 ps or more | 100,060 cells, 13,640 um^2, +711.3 ps (register to register +764.4 ps) | `make synth SYN_TOP=stk_regs SYN_F=rtl/regs/stk_regs.f` | ffa15b3. PRDATA and the address decode of PSLVERR come from registers loaded in the APB setup phase. The worst path runs from `record_complete_i`, given 30 % of the period as input delay, through the COMMIT check of the write enable into a decoder counter. At d4b5d7a, before that change, the unit missed by 1.1 ps (99,467 cells) on paths from PADDR to PRDATA. stk_regs_timing and stk_regs_err changed with it, so their layouts (Layout) are of earlier RTL. |
 | stk_qos at four ports (stk_axi): cells, worst setup slack | 0 ps or more | 10,473 cells, 1,282 um^2, +226.0 ps (register to register +1,664.9 ps) | `make synth SYN_TOP=stk_qos SYN_F=rtl/qos/stk_qos.f` | 0d9fab3. rtl/qos is unchanged since. |
 | stk_qos at eight ports (stk_nat): cells, worst setup slack | 0 ps or more | 17,990 cells, 2,240 um^2, +223.2 ps (register to register +1,635.3 ps) | `make synth SYN_TOP=stk_qos SYN_F=rtl/qos/stk_qos.f VERILOG_TOP_PARAMS="CFG stk_pkg::STK_CFG_NAT"` | As above |
 | stk_port_axi with its RAM macros: cells, worst setup slack | 0 ps or more | 232,328 cells, 37,866 um^2, 30 macros, +128.1 ps (register to register +320.9 ps) | `make synth SYN_TOP=stk_port_axi SYN_F=rtl/port/stk_port_axi.f SYNTH_HIERARCHICAL=1 VERILOG_TOP_PARAMS=` | 9482b4d. The port RTL has since gained only an assertion outside synthesis. |
 | stk_port_nat with its RAM macros: cells, worst setup slack | 0 ps or more | 110,836 cells, 21,471 um^2, 26 macros, +711.2 ps (register to register +773.9 ps) | `make synth SYN_TOP=stk_port_nat SYN_F=rtl/port/stk_port_nat.f SYNTH_HIERARCHICAL=1 VERILOG_TOP_PARAMS=` | As above |
-| Whole stk_axi (four channels, four ports, RAMs on register-file macros) | 0 ps or more | 2,555,601 cells, 373,195 um^2, 252 macros, -43.5 ps, missed (register to register -43.5 ps, hold +1.1 ps at BC) | `make synth-block SYN_TOP=stk_axi` | 36106aa. Synthesized by the same flow steps, `make synth SYN_TOP=stk_axi SYN_F=rtl/stk_axi.f SYN_CORES=4 SYNTH_HIERARCHICAL=1 SYNTH_CANONICALIZE_TCL=dv/gate/stk_gate_share.tcl`, in 33 minutes (Yosys 24 minutes at 2.6 GB, the flow's database 6.2 GB), and timed by `make synth-block-report` in 6 minutes at 9.9 GB (below) |
-| Whole stk_nat (four channels, eight ports, RAMs on register-file macros) | 0 ps or more | 2,562,156 cells, 399,231 um^2, 340 macros, timing not measured | `make synth-block SYN_TOP=stk_nat` | 36106aa. Synthesized by the same flow steps, `make synth-netlist SYN_TOP=stk_nat SYN_F=rtl/stk_nat.f SYN_CORES=2 SYNTH_HIERARCHICAL=1 SYNTH_CANONICALIZE_TCL=dv/gate/stk_gate_share.tcl`, in 27 minutes (Yosys 25 minutes at 2.4 GB), whose database step was stopped. `make synth-block-report` built the database, and its timing waited for 14 GB of available memory, which the shared machine did not offer (below) |
-| stk_chan, stk_axi configuration: 64-entry scheduler, timing checker, refresh, RMW and decoder | 0 ps or more | 352,320 cells, 48,643 um^2, +157.9 ps (register to register +336.9 ps) | `make synth SYN_TOP=stk_chan SYN_F=rtl/chan/stk_chan.f SYNTH_HIERARCHICAL=1` | 0ce73cd |
-| stk_chan, stk_nat configuration (eight ports) | 0 ps or more | 354,128 cells, 48,853 um^2, +157.9 ps (register to register +336.9 ps) | `make synth SYN_TOP=stk_chan SYN_F=rtl/chan/stk_chan.f SYNTH_HIERARCHICAL=1 VERILOG_TOP_PARAMS="CFG stk_pkg::STK_CFG_NAT"` | As above |
+| Whole stk_axi (four channels, four ports, RAMs on register-file macros) | 0 ps or more | 2,575,952 cells, 375,908 um^2, 252 macros, +50.4 ps | `make synth-block SYN_TOP=stk_axi`, timed by `make synth-block-sta SYN_TOP=stk_axi` | a61bbd1, whose RTL differs from this revision's only in the registered take of `stk_xbar` and `stk_chan_rsp`. Synthesis 30 minutes (Yosys 29 minutes at 2.6 GB), with the flow's database step stopped, timing 3 minutes at 7.8 GB (below) |
+| Whole stk_nat (four channels, eight ports, RAMs on register-file macros) | 0 ps or more | 2,584,600 cells, 403,134 um^2, 340 macros, +258.6 ps | `make synth-block SYN_TOP=stk_nat`, timed by `make synth-block-sta SYN_TOP=stk_nat` | d4bb66e, whose RTL is that of this revision. Synthesis 25 minutes (Yosys 23 minutes at 2.4 GB), with the flow's database step stopped, timing 3 minutes (below) |
+| stk_chan, stk_axi configuration: 64-entry scheduler, timing checker, refresh, RMW and decoder | 0 ps or more | 352,320 cells, 48,643 um^2, +157.9 ps (register to register +336.9 ps) | `make synth SYN_TOP=stk_chan SYN_F=rtl/chan/stk_chan.f SYNTH_HIERARCHICAL=1` | 0ce73cd, before the readiness merge of `stk_bank_ready` was synthesized (Known Issues, section 1), so the figure is optimistic. The channels of the whole-block rows are of the present RTL. |
+| stk_chan, stk_nat configuration (eight ports) | 0 ps or more | 354,128 cells, 48,853 um^2, +157.9 ps (register to register +336.9 ps) | `make synth SYN_TOP=stk_chan SYN_F=rtl/chan/stk_chan.f SYNTH_HIERARCHICAL=1 VERILOG_TOP_PARAMS="CFG stk_pkg::STK_CFG_NAT"` | As above. Optimistic, as above. |
 
-The whole-block rows are from revision 36106aa. `make synth-block` keeps the
-hierarchy and first points identical module copies at one module, so the
-four channels, with the decoder inside each, are one module synthesized once,
-and so is every port unit that does not depend on the port's index. The
-netlist is timed whole at WC for setup and at BC for hold, from the flow's
-database, with the block's constraints (the clock at 2.78 ns, 30 % of the
-period as maximum and 5 % as minimum delay at every port), so the paths
-between units are timed as well. The report gives the worst slack by pair of
-start unit and end unit. stk_axi misses on such paths, each unit meeting on
-its own: from a read pointer of the tenant queues of a port, through the
-admission arbiter of a channel and the enqueue into `stk_power`, whose wake
-ends an entry or issues PDX in the same cycle, into the timers of every bank
-of the channel (-43.5 ps, 1,262 endpoints in channel 2, and -21.5 ps in
-channel 1). Outside the channels every endpoint unit of stk_axi meets, the
-worst being stk_regs at +243.6 ps. stk_nat was synthesized but not timed at
-this revision. The Data Path datasheet (section 9) gives the limiting paths
-and both blocks by unit. The make of
-the stk_axi synthesis also timed the netlist at both corners in one process,
-and the kernel stopped that at 13.5 GB, so `make synth-block-report` now
-times one corner per process. The earlier whole-block figure (-526.9 ps at
-revision 9a169db) linked one channel netlist into the rest of the block,
-whose worst paths started at a timing register of stk_regs driving 453 bank
-timer inputs.
+The whole-block rows keep the hierarchy. `make synth-block` first points
+identical module copies at one module, so the four channels, with the decoder
+inside each, are one module synthesized once, and so is every port unit that
+does not depend on the port's index. `make synth-block-sta` reads the Yosys
+netlist into OpenSTA with the block's constraints (the clock at 2.78 ns, 30 %
+of the period as maximum and 5 % as minimum delay at every port), so the
+paths between units are timed as well, and it gives the worst setup slack by
+pair of start unit and end unit. It times setup at WC only. Hold before
+placement was not timed for these netlists. In stk_axi the worst paths stay
+inside each channel, from the scheduler's pickers into the bank timers
+(+50.4 ps), and the worst path between units runs from a port's tenant queue
+into a channel's scheduler (+278.6 ps). In stk_nat the worst paths run from
+a port's tenant queue into a channel's scheduler (+258.6 ps).
+
+Two faults of the block were found by the first whole-block runs of this
+revision and fixed before the rows above. At 36106aa stk_axi missed by
+43.5 ps on paths from a port's tenant queue through the admission arbiter
+into `stk_power`, whose wake issued PDX in the same cycle, and on into the
+timers of every bank. `stk_power` now registers the admission before every
+power decision (interface specification, section 8.5). At the same revision
+stk_nat missed by 391.9 ps on paths from the line counts of the channel
+response buffers through the eight-port matching of `stk_xbar` into the read
+address of each buffer's RAM. The crossbar now matches one cycle ahead on
+next-cycle availability and registers its take (Data Path, section 5). Both
+misses were measured on netlists that also lacked the readiness merge of
+`stk_bank_ready` (Known Issues, section 1). The figure of revision 9a169db
+(-526.9 ps) linked one channel netlist into the rest of the block.
 
 The cells and area of both blocks by unit are listed below, summed over
 instances from the hierarchical statistics of the runs above
-(`make synth-block-units`).
+(`make synth-block-units`). In stk_nat the top module of each port is
+flattened into the block, so its row is the block less the other units.
 
 | Unit | stk_axi cells | stk_axi area (um^2) | stk_nat cells | stk_nat area (um^2) |
 |---|---|---|---|---|
-| Host ports with their RAM macros (4 in stk_axi, 8 in stk_nat) | 927,155 | 151,217.7 | 868,944 | 169,060.0 |
-| of which address maps | 54,172 | 6,837.6 | 108,616 | 13,710.4 |
-| Admission arbiters, QoS (4) | 41,312 | 5,064.0 | 70,380 | 8,793.6 |
-| Write-data steering (4) | 20,348 | 1,861.2 | 38,596 | 3,258.8 |
-| Registers, stk_regs | 104,021 | 14,155.9 | 112,098 | 15,121.9 |
-| Token buckets | 9,209 | 1,014.3 | 9,008 | 995.8 |
-| Response crossbar | 5,552 | 696.8 | 11,391 | 1,367.8 |
-| Scrub and error log | 16,943 | 2,326.0 | 16,947 | 2,336.7 |
+| Host ports with their RAM macros (4 in stk_axi, 8 in stk_nat) | 937,851 | 152,158.1 | 885,080 | 172,018.1 |
+| of which address maps | 56,584 | 7,137.2 | 105,944 | 13,491.2 |
+| Admission arbiters, QoS (4) | 40,676 | 5,016.4 | 70,096 | 8,817.6 |
+| Write-data steering (4) | 20,348 | 1,861.2 | 34,004 | 3,109.6 |
+| Registers, stk_regs | 104,057 | 14,179.4 | 113,080 | 15,189.0 |
+| Token buckets | 9,209 | 1,014.3 | 8,827 | 981.2 |
+| Response crossbar | 5,535 | 696.1 | 11,076 | 1,372.4 |
+| Scrub and error log | 17,047 | 2,338.2 | 17,078 | 2,339.0 |
 | Init | 2,599 | 242.1 | 2,427 | 239.7 |
-| Core and top glue | 10 | 1.5 | 16,697 | 2,956.4 |
-| Channels (4) | 1,428,452 | 196,615.2 | 1,415,668 | 195,101.2 |
-| One channel | 357,113 | 49,153.8 | 353,917 | 48,775.3 |
-| of which scheduler | 161,221 | 19,155.4 | 158,960 | 18,927.5 |
-| of which ECC decoder | 127,034 | 16,848.1 | 126,197 | 16,739.5 |
-| of which timing checker, stk_bank | 41,232 | 4,659.0 | 39,691 | 4,480.5 |
-| of which RMW with its encoder | 14,260 | 5,373.2 | 14,246 | 5,358.9 |
-| of which poison record | 4,061 | 588.4 | 3,882 | 562.5 |
-| of which response buffer | 2,465 | 1,289.9 | 4,025 | 1,458.9 |
-| of which refresh and power | 1,622 | 193.0 | 1,698 | 200.6 |
+| Channels (4) | 1,438,620 | 198,400.0 | 1,442,920 | 199,066.0 |
+| One channel | 359,655 | 49,600.0 | 360,730 | 49,766.5 |
+| of which scheduler | 161,115 | 19,127.8 | 161,513 | 19,196.2 |
+| of which ECC decoder | 126,284 | 16,733.0 | 126,210 | 16,731.2 |
+| of which timing checker, stk_bank | 44,764 | 5,266.4 | 44,016 | 5,202.6 |
+| of which RMW with its encoder | 14,232 | 5,369.3 | 14,203 | 5,361.1 |
+| of which poison record | 3,929 | 566.2 | 3,952 | 577.3 |
+| of which response buffer | 2,434 | 1,293.9 | 4,021 | 1,463.1 |
+| of which refresh and power | 1,679 | 196.5 | 1,597 | 188.1 |
 | of which glue and read return | 5,218 | 1,046.9 | 5,218 | 1,046.9 |
-| Whole block | 2,555,601 | 373,194.7 | 2,562,156 | 399,231.4 |
+| Whole block | 2,575,952 | 375,907.6 | 2,584,600 | 403,134.1 |
 
-In stk_nat the top module of each port is flattened into the block top, so
-its cells are in the glue row. The two stk_chan rows of the table above were
+The two stk_chan rows of the table above were
 synthesized alone at revision 0ce73cd, and their worst path runs from the
 `enable_i` input, given 30 % of the period as input delay, into a bank timer.
 The port rows are of the current port RTL. The synthesis of stk_qos alone
