@@ -457,161 +457,50 @@ own module, so identical copies are first pointed at one module, and the four
 channels, the decoder of each and every port unit that does not depend on the
 port's index are then synthesized once. The port top itself differs by its
 index, so each port has its own, small top module. Modules below about 1,000
-gate equivalents are flattened into their parent. RAM macros count as one
-cell each, with their full area. The tables below list each block by unit,
-summed over instances from the module statistics of one run
-(``make synth-block-units`` prints the whole tree).
+gate equivalents are flattened into their parent, and in stk_nat that
+includes the top module of each port. RAM macros count as one cell each,
+with their full area. ``make synth-block-units`` prints the whole tree of one
+run, summed over instances. The README (Measured results) lists both blocks
+by unit and gives their timing.
 
-9.1 Block by unit
------------------
-
-The units of each block are listed below, at revision 36106aa.
-
-=============================== ============= ========== ========== ============= ========== ==========
-Unit                            stk_axi       stk_axi    stk_axi    stk_nat       stk_nat    stk_nat
-                                instances     cells      area       instances     cells      area
-                                                         (um^2)                              (um^2)
-=============================== ============= ========== ========== ============= ========== ==========
-Host ports with RAM macros      4             927,155    151,217.7  8             868,944    169,060.0
-of which address maps           4             54,172     6,837.6    8             108,616    13,710.4
-Channels                        4             1,428,452  196,615.2  4             1,415,668  195,101.2
-Admission arbiters (QoS)        4             41,312     5,064.0    4             70,380     8,793.6
-Write-data steering             4             20,348     1,861.2    4             38,596     3,258.8
-Registers (``stk_regs``)        1             104,021    14,155.9   1             112,098    15,121.9
-Token buckets                   1             9,209      1,014.3    1             9,008      995.8
-Scrub and error log             1             16,943     2,326.0    1             16,947     2,336.7
-Response crossbar               1             5,552      696.8      1             11,391     1,367.8
-Init                            1             2,599      242.1      1             2,427      239.7
-Core and top glue               1             10         1.5        1             16,697     2,956.4
-Whole block                                   2,555,601  373,194.7                2,562,156  399,231.4
-=============================== ============= ========== ========== ============= ========== ==========
-
-The stk_axi block holds 252 register-file macros (30 in each port and 33 in
-each channel) and stk_nat holds 340 (26 in each port). The four ports of
-stk_axi differ by up to 263 cells in their top modules (231,682 to 231,945
-cells). In stk_nat the top module of each port falls below the size that is
-kept, so it is flattened into the block top and its cells are counted in the
-glue row. The address maps are counted in their ports.
-
-9.2 Channel by unit
--------------------
-
-One channel of each block is listed below by unit.
-
-=============================== ========= ============= ========= =============
-Unit                            stk_axi   stk_axi       stk_nat   stk_nat
-                                cells     area (um^2)   cells     area (um^2)
-=============================== ========= ============= ========= =============
-``stk_sched``                   161,221   19,155.4      158,960   18,927.5
-``stk_ecc_dec``                 127,034   16,848.1      126,197   16,739.5
-``stk_bank``                    41,232    4,659.0       39,691    4,480.5
-``stk_ecc_enc``                 9,335     1,605.6       9,345     1,595.4
-``stk_rmw`` without its encoder 4,925     3,767.6       4,901     3,763.5
-Poison record                   4,061     588.4         3,882     562.5
-``stk_chan_rsp``                2,465     1,289.9       4,025     1,458.9
-``stk_ref``                     905       110.1         944       113.9
-``stk_power``                   717       82.9          754       86.7
-Channel glue and read return    5,218     1,046.9       5,218     1,046.9
-Whole channel                   357,113   49,153.8      353,917   48,775.3
-=============================== ========= ============= ========= =============
-
-The scheduler is the largest unit. Its entry state and dependency compare
-(``stk_sched_entry``, 41,095 cells) and its per-entry views
-(``stk_sched_view``, 28,540) need a compare or a view per entry in the same
-cycle, so they are flops and not RAMs. Its select holds the row picker
-(23,049), the age matrix (11,660) and the column picker (11,085). The
-decoder's cells are mostly the correction stage (49,061, the Forney values
-and the 72-lane correction), the Chien search (14,868) and the four
-key-equation stages (36,300 together).
-
-9.3 Host port by unit
+9.1 Host port by unit
 ---------------------
 
-The largest units of one host port are listed below (port 0).
+The largest units of one host port of stk_axi (port 0) are listed below, at
+revision a61bbd1.
 
 =============================== ========= ============= =======
 Unit                            cells     area (um^2)   macros
 =============================== ========= ============= =======
-Read release ``u_release``      113,232   14,861.1      0
-Tenant queues ``u_tq``          45,236    8,092.7       8
-Read queue ``u_ar_queue``       23,805    3,186.2       2
-Write response ``u_bresp``      16,136    2,287.7       0
-Address map ``u_map``           13,543    1,709.4       0
+Read release ``u_release``      114,024   14,923.1      0
+Tenant queues ``u_tq``          46,440    8,212.3       8
+Read queue ``u_ar_queue``       23,902    3,189.8       2
+Write response ``u_bresp``      16,082    2,260.7       0
+Address map ``u_map``           14,146    1,784.3       0
 Write merge ``u_wmerge``        6,288     873.4         0
-Read buffer ``u_rbuf``          2,527     2,812.9       9
+Read buffer ``u_rbuf``          2,553     2,815.8       9
 Write buffer RAM and allocator  500       2,126.3       9
-Port glue and other units       10,678    1,873.3       2
-Whole port                      231,945   37,822.9      30
+Port glue and other units       10,684    1,872.3       2
+Whole port                      234,619   38,058.0      30
 =============================== ========= ============= =======
 
-9.4 Timing
+9.2 Timing
 ----------
 
-The netlist is timed whole in OpenSTA, from the flow's database, with the
-block's constraints: the clock at 2.78 ns and 30 % of the period as maximum
-and 5 % as minimum delay at every port. Every path is timed, those between
-units included. Setup is timed at the slow corner (WC) and hold at the fast
-corner (BC) in two processes, so that each holds the timing of one corner.
-The reset input and the output of the reset synchronizer are left out,
-because their nets are unbuffered before placement. The register-to-register
-slack is taken last, with the ports and RAM macros cut off, instead of a
-search from the register clock pins, which would keep a second set of
-arrivals.
+``make synth-block-sta`` reads the Yosys netlist of a block into OpenSTA with
+the block's constraints: the clock at 2.78 ns and 30 % of the period as
+maximum and 5 % as minimum delay at every port. Every path is timed, those
+between units included, at the slow corner (WC) for setup. The reset input
+and the output of the reset synchronizer are left out, because their nets
+are unbuffered before placement. Before placement no wire carries
+parasitics, so the flow's database adds nothing to this timing, and the run
+takes about 8 GB for 2.6 million cells. ``make synth-block-report`` times the
+same netlist from the flow's database at WC for setup and at BC for hold, one
+corner per process, and took 9.9 GB for stk_axi.
 
-The report ``timing_wc.rpt`` in the work folder gives the worst setup slack
-by endpoint unit and, for the worst path to each of the 5,000 worst
-endpoints, the worst slack of every pair of start unit and end unit, where a
-unit is the instance path two levels deep (for example
-``u_core/g_chan[0].u_chan`` or ``g_port[1].u_port/u_tq``, with ``port`` for a
-block port and ``top`` for the block top). A path between two units is found
-there even where each unit meets on its own paths. The ten worst paths and
-the three worst register-to-register paths follow in full.
+Both reports give, for the worst path to each of the 5,000 worst endpoints,
+the worst slack of every pair of start unit and end unit, where a unit is the
+instance path two levels deep (for example ``u_core/g_chan[0].u_chan`` or
+``g_port[1].u_port/u_tq``). A path between two units is found there even
+where each unit meets on its own paths. The ten worst paths follow in full.
 
-The figures of both blocks are listed below. They are from
-``make synth-block-report`` on the netlists of revision 36106aa, before
-placement, so every net is still unbuffered.
-
-================================== ============ ============
-Figure                             stk_axi      stk_nat
-================================== ============ ============
-Worst setup slack at WC (ps)       -43.5        not timed
-Register to register at WC (ps)    -43.5        not timed
-Worst hold slack at BC (ps)        +1.1         not timed
-================================== ============ ============
-
-stk_axi misses on paths between units that each meet on their own paths.
-Its start and end unit pairs among the 5,000 worst endpoints are listed
-below.
-
-=========================== =========================== ============ =========
-Start unit                  End unit                    Worst slack  Endpoints
-                                                        (ps)
-=========================== =========================== ============ =========
-``g_port[1].u_port/u_tq``   ``u_core/g_chan[2].u_chan`` -43.5        1,262
-``g_port[1].u_port/u_tq``   ``u_core/g_chan[1].u_chan`` -21.5        1,213
-``g_port[1].u_port/u_tq``   ``u_core/g_chan[3].u_chan`` +24.4        1,205
-``g_port[1].u_port/u_tq``   ``u_core/g_chan[0].u_chan`` +34.3        1,203
-``g_port[3].u_port/u_tq``   ``u_core/g_chan[2].u_chan`` +199.8       14
-``g_port[0].u_port/u_tq``   ``u_core/g_chan[1].u_chan`` +210.0       7
-``g_port[3].u_port/u_tq``   ``u_core/g_chan[1].u_chan`` +220.6       11
-block port                  block port                  +220.8       1
-block port                  ``u_core/u_regs``           +243.6       84
-=========================== =========================== ============ =========
-
-The limiting paths start at a read pointer of the tenant queues of a port
-and end in the timers of every bank of a channel. The head of the tenant
-queue reaches the admission arbiter of the channel (``u_qos``) at about
-700 ps, and the enqueue leaves it at 1,335 ps. In ``stk_power`` the enqueue
-wakes the power state in the same cycle, which ends an entry or issues PDX,
-and the power command then passes the row-lane select of the channel into
-``stk_bank``. There one buffer drives the command to 76 loads (214 ps), and
-the bank timers take it at 2,789 ps against 2,745.6 ps required. Taking the
-wake from a register, one cycle after the enqueue, takes ``stk_power`` off
-these paths. That change adds a cycle from an admission to the end of an
-entry or to PDX, which the interface specification must then state. It has
-not been made at this revision. Outside the channels every endpoint unit of
-stk_axi meets, the worst being ``stk_regs`` at +243.6 ps.
-
-The stk_nat netlist has no timing figure at this revision. Its
-``make synth-block-report`` waits for 14 GB of available memory, which the
-shared machine did not offer while these figures were recorded.

@@ -566,67 +566,38 @@ their drain.
 ``make test-bank`` does not check timing closure at 360 MHz. The synthesis of
 ``stk_bank`` alone (``make synth SYN_TOP=stk_bank SYN_F=rtl/bank/stk_bank.f``,
 slow ASAP7 corner, before placement, 2.78 ns with 30 % of the period at each
-port) gives the figures below, at revision 8e28ef0. The two readiness
-figures were read at revision bb3cc5a and were not measured again.
+port) gives the figures below, at revision 662a71e. The unit syntheses
+before that had lost the readiness merge (Known Issues, section 1), and the
+readiness paths of the present netlist were not read.
 
 =============================================== ==========
 Figure                                          Value
 =============================================== ==========
-Cells                                           30,291
-Worst setup slack                               +1,051 ps
-Worst register-to-register setup slack          +1,494 ps
-Register to ``ready_now`` and ``ready_next``     311 ps
-Register to ``chan_now`` and ``chan_next``      418 ps
+Cells                                           35,488
+Worst setup slack                               +915.0 ps
+Worst register-to-register setup slack          +1,433.2 ps
 =============================================== ==========
-
-The worst path runs from ``timing_shadow_i`` through the restart spacings into
-the PRE timer of a bank. The readiness paths were read from the same netlist
-with an OpenSTA query of the worst path from any register to each output group,
-which is not part of ``make synth``.
 
 8 Timing closure
 ================
 
 The block is timed at the slow ASAP7 corner before placement, at 2.78 ns
 (360 MHz), with 30 % of the period as delay at every port and data pins only,
-because resets are unbuffered before placement. ``make -j2 synth-block``
-synthesizes stk_chan once with its hierarchy kept and the rest of the block
-with the channels emptied, and then times the two netlists linked. The
-figures of the block and its largest parts are listed below.
+because resets are unbuffered before placement. ``make synth-block``
+synthesizes each block whole with identical module copies shared, and ``make
+synth-block-sta`` times it whole, so the paths from the ports and the
+registers into the channels are timed with the channels (Data Path
+datasheet, section 9.2). The figures are given in the README (Measured
+results). Within the channel the worst paths of stk_axi run from the
+scheduler's pickers into the bank timers (+50.4 ps at revision a61bbd1).
 
-================================ ============ ========= =========== ============ ===================
-Netlist                          Revision     Cells     Area        Worst setup  Register to
-                                                        (um^2)      slack (ps)   register (ps)
-================================ ============ ========= =========== ============ ===================
-stk_chan, stk_axi configuration  0ce73cd      352,320   48,643.4    +157.9       +336.9
-stk_chan, stk_nat configuration  0ce73cd      354,128   48,852.8    +157.9       +336.9
-stk_port_axi with RAM macros     d9ba01f      232,328   37,865.6    +128.1       +320.9
-stk_port_nat with RAM macros     d9ba01f      110,836   21,471.3    +711.2       +773.9
-Whole stk_axi                    earlier      2,733,245 387,209     -526.9       not reported
-Whole stk_nat                    none         none      none        none         none
-================================ ============ ========= =========== ============ ===================
+The first whole-block run of stk_axi at this design's present boundary
+missed by 43.5 ps on paths from a port's tenant queue through the admission
+arbiter into ``stk_power`` and on into every bank timer, because the power
+unit acted on the admission in the same cycle. ``stk_power`` now registers
+the admission (interface specification, section 8.5). Unit syntheses of
+``stk_bank`` and ``stk_chan`` made from revision bb3cc5a to 36106aa had lost
+the readiness merge of ``stk_bank_ready`` (Known Issues, section 1), so their
+earlier figures were optimistic. ``stk_bank`` alone now gives 35,488 cells and
++915.0 ps (section 7).
 
-The channel rows are the stk_chan netlists of ``make -j2 synth-block
-SYN_TOP=stk_axi`` and ``SYN_TOP=stk_nat``, timed alone by ``make synth
-SYN_TOP=stk_chan SYN_F=rtl/chan/stk_chan.f SYNTH_HIERARCHICAL=1`` on the same
-netlist (with ``VERILOG_TOP_PARAMS="CFG stk_pkg::STK_CFG_NAT"`` for stk_nat).
-The two channels differ in the response buffer, which serves eight ports in
-stk_nat, and in the tag that the decoder carries (Data Path datasheet,
-section 9, gives both by unit). The worst path of both runs from the ``enable_i`` input into the
-RC timer of a bank. The worst register-to-register paths listed run from
-the entry state of the scheduler into the registered row command of its row
-picker. Hold slack at the fast corner is +1.1 ps. The
-port rows come from ``make synth SYN_TOP=stk_port_axi
-SYN_F=rtl/port/stk_port_axi.f SYNTH_HIERARCHICAL=1`` (and ``stk_port_nat``).
-
-The whole-stk_axi row is from a revision before the channel registered its
-timing set, control and policy fields at its boundary. Its worst paths
-started at one timing register of stk_regs, whose inverter drove 453 bank
-timer inputs of the four channels, and ended at the precharge timers of
-channel 0. Both blocks were synthesized again at revision 0ce73cd. Their
-channels finished in about 2.3 hours on the shared machine. The rest of
-stk_nat, with eight ports each mapped as its own module, had mapped about
-110 modules after 2.6 hours and was stopped so that the other work could
-finish. The rest of stk_axi had mapped 96 modules
-after 3.1 hours and was stopped for the same reason. No whole-block figure of either block
-exists at this revision.
