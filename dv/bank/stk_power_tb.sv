@@ -571,11 +571,21 @@ module stk_power_tb
       sweep_commit = 1;
       step(0);
       if (!commit_pending) fail("sweep commit not pending");
-      while (commit_pending) step(0);
+      for (int waited = 0; commit_pending; waited++) begin
+        if (waited == 4000) begin
+          fail("sweep commit not applied in 4000 cycles");
+          break;
+        end
+        step(0);
+      end
       run(int'(3 * period), 0);
       offsets++;
       if (spec_peak > peak) peak = spec_peak;
       if (spec_peak > int'(ctrl.ref_postpone_max)) at_limit++;
+
+      // A failed offset ends the sweep, so a commit that never applies
+      // cannot hold the run past its cycle bound
+      if (errors != 0) break;
     end
 
     spec_on = 0;
