@@ -479,9 +479,10 @@ below with its best figure and the make target that measured it.
        window that returned DECERR on the netlist was not reproduced by the
        word-level design, whose scoreboard refused no response, and its cause
        was not traced. The fixed RTL was synthesized at revision 66ff357
-       (``make gate-top``, 1,677,169 cells in 19 minutes), but its library
-       builds had not finished and its runs had not started when this
-       revision was written, so whether the netlist passes is not known.
+       (``make gate-top``, 1,677,169 cells in 19 minutes). The channel library
+       and two of the four port libraries were built, and the build was then
+       stopped to leave the machine to CI, so its runs have not started and
+       whether the netlist passes is not known.
 
 3 Features not yet built
 ========================

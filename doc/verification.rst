@@ -2261,8 +2261,10 @@ Target                 Revision Result                                         T
                                 module instantiated four times                 16 min at 1.41 GB, the
                                                                                database step 48 s at
                                                                                4.19 GB
-``gate-top-build``     66ff357  Started with the channel library, not finished
-                                at this revision
+``gate-top-build``     66ff357  Channel library and the libraries of ports 0    Channel 19.5 min of
+                                and 1 built. The build was stopped during the  verilation at 6.2 GB,
+                                library of port 2 to leave the machine to CI,  ports 6 min each at
+                                and it was not finished                        4.2 GB
 ``gate-top-run``       66ff357  Not reached
 ====================== ======== ============================================== ==========================
 

@@ -414,5 +414,6 @@ function now returns its results, `make lint` refuses `ref` arguments, and
 `make gate-top-elab` passes smoke:1 and random:1 at revision 5078359. The
 library boundary and the module sharing were ruled out on the way. At
 revision 66ff357 the synthesis of the fixed RTL took 19 minutes and gave
-1,677,169 cells, and the netlist build and runs had not finished at this
-revision (Known Issues, section 2).
+1,677,169 cells. Its channel library and two port libraries were built, the
+build was stopped to leave the machine to CI, and the netlist runs have not
+been made (Known Issues, section 2).
