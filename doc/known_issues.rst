@@ -332,6 +332,14 @@ states.
        generator, and seeds 1 to 4 pass at 5ab6464. A directed drain phase
        in the ``stk_bank`` test would remove the dependence.
 
+   * - The gate check cannot name an enum field of an output
+     - Verification gap, worked around
+     - ``make gate`` probes the width of each output field that
+       dv/gate/stk_gate_tb.py names, and the probe does not size an enum
+       field, so an expected value of 2 for ``status_o.ecc_class`` of
+       ``stk_ecc_correct`` was refused as wider than one bit. That unit's
+       check gives ``status_o`` whole instead, with the class in its top two
+       bits, so it checks the same bits.
    * - read_slang drops writes to ``ref`` arguments
      - Tool limitation, failing check (``make gate-top-ref-case``), avoided in the RTL
      - The synthesis front end (read_slang of Yosys 0.69) drops every write
