@@ -457,17 +457,15 @@ below with its best figure and the make target that measured it.
        the outputs are known. ``make gate``
        has expected reset values for the units listed in
        dv/gate/stk_gate_tb.py and fails for any other.
-   * - CI time of about half an hour for the six targets
-     - 72 minutes on 8 cores at revision d4b5d7a, 83 minutes at e4a8d6e
-       and 224 minutes on 2 cores (``.ci/run`` on clean clones with an empty
-       HOME, verification plan, section 11.3)
-     - Every run shared the machine with block syntheses, layouts, netlist
-       builds or other tests at a load average of 12 to 22, so the time of an
-       idle machine was not measured. The two-core run ended at one failing top-level run, a
-       fault of the testbench fixed since, and did not reach ``make
-       coverage``. The decoders make large C++ models, both top-level
-       testbenches and several unit testbenches build them, and on two cores
-       the 37 mutant rows ran on for 105 minutes after the tests had ended.
+   * - CI time on two cores, against the limit of 120 minutes
+     - Not measured at this revision. On 8 cores ``.ci/run`` passed in 26.4
+       minutes at revision a702cb5 (verification plan, section 11.3)
+     - The eight-core run meets the aim of about half an hour. The last
+       two-core run (224 minutes at 0ce73cd) shared the machine with block
+       syntheses and layouts and ended at a testbench fault fixed since. No
+       two-core run was made at this revision, whose ``make test-bank`` and
+       its mutant rows take longer than before (the ``stk_power`` commit
+       sweep), so the two-core figure of this revision is not known.
    * - A top-level test of the synthesized netlist (``make gate-top``)
      - Not yet run on a netlist since the fix. The design as synthesis reads
        it passes smoke:1 and random:1 through the same split and libraries at

@@ -2407,7 +2407,22 @@ Cores     Revision   Elapsed    Result
 8         e4a8d6e    83 min     Passed
 8         d4b5d7a    72 min     Passed, beside two layouts and the netlist build of
                                 ``make gate-top``
+8         7ecb9e7    Stopped    Stopped after 29 min. lint, elab, test, formal and
+                                coverage had passed, and the mutant rows m20 and m24
+                                (``test-bank``) ran on towards the 1,200 s limit,
+                                because the commit wait of the new commit sweep of the
+                                ``stk_power`` test had no cycle bound. The wait is now
+                                bounded at 4,000 cycles (a702cb5), and both rows are
+                                killed in seconds.
+8         a702cb5    26.4 min   Passed. The machine was otherwise idle but for one core,
+                                on which a block synthesis ran, and a stopped netlist
+                                build that held 4 GB of memory
 ========= ========== ========== =======================================================
+
+The two runs of this revision were made on a machine given to CI but for the
+load named above. The run of a702cb5 is the nearest to an idle eight-core
+machine so far, and it meets the aim of about half an hour. No two-core run
+was made at this revision.
 
 Neither run had the machine to itself, so neither shows the time of an idle
 machine, and the target of about 30 minutes on eight cores is not shown. On
