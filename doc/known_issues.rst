@@ -371,7 +371,7 @@ below with its best figure and the make target that measured it.
      - Best figure
      - Reason
    * - 360 MHz at the slow ASAP7 corner, whole design, after placement
-     - Met before placement: stk_axi +50.4 ps (revision a61bbd1) and stk_nat
+     - Met before placement: stk_axi +50.4 ps (revision a702cb5) and stk_nat
        +258.6 ps (revision d4bb66e) worst setup slack at WC (``make
        synth-block`` and ``make synth-block-sta``, README, Measured results).
        Not laid out whole.

@@ -589,7 +589,7 @@ synth-block-sta`` times it whole, so the paths from the ports and the
 registers into the channels are timed with the channels (Data Path
 datasheet, section 9.2). The figures are given in the README (Measured
 results). Within the channel the worst paths of stk_axi run from the
-scheduler's pickers into the bank timers (+50.4 ps at revision a61bbd1).
+scheduler's pickers into the bank timers (+50.4 ps at revision a702cb5).
 
 The first whole-block run of stk_axi at this design's present boundary
 missed by 43.5 ps on paths from a port's tenant queue through the admission

@@ -132,7 +132,7 @@ A figure recorded earlier was not printed again by that run. The runs of `make t
 | stk_qos at eight ports (stk_nat): cells, worst setup slack | 0 ps or more | 17,990 cells, 2,240 um^2, +223.2 ps (register to register +1,635.3 ps) | `make synth SYN_TOP=stk_qos SYN_F=rtl/qos/stk_qos.f VERILOG_TOP_PARAMS="CFG stk_pkg::STK_CFG_NAT"` | As above |
 | stk_port_axi with its RAM macros: cells, worst setup slack | 0 ps or more | 232,328 cells, 37,866 um^2, 30 macros, +128.1 ps (register to register +320.9 ps) | `make synth SYN_TOP=stk_port_axi SYN_F=rtl/port/stk_port_axi.f SYNTH_HIERARCHICAL=1 VERILOG_TOP_PARAMS=` | 9482b4d. The port RTL has since gained only an assertion outside synthesis. |
 | stk_port_nat with its RAM macros: cells, worst setup slack | 0 ps or more | 110,836 cells, 21,471 um^2, 26 macros, +711.2 ps (register to register +773.9 ps) | `make synth SYN_TOP=stk_port_nat SYN_F=rtl/port/stk_port_nat.f SYNTH_HIERARCHICAL=1 VERILOG_TOP_PARAMS=` | As above |
-| Whole stk_axi (four channels, four ports, RAMs on register-file macros) | 0 ps or more | 2,575,952 cells, 375,908 um^2, 252 macros, +50.4 ps | `make synth-block SYN_TOP=stk_axi`, timed by `make synth-block-sta SYN_TOP=stk_axi` | a61bbd1, whose RTL differs from this revision's only in the registered take of `stk_xbar` and `stk_chan_rsp`. Synthesis 30 minutes (Yosys 29 minutes at 2.6 GB), with the flow's database step stopped, timing 3 minutes at 7.8 GB (below) |
+| Whole stk_axi (four channels, four ports, RAMs on register-file macros) | 0 ps or more | 2,576,078 cells, 375,818 um^2, 252 macros, +50.4 ps | `make synth-block SYN_TOP=stk_axi`, timed by `make synth-block-sta SYN_TOP=stk_axi` | a702cb5, whose RTL is that of this revision. Synthesis 31 minutes on one core (Yosys 29 minutes at 2.6 GB), with the flow's database step stopped, timing 3 minutes at 7.8 GB. The netlist of a61bbd1, before the registered crossbar take, gave 2,575,952 cells and the same slack (below) |
 | Whole stk_nat (four channels, eight ports, RAMs on register-file macros) | 0 ps or more | 2,584,600 cells, 403,134 um^2, 340 macros, +258.6 ps | `make synth-block SYN_TOP=stk_nat`, timed by `make synth-block-sta SYN_TOP=stk_nat` | d4bb66e, whose RTL is that of this revision. Synthesis 25 minutes (Yosys 23 minutes at 2.4 GB), with the flow's database step stopped, timing 3 minutes (below) |
 | stk_chan, stk_axi configuration: 64-entry scheduler, timing checker, refresh, RMW and decoder | 0 ps or more | 352,320 cells, 48,643 um^2, +157.9 ps (register to register +336.9 ps) | `make synth SYN_TOP=stk_chan SYN_F=rtl/chan/stk_chan.f SYNTH_HIERARCHICAL=1` | 0ce73cd, before the readiness merge of `stk_bank_ready` was synthesized (Known Issues, section 1), so the figure is optimistic. The channels of the whole-block rows are of the present RTL. |
 | stk_chan, stk_nat configuration (eight ports) | 0 ps or more | 354,128 cells, 48,853 um^2, +157.9 ps (register to register +336.9 ps) | `make synth SYN_TOP=stk_chan SYN_F=rtl/chan/stk_chan.f SYNTH_HIERARCHICAL=1 VERILOG_TOP_PARAMS="CFG stk_pkg::STK_CFG_NAT"` | As above. Optimistic, as above. |
@@ -167,7 +167,7 @@ misses were measured on netlists that also lacked the readiness merge of
 
 The cells and area of both blocks by unit are listed below, summed over
 instances from the hierarchical statistics of the runs above
-(`make synth-block-units`). In stk_nat the top module of each port is
+(`make synth-block-units`), stk_axi at a61bbd1 and stk_nat at d4bb66e. In stk_nat the top module of each port is
 flattened into the block, so its row is the block less the other units.
 
 | Unit | stk_axi cells | stk_axi area (um^2) | stk_nat cells | stk_nat area (um^2) |
