@@ -90,7 +90,7 @@ Icarus Verilog.
 | `make ci` | All of the above from `make lint` to `make coverage`, as `.ci/run` calls it |
 | `make model` | Murphi models of the ordering protocol, outside CI |
 | `make synth SYN_TOP=<module> SYN_F=<list>` | ASAP7 synthesis and pre-placement timing of one unit |
-| `make synth-block SYN_TOP=stk_axi` (or `stk_nat`) | The whole block, synthesized with its hierarchy kept and identical module copies shared (one channel module for four channels), timed whole, with its cells and area by instance. `make synth-block-report` times the netlist again and `make synth-block-units` lists it by instance |
+| `make synth-block SYN_TOP=stk_axi` (or `stk_nat`) | The whole block, synthesized with its hierarchy kept and identical module copies shared (one channel module for four channels), timed whole, with its cells and area by instance. `make synth-block-report` times the netlist again from the flow's database at both corners, `make synth-block-sta` times its setup at WC in OpenSTA without the database, and `make synth-block-units` lists it by instance |
 | `make pnr SYN_TOP=<module> [SYN_F=<list>]` | Place and route of one unit from the same configuration and SDC, then its checks: every net routed, no router DRC violation, no negative setup or hold slack at either corner after extraction, and `make gate` |
 | `make gate SYN_TOP=<module> [GATE_SEED=<n>]` | The routed netlist of one unit in Icarus with the ASAP7 cell models, from X through reset: every output known in every cycle after reset and the control outputs at their reset values, then a random phase of seed GATE_SEED (1 by default) |
 
