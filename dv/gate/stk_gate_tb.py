@@ -475,6 +475,74 @@ UNITS = {
             "head_o": ("head_valid_o", 1),
         },
     },
+    # ---- Whole host ports -------------------------------------------------------
+    # Every input is zero after reset, so open_i is low and the port takes no
+    # transfer and grants no credit (interface specification, sections 2.3,
+    # 7.7 and 11). wdata_o holds the write-buffer line of the write presented
+    # in the cycle before (AXI host port datasheet, section 2) and is checked
+    # only then.
+    "stk_port_axi": {
+        "stimulus": "host_port",
+        "types": {
+            "axi_rsp_o": "stk_pkg::stk_axi_rsp_t",
+            "adm_req_o": "stk_pkg::stk_chan_req_t",
+            "rsp_i": "stk_pkg::stk_line_rsp_t",
+            "tenant_cfg_i": "stk_pkg::stk_tenant_cfg_t",
+            "lat_sample_o": "stk_pkg::stk_lat_sample_t",
+        },
+        "reset": {
+            "axi_rsp_o.aw_ready": 0,
+            "axi_rsp_o.w_ready": 0,
+            "axi_rsp_o.b_valid": 0,
+            "axi_rsp_o.ar_ready": 0,
+            "axi_rsp_o.r_valid": 0,
+            "adm_valid_o": 0,
+            "lat_sample_o.valid": 0,
+            "idle_o": 1,
+        },
+        "when": {
+            "wdata_o": "write_presented",
+            "lat_sample_o": "lat_sample_o.valid",
+        },
+        "field": {
+            "axi_rsp_o.b": "axi_rsp_o.b_valid",
+            "axi_rsp_o.r": "axi_rsp_o.r_valid",
+        },
+        "each": {
+            "adm_req_o": ("adm_valid_o", 2),
+        },
+    },
+    "stk_port_nat": {
+        "stimulus": "host_port",
+        "types": {
+            "nat_rsp_o": "stk_pkg::stk_nat_rsp_t",
+            "adm_req_o": "stk_pkg::stk_chan_req_t",
+            "rsp_i": "stk_pkg::stk_line_rsp_t",
+            "tenant_cfg_i": "stk_pkg::stk_tenant_cfg_t",
+            "lat_sample_o": "stk_pkg::stk_lat_sample_t",
+        },
+        "reset": {
+            "nat_rsp_o.rd_credit": 0,
+            "nat_rsp_o.wr_credit": 0,
+            "nat_rsp_o.valid": 0,
+            "adm_valid_o": 0,
+            "lat_sample_o.valid": 0,
+            "idle_o": 1,
+        },
+        "when": {
+            "wdata_o": "write_presented",
+            "lat_sample_o": "lat_sample_o.valid",
+        },
+        "field": {
+            "nat_rsp_o.write": "nat_rsp_o.valid",
+            "nat_rsp_o.tag": "nat_rsp_o.valid",
+            "nat_rsp_o.status": "nat_rsp_o.valid",
+            "nat_rsp_o.data": "nat_rsp_o.valid",
+        },
+        "each": {
+            "adm_req_o": ("adm_valid_o", 2),
+        },
+    },
 }
 
 
@@ -808,6 +876,77 @@ def write_buffer_rules(widths, ranges):
     return declarations, constrain, observe
 
 
+
+# A host port is driven as admission and its channels drive it (AXI host port
+# datasheet, sections 2 and 6). Each channel grants at most one presented
+# head, and a read line returns once, after its grant, with OKAY, SLVERR or
+# DECERR. Every tenant window is enabled and spans every line (a WIN_LOG2 of
+# 34, interface specification, section 3.1), so requests reach the queues.
+# The other inputs stay wholly random. A port presents at most one
+# write head, and its write-buffer line is on wdata_o in the next cycle.
+# adm_valid_o, adm_grant_i and adm_req_o arrive flattened, channel 0 at the
+# top.
+WINDOW_ALL = 34
+HOST_PORT_RATES = {
+    "grant": 50,
+    "return": 40,
+}
+
+
+def host_port_rules(widths, ranges):
+    heads = widths["adm_valid_o"]
+    rows = heads // TENANTS
+    element = widths["adm_req_o"] // heads
+    slots = 1 << (ranges[("adm_req_o", "slot")][0] - ranges[("adm_req_o", "slot")][1] + 1)
+    write_bit = ranges[("adm_req_o", "write")][1]
+    slot_high, slot_low = ranges[("adm_req_o", "slot")]
+    declarations = [
+        "  reg write_presented = 1'b0;",
+        "  reg write_shown;",
+        f"  reg [{slots - 1}:0] slot_out = '0;",
+        "  integer env_i;",
+        "  integer env_count;",
+        "  integer env_pick;",
+    ]
+
+    tenant_width = widths["tenant_cfg_i"] // TENANTS
+    constrain = []
+    for tenant in range(TENANTS):
+        low = (TENANTS - 1 - tenant) * tenant_width
+        for field, value in (("enable", 1), ("win_base", 0), ("win_log2", WINDOW_ALL)):
+            high_bit, low_bit = ranges[("tenant_cfg_i", field)]
+            constrain.append(f"    tenant_cfg_i[{low + high_bit}:{low + low_bit}] = {value};")
+    constrain += ["    adm_grant_i = '0;"]
+    for channel in range(rows):
+        base = (rows - 1 - channel) * TENANTS
+        constrain += ["    env_pick = -1;"]
+        constrain += random_pick(TENANTS, f"adm_valid_o[{base} + env_i] === 1'b1", "env_pick")
+        constrain += [f"    if (env_pick >= 0 && {chance(HOST_PORT_RATES['grant'])}) "
+                      f"adm_grant_i[{base} + env_pick] = 1'b1;"]
+    constrain += ["    env_pick = -1;"]
+    constrain += random_pick(slots, "slot_out[env_i]", "env_pick")
+    constrain += [
+        f"    rsp_valid_i = env_pick >= 0 && {chance(HOST_PORT_RATES['return'])};",
+        f"    if (rsp_valid_i) {expression('rsp_i.slot', ranges)} = env_pick;",
+        f"    if ({expression('rsp_i.resp', ranges)} == 2'b01) {expression('rsp_i.resp', ranges)} = 2'b00;",
+    ]
+
+    observe = [
+        "    write_shown = 1'b0;",
+        f"    if (rsp_valid_i) slot_out[{expression('rsp_i.slot', ranges)}] = 1'b0;",
+    ]
+    for index in range(heads):
+        bit = (rows - 1 - index // TENANTS) * TENANTS + index % TENANTS
+        low = (heads - 1 - index) * element
+        observe += [
+            f"    if (adm_valid_o[{bit}] === 1'b1 && adm_req_o[{low + write_bit}] === 1'b1) write_shown = 1'b1;",
+            f"    if (adm_grant_i[{bit}] && adm_req_o[{low + write_bit}] === 1'b0)",
+            f"      slot_out[adm_req_o[{low + slot_high}:{low + slot_low}]] = 1'b1;",
+        ]
+    observe += ["    write_presented = write_shown;"]
+    return declarations, constrain, observe
+
+
 STIMULUS = {
     "write_buffer": {
         "fields": ["wr_issue_i.valid", "wr_issue_i.entry", "wr_issue_i.rmw", "wr_issue_i.rmw_slot",
@@ -821,6 +960,11 @@ STIMULUS = {
     "read_release": {
         "fields": [],
         "rules": read_release_rules,
+    },
+    "host_port": {
+        "fields": ["adm_req_o.write", "adm_req_o.slot", "rsp_i.slot", "rsp_i.resp",
+                   "tenant_cfg_i.enable", "tenant_cfg_i.win_base", "tenant_cfg_i.win_log2"],
+        "rules": host_port_rules,
     },
 }
 
