@@ -430,19 +430,24 @@ below with its best figure and the make target that measured it.
        cells) are prepared as the layout tops stk_regs_cnt_rest and
        stk_chan_rest, whose removed units leave their pins as ports, so
        paths through those units are not timed there. The whole ports are
-       prepared at eight read and eight write trackers and synthesize at
-       86,491 cells (stk_port_axi) and 53,726 cells (stk_port_nat), each
-       with 25 register-file macros, above the 40,000 cells of a layout of
-       one unit, because the tenant queues, the address map and the R FIFO
-       do not shrink with the trackers. At that depth the RAMs of the tenant
-       queues, the AR tracker queue and the AW queue fall below the wrapper's
-       macro limit of 4,096 bits and are built from flops. The port layouts
-       need the machine's slot for large jobs and have not been run.
-       ``make gate`` has no expected values for these four tops, so
-       stk_regs_cnt_rest, which passed every layout check of ``make pnr``,
-       still fails that target, and stk_chan_rest was stopped after its
+       prepared at two channels and eight read and eight write trackers.
+       stk_port_nat synthesizes at 37,110 cells, within the 40,000 cells of
+       a layout of one unit. stk_port_axi synthesizes at 70,156 cells and
+       stays above that limit at every
+       configuration that keeps its structure, because its address map,
+       R FIFO, AR tracker queue and write merge do not shrink with any
+       configuration field. Both keep 25 register-file macros. At eight
+       trackers the RAMs of the tenant queues,
+       the AR tracker queue and the AW queue fall below the wrapper's macro
+       limit of 4,096 bits and are built from flops. The port layouts need
+       the machine's slot for large jobs and have not been run. The gate
+       checks of both ports have run only on their synthesized netlists.
+       ``make gate`` has no expected values for stk_regs_cnt_rest and
+       stk_chan_rest, so stk_regs_cnt_rest, which passed every layout check
+       of ``make pnr``, still fails that target, and stk_chan_rest was
+       stopped after its
        floorplan for lack of memory. The native
-       port at the layout configuration granted no request credit at the
+       port at eight trackers granted no request credit at the
        reset caps (found by a copy of its unit test run at eight credits),
        because its front end cut each tenant cap to the width of its credit
        counters. The caps now saturate at the port's own depth. No test at a

@@ -62,9 +62,16 @@ PNR_PARAMS_stk_ecc_bm_stage := FIRST_SLOT 6
 
 # ---- Whole ports ---------------------------------------------------------------
 # Each host port is laid out whole, with its front end, split, map, queues,
-# buffers and their register-file macros, at eight read and eight write trackers
-# (STK_CFG_AXI_PORT_PNR, STK_CFG_NAT_PORT_PNR). A full-size run sets
-# VERILOG_TOP_PARAMS= and SYN_F=rtl/port/<port>.f on the command line.
+# buffers and their register-file macros, at two channels and eight read and
+# eight write trackers (STK_CFG_AXI_PORT_PNR, STK_CFG_NAT_PORT_PNR). Two
+# channels halve the tenant queues and keep a queue per channel and tenant.
+# One channel does not elaborate, and fewer trackers put the write and
+# response buffers into flops, which adds cells. num_tenants is kept because
+# the port sizes its queues and counts by NUM_TENANTS. stk_port_nat comes to
+# 37,110 cells and stk_port_axi to 70,156, whose address map, R FIFO, AR
+# tracker queue and write merge do not shrink with any configuration field.
+# A full-size run sets VERILOG_TOP_PARAMS= and SYN_F=rtl/port/<port>.f on the
+# command line.
 SYN_F_stk_port_axi      := syn/stk_port_pnr.f
 SYN_F_stk_port_nat      := syn/stk_port_nat_pnr.f
 PNR_PARAMS_stk_port_axi := CFG stk_pnr_pkg::STK_CFG_AXI_PORT_PNR

@@ -256,30 +256,55 @@ synthesizes at 7,498 cells with +706.9 ps setup slack at WC before placement
 stk_regs_cnt keeps beside its banks is prepared as stk_regs_cnt_rest (below).
 
 Each host port is prepared for a layout as a whole, with its front end, line
-split, address map, admission counts, write merge, reorder and response
-buffers and their register-file macros, from the same RTL at eight read and
-eight write trackers (`STK_CFG_AXI_PORT_PNR` and `STK_CFG_NAT_PORT_PNR` in
-syn/stk_pnr_pkg.sv). Widths, channels, tenants and every feature are those
-of the shipped configurations. The port rows will use these configurations
-(`make pnr SYN_TOP=stk_port_axi` and `make pnr SYN_TOP=stk_port_nat`, with
-no further arguments). Eight is the smallest depth at which the write buffer
-(8 x 576 bits) and the response buffer (8 x 514 bits) stay above the 4,096
-bits from which the RAM wrapper maps to macros, so both keep their macros
-(13 and 12 of fakeregfile_32x46). The RAMs of the tenant queues (16 x 40
-bits per channel), of the AR tracker queue and of the AW queue (8 x 72 bits)
-fall below that limit and are built from flops, whereas they sit on macros
-at full size. Neither port comes under 40,000 cells, because most of the
-logic does not scale with the tracker counts. A hierarchical synthesis of
-the AXI port at the same configuration (97,797 cells, `make synth-netlist
-SYN_TOP=stk_port_axi SYNTH_HIERARCHICAL=1` into its own work folder,
-revision b8521c9) gives 40,406 cells to the tenant queues, which hold a
-three-entry stage FIFO of 40 bits for each of the 32 channel and tenant
-pairs, 13,559 to the address map, 10,865 to the four-beat R FIFO of the read
-release, 8,768 to the AR tracker queue with its head register per tenant,
-6,312 to the write merge and 5,351 to the read release. A smaller port would
-need fewer channels or tenants, which changes its structure. The port
-layouts have not been run, because each needs the machine's slot for large
-jobs.
+split, address map, admission counts, tenant queues, write merge, reorder and
+response buffers and their register-file macros, from the same RTL at two
+channels and eight read and eight write trackers (`STK_CFG_AXI_PORT_PNR` and
+`STK_CFG_NAT_PORT_PNR` in syn/stk_pnr_pkg.sv). Widths, tenants and every
+feature are those of the shipped configurations. The port rows will use these
+configurations (`make pnr SYN_TOP=stk_port_axi` and `make pnr
+SYN_TOP=stk_port_nat`, with no further arguments).
+
+Only num_channels, rd_outstanding and wr_outstanding size the port. Two
+channels halve the tenant queues and their RAMs, and still leave a queue per
+channel and tenant, a channel field in the map and a channel index in every
+queue push. One channel does not elaborate, because the write choice of the
+tenant queues takes the channel from the bits above the tenant. num_tenants
+sizes only the per-tenant map registers of stk_amap, while the queues,
+admission ports, caps and held counts are sized by the package constant
+NUM_TENANTS. A smaller num_tenants would therefore map tenants 4 to 7 with the
+windows of tenants 0 to 3 while keeping their queues.
+id_width sizes nothing in the port, which uses the package constant ID_W.
+Eight trackers are kept because they are the smallest depth at which the write
+buffer (8 x 576 bits) and the response buffer (8 x 514 bits) stay above the
+4,096 bits from which the RAM wrapper maps to macros (13 and 12 of
+fakeregfile_32x46). At four trackers both are built from flops, and the native
+port grows from 37,110 to 55,777 cells (`make synth-netlist` at revision
+bee9f94 with the configuration in a scratch package). The RAMs of the tenant
+queues (16 x 40 bits per channel), of the AR tracker queue and of the AW queue
+(8 x 72 bits) are built from flops at this depth, whereas they sit on macros at
+full size. Every submodule and every RAM wrapper of the full port is present.
+Both ports elaborate in the Yosys run of `make synth`. Verilator
+`--lint-only -Wall` with the project's waivers, through a wrapper outside the
+tree that sets the configuration, reports for both ports the configurations
+of syn/stk_pnr_pkg.sv that the wrapper does not use (UNUSEDPARAM). For the AXI
+port it also reports bits 5:3 of `wfill_index` in stk_port_axi as unused,
+because the write-buffer index is three bits wide at eight lines. That warning
+comes from the tracker depth and was also given at four channels. Neither
+warning is waived.
+
+The native port comes to 37,110 cells, under the 40,000 of a layout. The AXI
+port comes to 70,156 cells and stays above it at every configuration that keeps
+its structure. A hierarchical synthesis at the layout configuration (76,949
+cells, `make synth-netlist SYN_TOP=stk_port_axi SYNTH_HIERARCHICAL=1` into its
+own work folder, revision bee9f94 with the same configuration) gives 20,272
+cells to the tenant queues, 13,405 to the address map, 10,865 to the four-beat
+R FIFO of the read release, 8,738 to the AR tracker queue, 6,312 to the write
+merge, 4,576 to the AW queue, 5,018 to the rest of the read release and 4,375
+to the port's own logic. Only the tenant queues scale with a configuration
+field, and the others hold 56,677 of the hierarchical cells. Before this change the
+ports had four channels and synthesized to 86,491 (AXI) and 53,726 (native)
+cells. The port layouts have not been run, because each needs the machine's
+slot for large jobs.
 
 The logic beside the units of stk_regs_cnt and stk_chan is prepared for
 layout from wrappers of the two parents (syn/stk_regs_cnt_rest.sv and
@@ -305,22 +330,34 @@ corner before placement.
 
 | Unit | Configuration | Cells | Cell area (um^2) | Macros | Setup slack, WC | Revision |
 |---|---|---|---|---|---|---|
-| stk_port_axi | `STK_CFG_AXI_PORT_PNR` | 86,491 | 13,732.2 | 25 | +468.1 ps (register to register +617.4 ps) | b8521c9 |
-| stk_port_nat | `STK_CFG_NAT_PORT_PNR` | 53,726 | 9,358.6 | 25 | +671.5 ps (register to register +1,250.4 ps) | b8521c9 |
+| stk_port_axi | `STK_CFG_AXI_PORT_PNR`, two channels | 70,156 | 11,502.5 | 25 | +420.6 ps (register to register +880.1 ps) | 1f3bbfa |
+| stk_port_nat | `STK_CFG_NAT_PORT_PNR`, two channels | 37,110 | 7,086.0 | 25 | +702.0 ps (register to register +1,379.4 ps) | 1f3bbfa |
 | stk_regs_cnt_rest | Tenant banks removed | 9,238 | 1,056.4 | 0 | +887.6 ps (register to register +2,193.9 ps) | 011f5ad |
 | stk_chan_rest | Units and decoder removed | 9,342 | 1,336.4 | 0 | +822.5 ps (register to register +2,438.0 ps) | 011f5ad |
 
-dv/gate/stk_gate_tb.py holds no expected values for these four tops, so
-`make gate`, and with it `make pnr`, fails for each of them until they are
-added. `make pnr SYN_TOP=stk_regs_cnt_rest` at revision 011f5ad passed every
+dv/gate/stk_gate_tb.py holds no expected values for stk_regs_cnt_rest and
+stk_chan_rest, so `make gate`, and with it `make pnr`, fails for each of them
+until they are added. The entries of the two ports were run on their
+synthesized netlists (`make gate SYN_TOP=<port>
+GATE_NETLIST=build/syn/<port>/results/asap7/<port>/base/1_2_yosys.v`,
+revision 1f3bbfa) and pass on seeds 1 and 2. In the random phase each channel
+grants one presented head, every granted read line returns once and every
+tenant window spans the whole address range, so that requests reach the
+queues. The rest of the inputs are random. The log counts the random cycles
+with a head presented and with a write presented, whose line is then checked
+on `wdata_o`. These were 276 and 107 of 500 for the AXI port on seed 1, but 17
+and 0 on seed 2, and 193 and 94 (seed 1) and 241 and 139 (seed 2) for the
+native port. `make pnr SYN_TOP=stk_regs_cnt_rest` at revision 011f5ad passed every
 layout check (10,528 cells, 1,149.5 um^2 of cells on a die of 5,879.4 um^2,
 +754.6 ps setup slack at WC, +51.4 ps hold slack at BC, no unrouted net and
 no router DRC violation, 24 minutes with two threads) and then failed in
 `make gate` for that reason, so it has no row in the layout table. The
 layout of stk_chan_rest was stopped after its floorplan, because less
-memory was left than a layout beside the other jobs needs. The port unit tests are written for the full depths (the AXI
+memory was left than a layout beside the other jobs needs. The port unit tests are written for the full depths and four channels (the AXI
 testbench assumes 128 response slots, the native one 128 read and 64 write
-credits). Copies of both testbenches with the layout configuration and
+credits, and both spread addresses over four channels), and take the shipped
+configuration without a parameter, so neither was run at the layout
+configuration. Copies of both testbenches at four channels and eight trackers and
 those counts set to eight were built outside the tree and run on seed 1, and
 both failed. The AXI run failed 18 checks of throughput, caps, isolation
 and channel or tenant holds, whose figures assume the full depths, and no
