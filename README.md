@@ -127,7 +127,7 @@ A figure recorded earlier was not printed again by that run. The runs of `make t
 | stk_ecc_dec: cells, worst setup slack | 0 ps or more | 120,968 cells, +1,047 ps | `make synth SYN_TOP=stk_ecc_dec` | 94cb77c. rtl/ecc is unchanged since. |
 | stk_ecc_enc: cells, worst setup slack | 0 ps or more | 9,271 cells, +1,368 ps | `make synth SYN_TOP=stk_ecc_enc` | 94cb77c |
 | stk_bank: cells, worst setup slack | 0 ps or more | 35,488 cells, 4,303.7 um^2, +915.0 ps (register to register +1,433.2 ps) | `make synth SYN_TOP=stk_bank SYN_F=rtl/bank/stk_bank.f` | 662a71e. The earlier figure (30,291 cells, +1,050.7 ps at 8e28ef0) was of a netlist that had lost the readiness merge of `stk_bank_ready` (Known Issues, section 1). |
-| stk_regs: cells, worst setup slack | 0 ps or more | 100,060 cells, 13,640 um^2, +711.3 ps (register to register +764.4 ps) | `make synth SYN_TOP=stk_regs SYN_F=rtl/regs/stk_regs.f` | ffa15b3. PRDATA and the address decode of PSLVERR come from registers loaded in the APB setup phase. The worst path runs from `record_complete_i`, given 30 % of the period as input delay, through the COMMIT check of the write enable into a decoder counter. At d4b5d7a, before that change, the unit missed by 1.1 ps (99,467 cells) on paths from PADDR to PRDATA. stk_regs_err changed with it and was laid out again at bee9f94 (Layout). stk_regs_timing also changed with it, so its layout is of earlier RTL. |
+| stk_regs: cells, worst setup slack | 0 ps or more | 100,060 cells, 13,640 um^2, +711.3 ps (register to register +764.4 ps) | `make synth SYN_TOP=stk_regs SYN_F=rtl/regs/stk_regs.f` | ffa15b3. PRDATA and the address decode of PSLVERR come from registers loaded in the APB setup phase. The worst path runs from `record_complete_i`, given 30 % of the period as input delay, through the COMMIT check of the write enable into a decoder counter. At d4b5d7a, before that change, the unit missed by 1.1 ps (99,467 cells) on paths from PADDR to PRDATA. stk_regs_timing and stk_regs_err changed with it and were laid out again at bee9f94 (Layout). |
 | stk_qos at four ports (stk_axi): cells, worst setup slack | 0 ps or more | 10,473 cells, 1,282 um^2, +226.0 ps (register to register +1,664.9 ps) | `make synth SYN_TOP=stk_qos SYN_F=rtl/qos/stk_qos.f` | 0d9fab3. rtl/qos is unchanged since. |
 | stk_qos at eight ports (stk_nat): cells, worst setup slack | 0 ps or more | 17,990 cells, 2,240 um^2, +223.2 ps (register to register +1,635.3 ps) | `make synth SYN_TOP=stk_qos SYN_F=rtl/qos/stk_qos.f VERILOG_TOP_PARAMS="CFG stk_pkg::STK_CFG_NAT"` | As above |
 | stk_port_axi with its RAM macros: cells, worst setup slack | 0 ps or more | 232,328 cells, 37,866 um^2, 30 macros, +128.1 ps (register to register +320.9 ps) | `make synth SYN_TOP=stk_port_axi SYN_F=rtl/port/stk_port_axi.f SYNTH_HIERARCHICAL=1 VERILOG_TOP_PARAMS=` | 9482b4d. The port RTL has since gained only an assertion outside synthesis. |
@@ -222,7 +222,7 @@ floorplan to finish, with two threads on the shared machine.
 | stk_xbar (core utilization 5 %, pin-limited) | 9,065 | 962.2 | +215.5 ps | +48.6 ps | 0 | 80 min wall (three threads) | `make pnr SYN_TOP=stk_xbar` |
 | stk_regs_err (register group of stk_regs, revision bee9f94) | 1,971 | 238.3 | +523.2 ps | +36.8 ps | 0 | 9 min wall (two layouts at once) | `make pnr SYN_TOP=stk_regs_err SYN_CORES=2` |
 | stk_regs_ecc (register group of stk_regs) | 2,436 | 304.4 | +542.8 ps | +44.6 ps | 0 | 13 min wall | `make pnr SYN_TOP=stk_regs_ecc` |
-| stk_regs_timing (register group of stk_regs) | 3,498 | 447.6 | +514.8 ps | +43.7 ps | 0 | 17 min wall | `make pnr SYN_TOP=stk_regs_timing` |
+| stk_regs_timing (register group of stk_regs, revision bee9f94) | 5,614 | 679.1 | +431.1 ps | +46.4 ps | 0 | 22 min wall (two layouts at once) | `make pnr SYN_TOP=stk_regs_timing SYN_CORES=2` |
 | stk_regs_map (register group of stk_regs) | 4,829 | 555.5 | +253.0 ps | +47.1 ps | 0 | 25 min wall | `make pnr SYN_TOP=stk_regs_map` |
 | stk_core_wsel (write-data steering of one channel, core utilization 5 %, pin-limited) | 7,095 | 565.8 | +790.5 ps | +92.7 ps | 0 | 50 min wall | `make pnr SYN_TOP=stk_core_wsel` |
 | stk_poison_rec | 4,308 | 608.2 | +928.8 ps | +47.7 ps | 0 | 24 min wall | `make pnr SYN_TOP=stk_poison_rec` |
@@ -379,6 +379,16 @@ measured. A write-port register in stk_rmw would do the same inside the
 unit, but it adds a cycle to the buffer write, which the earliest WR of the
 datapath datasheet (section 2.1) does not allow without a bypass, and it was
 not built.
+
+The stk_regs_timing row replaces one of 3,498 cells and 447.6 um^2, whose
+layout was recorded at d7b8376 without its own revision. The growth came
+with the refresh rule check of revision 4700f4d, not with the setup-phase
+read data of ffa15b3. `make synth-netlist SYN_TOP=stk_regs_timing
+SYN_F=rtl/regs/stk_regs.f` gives 2,112 cells (314.4 um^2) at 29b07e5, just
+before that check, 5,109 cells (647.9 um^2) at 36106aa, just before
+ffa15b3, and 5,058 cells (645.0 um^2) at bee9f94. The worst setup path of
+the layout runs from the committed timing set into the flag of the refresh
+rule, register to register. Its detailed route peaked at 3.5 GB.
 
 The units not yet laid out are stk_ecc_correct, stk_bank, stk_sched,
 stk_port_tq, stk_port_release, stk_port_txq, the whole ports stk_port_axi and
