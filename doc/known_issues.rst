@@ -397,9 +397,9 @@ below with its best figure and the make target that measured it.
        stk_core_wsel, stk_poison_rec, stk_chan_rsp, stk_qos, stk_amap,
        stk_scrub, stk_rmw, the register groups stk_regs_err, stk_regs_ecc,
        stk_regs_timing, stk_regs_map, stk_regs_qos, stk_regs_conflict and
-       the counter bank stk_regs_cnt_tenant, and
-       the decoder stages stk_ecc_syndrome, stk_ecc_init, stk_ecc_erasure,
-       stk_ecc_bm_stage and stk_ecc_chien pass ``make pnr`` and ``make gate`` (README, Layout)
+       the counter bank stk_regs_cnt_tenant, the logic beside the banks
+       stk_regs_cnt_rest, and the decoder stages stk_ecc_syndrome,
+       stk_ecc_init, stk_ecc_erasure, stk_ecc_bm_stage and stk_ecc_chien pass ``make pnr`` and ``make gate`` (README, Layout)
      - The block is laid out unit by unit, and memory limits how many
        layouts run at once. stk_rmw (14,281 cells with 21 register-file
        macros) stopped in clock-tree synthesis on its first attempt, where
@@ -426,10 +426,11 @@ below with its best figure and the make target that measured it.
        take.
        stk_regs_cnt (69,369 cells) is laid out by one of its eight identical
        tenant banks, stk_regs_cnt_tenant. The logic it keeps beside the
-       banks (9,238 cells) and the logic of stk_chan beside its units (9,342
-       cells) are prepared as the layout tops stk_regs_cnt_rest and
-       stk_chan_rest, whose removed units leave their pins as ports, so
-       paths through those units are not timed there. The whole ports are
+       banks passes ``make pnr`` and ``make gate`` as the layout top
+       stk_regs_cnt_rest (10,460 cells, revision bee9f94), and the logic of
+       stk_chan beside its units (9,342 cells) is prepared as the layout top
+       stk_chan_rest. The removed units of both leave their pins as ports,
+       so paths through those units are not timed there. The whole ports are
        prepared at eight read and eight write trackers and synthesize at
        86,491 cells (stk_port_axi) and 53,726 cells (stk_port_nat), each
        with 25 register-file macros, above the 40,000 cells of a layout of
@@ -438,10 +439,9 @@ below with its best figure and the make target that measured it.
        queues, the AR tracker queue and the AW queue fall below the wrapper's
        macro limit of 4,096 bits and are built from flops. The port layouts
        need the machine's slot for large jobs and have not been run.
-       ``make gate`` has no expected values for these four tops, so
-       stk_regs_cnt_rest, which passed every layout check of ``make pnr``,
-       still fails that target, and stk_chan_rest was stopped after its
-       floorplan for lack of memory. The native
+       ``make gate`` has no expected values for the two ports and
+       stk_chan_rest, and stk_chan_rest was stopped after its floorplan for
+       lack of memory. The native
        port at the layout configuration granted no request credit at the
        reset caps (found by a copy of its unit test run at eight credits),
        because its front end cut each tenant cap to the width of its credit

@@ -414,6 +414,21 @@ UNITS = {
             "hist_o": 0,
         },
     },
+    # Layout top of stk_regs_cnt without its banks, whose input pins are
+    # outputs here (syn/stk_rest.tcl). Offset 0 is the ID register, outside
+    # the counter pages, so nothing is hit and the read data is zero. No
+    # CNT_CTRL write, bandwidth event or latency sample arrives, so every
+    # bank is sent no snapshot, no clear and zero increments, and bin 0.
+    "stk_regs_cnt_rest": {
+        "reset": {
+            "hit_o": 0,
+            "read_only_o": 0,
+            "rdata_o": 0,
+            **{f"u_cnt_g_tenant_{tenant}__u_tenant_{pin}": 0
+               for tenant in range(TENANTS)
+               for pin in ("snapshot_i", "clear_i", "rd_inc_i", "wr_inc_i", "hist_inc_i", "bin_i")},
+        },
+    },
     # The map input is held at zero, so its selects are equal and the
     # conflict is set (interface specification, section 3.4). The check is
     # pipelined over two cycles that reset clear, the value of the reset map.

@@ -239,6 +239,7 @@ floorplan to finish, with two threads on the shared machine.
 | stk_regs_cnt_tenant (tenant bank of stk_regs_cnt, revision 72e248e) | 8,547 | 1,128.2 | +405.7 ps | +35.7 ps | 0 | 32 min wall (three threads) | `make pnr SYN_TOP=stk_regs_cnt_tenant` |
 | stk_rmw (21 register-file macros and 9,726 hold buffers, revision 51e49da) | 27,157 | 6,585.5 | +678.2 ps | +14.0 ps | 0 | 85 min wall (three threads, beside the block timing, lint and test builds) | `make pnr SYN_TOP=stk_rmw` |
 | stk_ecc_chien (decoder stage of stk_ecc_dec, revision 51e49da) | 16,280 | 2,692.8 | +1,107.0 ps | +71.7 ps | 0 | 33 min wall (three threads, shared with other jobs) | `make pnr SYN_TOP=stk_ecc_chien` |
+| stk_regs_cnt_rest (logic of stk_regs_cnt beside its tenant banks, core utilization 20 %, revision bee9f94) | 10,460 | 1,137.7 | +357.2 ps | +61.4 ps | 0 | 25 min wall (two layouts at once) | `make pnr SYN_TOP=stk_regs_cnt_rest SYN_CORES=2` |
 
 Units past about 50,000 cells are laid out by their own submodules (the
 decoder stages of stk_ecc_dec, the register groups of stk_regs, the tenant
@@ -253,7 +254,7 @@ the 16 histogram bins of one tenant and their snapshot copies, so one bank
 stands for all eight (`make pnr SYN_TOP=stk_regs_cnt_tenant`). A bank
 synthesizes at 7,498 cells with +706.9 ps setup slack at WC before placement
 (`make synth SYN_TOP=stk_regs_cnt_tenant`, revision 7217655). The logic that
-stk_regs_cnt keeps beside its banks is prepared as stk_regs_cnt_rest (below).
+stk_regs_cnt keeps beside its banks is laid out as stk_regs_cnt_rest (below).
 
 Each host port is prepared for a layout as a whole, with its front end, line
 split, address map, admission counts, write merge, reorder and response
@@ -307,16 +308,21 @@ corner before placement.
 |---|---|---|---|---|---|---|
 | stk_port_axi | `STK_CFG_AXI_PORT_PNR` | 86,491 | 13,732.2 | 25 | +468.1 ps (register to register +617.4 ps) | b8521c9 |
 | stk_port_nat | `STK_CFG_NAT_PORT_PNR` | 53,726 | 9,358.6 | 25 | +671.5 ps (register to register +1,250.4 ps) | b8521c9 |
-| stk_regs_cnt_rest | Tenant banks removed | 9,238 | 1,056.4 | 0 | +887.6 ps (register to register +2,193.9 ps) | 011f5ad |
+| stk_regs_cnt_rest | Tenant banks removed | 9,186 | 1,044.8 | 0 | +654.5 ps (register to register +2,186.0 ps) | bee9f94, laid out since (Layout) |
 | stk_chan_rest | Units and decoder removed | 9,342 | 1,336.4 | 0 | +822.5 ps (register to register +2,438.0 ps) | 011f5ad |
 
-dv/gate/stk_gate_tb.py holds no expected values for these four tops, so
-`make gate`, and with it `make pnr`, fails for each of them until they are
-added. `make pnr SYN_TOP=stk_regs_cnt_rest` at revision 011f5ad passed every
-layout check (10,528 cells, 1,149.5 um^2 of cells on a die of 5,879.4 um^2,
-+754.6 ps setup slack at WC, +51.4 ps hold slack at BC, no unrouted net and
-no router DRC violation, 24 minutes with two threads) and then failed in
-`make gate` for that reason, so it has no row in the layout table. The
+dv/gate/stk_gate_tb.py holds no expected values for stk_port_axi,
+stk_port_nat and stk_chan_rest, so `make gate`, and with it `make pnr`,
+fails for each of them until they are added. stk_regs_cnt_rest has its
+expected values and its row in the layout table. Its gate check expects no
+snapshot, no clear, zero increments and bin 0 at the pins of every removed
+bank, and no hit and zero read data at offset 0. Its worst setup path runs
+from `addr_i` through the read select to `rdata_o`, both with the port
+delays of the shared SDC. Since revision ffa15b3 the read data is
+registered in stk_regs instead of stk_regs_cnt, so that path holds no
+register. Its detailed route peaked at 4.5 GB. At revision 011f5ad, before that change, it had passed every layout
+check (10,528 cells, +754.6 ps setup slack at WC) and failed only in
+`make gate`, for lack of expected values. The
 layout of stk_chan_rest was stopped after its floorplan, because less
 memory was left than a layout beside the other jobs needs. The port unit tests are written for the full depths (the AXI
 testbench assumes 128 response slots, the native one 128 read and 64 write
@@ -392,7 +398,7 @@ rule, register to register. Its detailed route peaked at 3.5 GB.
 
 The units not yet laid out are stk_ecc_correct, stk_bank, stk_sched,
 stk_port_tq, stk_port_release, stk_port_txq, the whole ports stk_port_axi and
-stk_port_nat, stk_regs_cnt_rest and stk_chan_rest (Known Issues, section 2).
+stk_port_nat and stk_chan_rest (Known Issues, section 2).
 
 The top-level test of a synthesized netlist (`make gate-top`, outside CI,
 doc/verification.rst, section 10.2) uses the reduced configuration
