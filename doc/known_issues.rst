@@ -397,9 +397,9 @@ below with its best figure and the make target that measured it.
        stk_core_wsel, stk_poison_rec, stk_chan_rsp, stk_qos, stk_amap,
        stk_scrub, stk_rmw, the register groups stk_regs_err, stk_regs_ecc,
        stk_regs_timing, stk_regs_map, stk_regs_qos, stk_regs_conflict and
-       the counter bank stk_regs_cnt_tenant, and
-       the decoder stages stk_ecc_syndrome, stk_ecc_init, stk_ecc_erasure,
-       stk_ecc_bm_stage and stk_ecc_chien pass ``make pnr`` and ``make gate`` (README, Layout)
+       the counter bank stk_regs_cnt_tenant, the logic beside the banks
+       stk_regs_cnt_rest, and the decoder stages stk_ecc_syndrome,
+       stk_ecc_init, stk_ecc_erasure, stk_ecc_bm_stage and stk_ecc_chien pass ``make pnr`` and ``make gate`` (README, Layout)
      - The block is laid out unit by unit, and memory limits how many
        layouts run at once. stk_rmw (14,281 cells with 21 register-file
        macros) stopped in clock-tree synthesis on its first attempt, where
@@ -426,28 +426,25 @@ below with its best figure and the make target that measured it.
        take.
        stk_regs_cnt (69,369 cells) is laid out by one of its eight identical
        tenant banks, stk_regs_cnt_tenant. The logic it keeps beside the
-       banks (9,238 cells) and the logic of stk_chan beside its units (9,342
-       cells) are prepared as the layout tops stk_regs_cnt_rest and
-       stk_chan_rest, whose removed units leave their pins as ports, so
-       paths through those units are not timed there. The whole ports are
+       banks passes ``make pnr`` and ``make gate`` as the layout top
+       stk_regs_cnt_rest (10,460 cells, revision bee9f94), and the logic of
+       stk_chan beside its units (9,342 cells) is prepared as the layout top
+       stk_chan_rest. The removed units of both leave their pins as ports,
+       so paths through those units are not timed there. The whole ports are
        prepared at two channels and eight read and eight write trackers.
        stk_port_nat synthesizes at 37,110 cells, within the 40,000 cells of
        a layout of one unit. stk_port_axi synthesizes at 70,156 cells and
-       stays above that limit at every
-       configuration that keeps its structure, because its address map,
-       R FIFO, AR tracker queue and write merge do not shrink with any
-       configuration field. Both keep 25 register-file macros. At eight
-       trackers the RAMs of the tenant queues,
-       the AR tracker queue and the AW queue fall below the wrapper's macro
-       limit of 4,096 bits and are built from flops. The port layouts need
-       the machine's slot for large jobs and have not been run. The gate
-       checks of both ports have run only on their synthesized netlists.
-       ``make gate`` has no expected values for stk_regs_cnt_rest and
-       stk_chan_rest, so stk_regs_cnt_rest, which passed every layout check
-       of ``make pnr``, still fails that target, and stk_chan_rest was
-       stopped after its
-       floorplan for lack of memory. The native
-       port at eight trackers granted no request credit at the
+       stays above that limit at every configuration that keeps its
+       structure, because its address map, R FIFO, AR tracker queue and
+       write merge do not shrink with any configuration field. Both keep 25
+       register-file macros. At eight trackers the RAMs of the tenant
+       queues, the AR tracker queue and the AW queue fall below the
+       wrapper's macro limit of 4,096 bits and are built from flops. The
+       port layouts need the machine's slot for large jobs and have not been
+       run. The gate checks of both ports have run only on their synthesized
+       netlists. ``make gate`` has no expected values for stk_chan_rest, and
+       stk_chan_rest was stopped after its floorplan for lack of memory. The
+       native port at eight trackers granted no request credit at the
        reset caps (found by a copy of its unit test run at eight credits),
        because its front end cut each tenant cap to the width of its credit
        counters. The caps now saturate at the port's own depth. No test at a

@@ -127,7 +127,7 @@ A figure recorded earlier was not printed again by that run. The runs of `make t
 | stk_ecc_dec: cells, worst setup slack | 0 ps or more | 120,968 cells, +1,047 ps | `make synth SYN_TOP=stk_ecc_dec` | 94cb77c. rtl/ecc is unchanged since. |
 | stk_ecc_enc: cells, worst setup slack | 0 ps or more | 9,271 cells, +1,368 ps | `make synth SYN_TOP=stk_ecc_enc` | 94cb77c |
 | stk_bank: cells, worst setup slack | 0 ps or more | 35,488 cells, 4,303.7 um^2, +915.0 ps (register to register +1,433.2 ps) | `make synth SYN_TOP=stk_bank SYN_F=rtl/bank/stk_bank.f` | 662a71e. The earlier figure (30,291 cells, +1,050.7 ps at 8e28ef0) was of a netlist that had lost the readiness merge of `stk_bank_ready` (Known Issues, section 1). |
-| stk_regs: cells, worst setup slack | 0 ps or more | 100,060 cells, 13,640 um^2, +711.3 ps (register to register +764.4 ps) | `make synth SYN_TOP=stk_regs SYN_F=rtl/regs/stk_regs.f` | ffa15b3. PRDATA and the address decode of PSLVERR come from registers loaded in the APB setup phase. The worst path runs from `record_complete_i`, given 30 % of the period as input delay, through the COMMIT check of the write enable into a decoder counter. At d4b5d7a, before that change, the unit missed by 1.1 ps (99,467 cells) on paths from PADDR to PRDATA. stk_regs_timing and stk_regs_err changed with it, so their layouts (Layout) are of earlier RTL. |
+| stk_regs: cells, worst setup slack | 0 ps or more | 100,060 cells, 13,640 um^2, +711.3 ps (register to register +764.4 ps) | `make synth SYN_TOP=stk_regs SYN_F=rtl/regs/stk_regs.f` | ffa15b3. PRDATA and the address decode of PSLVERR come from registers loaded in the APB setup phase. The worst path runs from `record_complete_i`, given 30 % of the period as input delay, through the COMMIT check of the write enable into a decoder counter. At d4b5d7a, before that change, the unit missed by 1.1 ps (99,467 cells) on paths from PADDR to PRDATA. stk_regs_timing and stk_regs_err changed with it and were laid out again at bee9f94 (Layout). |
 | stk_qos at four ports (stk_axi): cells, worst setup slack | 0 ps or more | 10,473 cells, 1,282 um^2, +226.0 ps (register to register +1,664.9 ps) | `make synth SYN_TOP=stk_qos SYN_F=rtl/qos/stk_qos.f` | 0d9fab3. rtl/qos is unchanged since. |
 | stk_qos at eight ports (stk_nat): cells, worst setup slack | 0 ps or more | 17,990 cells, 2,240 um^2, +223.2 ps (register to register +1,635.3 ps) | `make synth SYN_TOP=stk_qos SYN_F=rtl/qos/stk_qos.f VERILOG_TOP_PARAMS="CFG stk_pkg::STK_CFG_NAT"` | As above |
 | stk_port_axi with its RAM macros: cells, worst setup slack | 0 ps or more | 232,328 cells, 37,866 um^2, 30 macros, +128.1 ps (register to register +320.9 ps) | `make synth SYN_TOP=stk_port_axi SYN_F=rtl/port/stk_port_axi.f SYNTH_HIERARCHICAL=1 VERILOG_TOP_PARAMS=` | 9482b4d. The port RTL has since gained only an assertion outside synthesis. |
@@ -220,9 +220,9 @@ floorplan to finish, with two threads on the shared machine.
 | stk_elog | 6,930 | 981.2 | +833.5 ps | +42.7 ps | 0 | 29 min | `make pnr SYN_TOP=stk_elog` |
 | stk_ecc_enc | 10,521 | 1,689.2 | +1,078.1 ps | +51.2 ps | 0 | 94 min (three threads) | `make pnr SYN_TOP=stk_ecc_enc` |
 | stk_xbar (core utilization 5 %, pin-limited) | 9,065 | 962.2 | +215.5 ps | +48.6 ps | 0 | 80 min wall (three threads) | `make pnr SYN_TOP=stk_xbar` |
-| stk_regs_err (register group of stk_regs) | 1,984 | 239.6 | +530.7 ps | +38.7 ps | 0 | 26 min wall | `make pnr SYN_TOP=stk_regs_err` |
+| stk_regs_err (register group of stk_regs, revision bee9f94) | 1,971 | 238.3 | +523.2 ps | +36.8 ps | 0 | 9 min wall (two layouts at once) | `make pnr SYN_TOP=stk_regs_err SYN_CORES=2` |
 | stk_regs_ecc (register group of stk_regs) | 2,436 | 304.4 | +542.8 ps | +44.6 ps | 0 | 13 min wall | `make pnr SYN_TOP=stk_regs_ecc` |
-| stk_regs_timing (register group of stk_regs) | 3,498 | 447.6 | +514.8 ps | +43.7 ps | 0 | 17 min wall | `make pnr SYN_TOP=stk_regs_timing` |
+| stk_regs_timing (register group of stk_regs, revision bee9f94) | 5,614 | 679.1 | +431.1 ps | +46.4 ps | 0 | 22 min wall (two layouts at once) | `make pnr SYN_TOP=stk_regs_timing SYN_CORES=2` |
 | stk_regs_map (register group of stk_regs) | 4,829 | 555.5 | +253.0 ps | +47.1 ps | 0 | 25 min wall | `make pnr SYN_TOP=stk_regs_map` |
 | stk_core_wsel (write-data steering of one channel, core utilization 5 %, pin-limited) | 7,095 | 565.8 | +790.5 ps | +92.7 ps | 0 | 50 min wall | `make pnr SYN_TOP=stk_core_wsel` |
 | stk_poison_rec | 4,308 | 608.2 | +928.8 ps | +47.7 ps | 0 | 24 min wall | `make pnr SYN_TOP=stk_poison_rec` |
@@ -239,6 +239,7 @@ floorplan to finish, with two threads on the shared machine.
 | stk_regs_cnt_tenant (tenant bank of stk_regs_cnt, revision 72e248e) | 8,547 | 1,128.2 | +405.7 ps | +35.7 ps | 0 | 32 min wall (three threads) | `make pnr SYN_TOP=stk_regs_cnt_tenant` |
 | stk_rmw (21 register-file macros and 9,726 hold buffers, revision 51e49da) | 27,157 | 6,585.5 | +678.2 ps | +14.0 ps | 0 | 85 min wall (three threads, beside the block timing, lint and test builds) | `make pnr SYN_TOP=stk_rmw` |
 | stk_ecc_chien (decoder stage of stk_ecc_dec, revision 51e49da) | 16,280 | 2,692.8 | +1,107.0 ps | +71.7 ps | 0 | 33 min wall (three threads, shared with other jobs) | `make pnr SYN_TOP=stk_ecc_chien` |
+| stk_regs_cnt_rest (logic of stk_regs_cnt beside its tenant banks, core utilization 20 %, revision bee9f94) | 10,460 | 1,137.7 | +357.2 ps | +61.4 ps | 0 | 25 min wall (two layouts at once) | `make pnr SYN_TOP=stk_regs_cnt_rest SYN_CORES=2` |
 
 Units past about 50,000 cells are laid out by their own submodules (the
 decoder stages of stk_ecc_dec, the register groups of stk_regs, the tenant
@@ -253,7 +254,7 @@ the 16 histogram bins of one tenant and their snapshot copies, so one bank
 stands for all eight (`make pnr SYN_TOP=stk_regs_cnt_tenant`). A bank
 synthesizes at 7,498 cells with +706.9 ps setup slack at WC before placement
 (`make synth SYN_TOP=stk_regs_cnt_tenant`, revision 7217655). The logic that
-stk_regs_cnt keeps beside its banks is prepared as stk_regs_cnt_rest (below).
+stk_regs_cnt keeps beside its banks is laid out as stk_regs_cnt_rest (below).
 
 Each host port is prepared for a layout as a whole, with its front end, line
 split, address map, admission counts, tenant queues, write merge, reorder and
@@ -332,12 +333,12 @@ corner before placement.
 |---|---|---|---|---|---|---|
 | stk_port_axi | `STK_CFG_AXI_PORT_PNR`, two channels | 70,156 | 11,502.5 | 25 | +420.6 ps (register to register +880.1 ps) | 1f3bbfa |
 | stk_port_nat | `STK_CFG_NAT_PORT_PNR`, two channels | 37,110 | 7,086.0 | 25 | +702.0 ps (register to register +1,379.4 ps) | 1f3bbfa |
-| stk_regs_cnt_rest | Tenant banks removed | 9,238 | 1,056.4 | 0 | +887.6 ps (register to register +2,193.9 ps) | 011f5ad |
+| stk_regs_cnt_rest | Tenant banks removed | 9,186 | 1,044.8 | 0 | +654.5 ps (register to register +2,186.0 ps) | bee9f94, laid out since (Layout) |
 | stk_chan_rest | Units and decoder removed | 9,342 | 1,336.4 | 0 | +822.5 ps (register to register +2,438.0 ps) | 011f5ad |
 
-dv/gate/stk_gate_tb.py holds no expected values for stk_regs_cnt_rest and
-stk_chan_rest, so `make gate`, and with it `make pnr`, fails for each of them
-until they are added. The entries of the two ports were run on their
+dv/gate/stk_gate_tb.py holds no expected values for stk_chan_rest, so
+`make gate`, and with it `make pnr`, fails for it until they are added. The
+entries of the two ports were run on their
 synthesized netlists (`make gate SYN_TOP=<port>
 GATE_NETLIST=build/syn/<port>/results/asap7/<port>/base/1_2_yosys.v`,
 revision 1f3bbfa) and pass on seeds 1 and 2. In the random phase each channel
@@ -347,11 +348,16 @@ queues. The rest of the inputs are random. The log counts the random cycles
 with a head presented and with a write presented, whose line is then checked
 on `wdata_o`. These were 276 and 107 of 500 for the AXI port on seed 1, but 17
 and 0 on seed 2, and 193 and 94 (seed 1) and 241 and 139 (seed 2) for the
-native port. `make pnr SYN_TOP=stk_regs_cnt_rest` at revision 011f5ad passed every
-layout check (10,528 cells, 1,149.5 um^2 of cells on a die of 5,879.4 um^2,
-+754.6 ps setup slack at WC, +51.4 ps hold slack at BC, no unrouted net and
-no router DRC violation, 24 minutes with two threads) and then failed in
-`make gate` for that reason, so it has no row in the layout table. The
+native port. stk_regs_cnt_rest has its
+expected values and its row in the layout table. Its gate check expects no
+snapshot, no clear, zero increments and bin 0 at the pins of every removed
+bank, and no hit and zero read data at offset 0. Its worst setup path runs
+from `addr_i` through the read select to `rdata_o`, both with the port
+delays of the shared SDC. Since revision ffa15b3 the read data is
+registered in stk_regs instead of stk_regs_cnt, so that path holds no
+register. Its detailed route peaked at 4.5 GB. At revision 011f5ad, before that change, it had passed every layout
+check (10,528 cells, +754.6 ps setup slack at WC) and failed only in
+`make gate`, for lack of expected values. The
 layout of stk_chan_rest was stopped after its floorplan, because less
 memory was left than a layout beside the other jobs needs. The port unit tests are written for the full depths and four channels (the AXI
 testbench assumes 128 response slots, the native one 128 read and 64 write
@@ -417,9 +423,19 @@ unit, but it adds a cycle to the buffer write, which the earliest WR of the
 datapath datasheet (section 2.1) does not allow without a bypass, and it was
 not built.
 
+The stk_regs_timing row replaces one of 3,498 cells and 447.6 um^2, whose
+layout was recorded at d7b8376 without its own revision. The growth came
+with the refresh rule check of revision 4700f4d, not with the setup-phase
+read data of ffa15b3. `make synth-netlist SYN_TOP=stk_regs_timing
+SYN_F=rtl/regs/stk_regs.f` gives 2,112 cells (314.4 um^2) at 29b07e5, just
+before that check, 5,109 cells (647.9 um^2) at 36106aa, just before
+ffa15b3, and 5,058 cells (645.0 um^2) at bee9f94. The worst setup path of
+the layout runs from the committed timing set into the flag of the refresh
+rule, register to register. Its detailed route peaked at 3.5 GB.
+
 The units not yet laid out are stk_ecc_correct, stk_bank, stk_sched,
 stk_port_tq, stk_port_release, stk_port_txq, the whole ports stk_port_axi and
-stk_port_nat, stk_regs_cnt_rest and stk_chan_rest (Known Issues, section 2).
+stk_port_nat and stk_chan_rest (Known Issues, section 2).
 
 The top-level test of a synthesized netlist (`make gate-top`, outside CI,
 doc/verification.rst, section 10.2) uses the reduced configuration
