@@ -116,12 +116,15 @@ violation, specification violation or target missed.
      - target missed
      - Latency-critical first in the row picker with one activate held free,
        and the tenant confined to its own banks in the isolation test.
-     - ``lc_isolation`` (p99 rise 11.0 %)
+     - ``lc_isolation`` (p99 rise 8.5 % at revision 57928f9, README,
+       Measured results)
    * - R13
      - Latency histograms in a one-increment RAM drop most samples.
      - specification violation
      - Histograms in flops with multi-increment adders.
-     - ``test-regs`` R13 phase, ``r13_counters``
+     - ``test-regs`` counter tests (``test_counters_directed``, which
+       drives up to one sample per port in every cycle and checks that every
+       sample is counted, and ``test_counters_random``), ``r13_counters``
 
 2 Second reading
 ================
@@ -176,7 +179,7 @@ the architecture as first written.
      - deadlock
      - The oldest age-capped entry reserves its bank, and at most
        LC_PASS_MAX latency-class accesses pass it.
-     - ``test-sched`` bounded-wait phases, ``lc_row_bound``, and the
+     - The ``bounded`` phase of ``test-sched``, ``lc_row_bound``, and the
        unbounded proof at two entries in ``make formal`` (known issues).
    * - S6
      - Tenants that share a port share its per-channel queue, so a tenant
@@ -236,8 +239,9 @@ way as the first review. Each fault below was shown with a failing case.
      - data corruption
      - The record is looked up at RD issue and updated at WR issue, so it
        follows DRAM command order.
-     - ``test-scrub`` record phases and the lookup-location assertion of
-       stk_chan under ``test-chan``. No directed race test yet.
+     - ``test-scrub`` record phases and the assertion
+       ``a_lookup_line_is_tag_line`` of ``stk_poison_rec``, run inside the
+       channel by ``test-chan``. No directed race test yet.
    * - V2
      - At seven erased lanes a poisoned line with one more symbol error decodes
        as uncorrectable rather than poison. A scrub pass that records only
@@ -336,15 +340,16 @@ closed is listed in the known issues.
      - Two tenants share an AXI port through AxUSER. A read of the throttled
        tenant starts on R with its first line and then waits for each next
        line at its token rate, so the other tenant's single-line reads wait on
-       R (p99 157 to 2,353 cycles).
+       R.
      - specification violation
      - A read starts on R only when every one of its lines is admitted or
        outside the window (interface specification, section 4.4).
-     - ``tenant_r_isolation``, ``test-port`` start-rule and isolation phases,
+     - ``tenant_r_isolation``, ``test-port`` admission phases
+       (``phase_admit_*``) and isolation phase,
        ``formal-port`` (``a_start_admitted``)
    * - T2
      - A steady stream of uncorrectable events on any channel keeps every
-       correction out of the error log (5,400 cycles seen).
+       correction out of the error log.
      - specification violation
      - The second group is served after the first has passed over it eight
        times. Both wait bounds are stated (section 9.2).
@@ -538,9 +543,9 @@ of the interface specification.
      - Specification only. The pickers stop from cycle W + 3, and the row
        command registered in W + 2 is dropped and its entry stays queued
        (section 8.4).
-     - Assertions ``a_hold_after_commit`` of ``stk_bank`` and the scheduler's
-       assertion that nothing issues under hold, run by ``make test-bank``
-       and ``make test-sched``
+     - Assertions ``a_hold_after_commit`` of ``stk_bank`` and
+       ``a_no_issue_disabled`` of ``stk_sched`` (nothing issues under hold),
+       run by ``make test-bank`` and ``make test-sched``
    * - Q8
      - Whether power-down entry starts again after a PDX for a refresh or a
        commit, with the idle count already past PD_IDLE, was not given.
