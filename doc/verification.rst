@@ -1231,6 +1231,14 @@ All 66 cover points were hit. ``c_record_overflow`` is reached only by
 lost insert), and ``c_record_scrub_insert`` only by ``poison_record_scrub``
 (once for each of its two lines).
 
+The RTL of d4b5d7a differs from that of this revision in ``stk_bank_ready``,
+``stk_power``, ``stk_xbar``, ``stk_chan_rsp``, ``stk_port_nat_front`` and
+rtl/regs, and the stk_axi list has gained ten APB runs since.
+``make coverage`` passed inside ``.ci/run`` at a702cb5, whose RTL is that of
+this revision, with ``COVERAGE_KNOWN_MISS`` empty, so by section 8.5 both
+totals reached 90 % and every cover point was hit there. The figures of that
+run were not recorded.
+
 9 Formal proofs
 ===============
 
@@ -1250,8 +1258,10 @@ poison of ``stk_rmw`` (section 9.9).
 
 The tasks are listed below, with the results and times of one run of
 ``make formal`` at revision 9dc80b2, as processor time with the elapsed time
-in parentheses. ``make formal`` also passed as a whole inside ``.ci/run`` at
-revision e4a8d6e (section 11.3), whose RTL is that of this revision. Other
+in parentheses. The scheduler RTL and its harnesses have changed since
+9dc80b2. ``make formal`` passed as a whole inside ``.ci/run`` at revision
+a702cb5 (section 11.3), whose RTL and harnesses are those of this revision,
+and that run did not record the time of each task. Other
 jobs held the machine at a load average of 29 to 45 during the 9dc80b2 run,
 and its memory was full
 while ``live_cover`` ran, which stretched the elapsed time of that task. The
@@ -1705,8 +1715,11 @@ queue to the harness's record. None of them is assumed.
 The ``prove`` task of dv/port/formal/stk_port_release.sby is a k-induction by
 smtbmc with bitwuzla at k = 3, which gives an unbounded proof. ``cover`` runs
 smtbmc with yices to depth 16 and fails on an unreached point. The results are listed
-below, from two runs of ``make formal-port`` while other jobs held the machine
-at a load average of 30 to 45. In the last run ``prove`` took 69 s and
+below, from two runs of ``make formal-port`` recorded at revision da4f257,
+while other jobs held the machine at a load average of 30 to 45. The harness
+has since taken its environment rules from dv/formal/stk_fv_env.sv, and the
+target passed inside ``.ci/run`` at a702cb5 (section 11.3) without recording
+its task times. In the last run ``prove`` took 69 s and
 ``cover`` 13 s elapsed. The whole target took 14.5 minutes elapsed, 12 of
 them in the Verilator build of ``test-port-fv``, and 4.2 minutes of processor
 time. In the earlier run ``prove`` took 6.2 minutes elapsed.
@@ -1835,20 +1848,25 @@ assumed.
 
 The results of one run of ``make formal-chan-rsp`` at revision 4325a79 are
 listed below, as elapsed time with processor time in parentheses. The machine
-ran at a load average of about 30 during the run.
+ran at a load average of about 30 during the run. The crossbar has since
+registered its take (548bcc1) and both harnesses follow it (d4bd43c). The
+target passed on that RTL inside ``.ci/run`` at a702cb5 (section 11.3),
+which did not record its task times.
 
 ============== ================= ============ ============================================ ===============
 Task           Harness           Engine       Result                                       Time
 ============== ================= ============ ============================================ ===============
-``rsp``        stk_chan_rsp_fv   smtbmc       Proved, k-induction with k = 3               73 s (25 s)
+``rsp``        stk_chan_rsp_fv   smtbmc       Proved, k-induction with k = 3, unbounded    73 s (25 s)
                                  yices
-``rsp_cover``  stk_chan_rsp_fv   smtbmc       All five cover points reached, a full        16 s (8 s)
-                                 yices        buffer and one port holding every line in
-                                              step 7, a sequence number wrap in step 12
-``xbar``       stk_xbar_fv       smtbmc       Proved, k-induction with k = 3               6.6 min (2.2 min)
+``rsp_cover``  stk_chan_rsp_fv   smtbmc       All five cover points reached at depth 16,   16 s (8 s)
+                                 yices        a full buffer and one port holding every
+                                              line in step 7, a sequence number wrap in
+                                              step 12
+``xbar``       stk_xbar_fv       smtbmc       Proved, k-induction with k = 3, unbounded    6.6 min (2.2 min)
                                  yices
-``xbar_cover`` stk_xbar_fv       smtbmc       All four cover points reached, a wait of 7   7 s (3 s)
-                                 yices        cycles without a take in step 12
+``xbar_cover`` stk_xbar_fv       smtbmc       All four cover points reached at depth 16,   7 s (3 s)
+                                 yices        a wait of 7 cycles without a take in step
+                                              12
 ============== ================= ============ ============================================ ===============
 
 Before the proofs, the target runs dv/chan/formal/tb_chan_rsp_fv.sv, which
@@ -1933,7 +1951,9 @@ other. None of them is assumed.
 
 The results of one run of ``make formal-rmw`` at revision 4325a79 are listed
 below, as elapsed time with processor time in parentheses, at a load average
-of about 30.
+of about 30. The harness has since taken its configuration from the shared
+formal package (eb765e5), and the target passed inside ``.ci/run`` at
+a702cb5 (section 11.3) without recording its task times.
 With WL from 4 to 31 the induction step had not ended when the 600-second
 limit stopped it, so the proof is limited to WL 4 to 7 and WL 8 to 31 is
 checked only in simulation (known issues).
@@ -1942,11 +1962,11 @@ checked only in simulation (known issues).
 Task           Harness           Engine       Result                                       Time
 ============== ================= ============ ============================================ ===============
 ``prove``      stk_rmw_fv        smtbmc       Proved for WL 4 to 7, k-induction with       1.9 min (1.2 min)
-                                 yices        k = 4
-``cover``      stk_rmw_fv        smtbmc       All six cover points reached, both slots     10 s (7 s)
-                                 yices        held at a WR in step 5, a skipped slot
-                                              waiting in step 9, a poisoned codeword in
-                                              step 10
+                                 yices        k = 4, unbounded
+``cover``      stk_rmw_fv        smtbmc       All six cover points reached at depth 20,    10 s (7 s)
+                                 yices        both slots held at a WR in step 5, a
+                                              skipped slot waiting in step 9, a poisoned
+                                              codeword in step 10
 ============== ================= ============ ============================================ ===============
 
 Before the proofs, the target runs dv/chan/formal/tb_rmw_fv.sv with the
@@ -2261,7 +2281,7 @@ Target                 Revision Result                                         T
                                 module instantiated four times                 16 min at 1.41 GB, the
                                                                                database step 48 s at
                                                                                4.19 GB
-``gate-top-build``     66ff357  Channel library and the libraries of ports 0    Channel 19.5 min of
+``gate-top-build``     66ff357  Channel library and the libraries of ports 0   Channel 19.5 min of
                                 and 1 built. The build was stopped during the  verilation at 6.2 GB,
                                 library of port 2 to leave the machine to CI,  ports 6 min each at
                                 and it was not finished                        4.2 GB
@@ -2351,7 +2371,9 @@ the machine, and ccache hits on any machine. ``test-scrub`` holds no decoder.
 The targets were timed alone on the shared machine of 8 cores, with two C++
 jobs per build, while two block syntheses, a layout run and other work held
 a load average of 10 to 20. Processor time (user and system) is given, with
-the elapsed time in parentheses. The times are listed below.
+the elapsed time in parentheses. The After column was recorded at revision
+ef03896 and its two mutant rows at 8bdd7b6, and the revisions of the Before
+column were not recorded. The times are listed below.
 
 =================================== ============================= ===============================
 Step                                Before                        After
@@ -2390,10 +2412,11 @@ The row m04 of the unchanged tree ran past the 600 s time-out of that
 revision on the loaded machine, which would fail ``make mutants`` as a row
 that is no kill, and the time-out is now 1,200 s (section 11.1).
 
-The whole of ``.ci/run`` was then timed twice, each time on a clean clone
-with an empty HOME, while block syntheses, layouts and other tests shared the
-machine (load average 12 to 22, free memory at times below 1 GB). The
-results are listed below.
+The whole of ``.ci/run`` was then timed on a clean clone with an empty HOME
+at each revision below. The runs of 0ce73cd and e4a8d6e shared the machine
+with block syntheses, layouts and other tests (load average 12 to 22, free
+memory at times below 1 GB), and the load of the later runs is given in the
+table. The results are listed below.
 
 ========= ========== ========== =======================================================
 Cores     Revision   Elapsed    Result
@@ -2419,12 +2442,10 @@ Cores     Revision   Elapsed    Result
                                 build that held 4 GB of memory
 ========= ========== ========== =======================================================
 
-The two runs of this revision were made on a machine given to CI but for the
-load named above. The run of a702cb5 is the nearest to an idle eight-core
-machine so far, and it meets the aim of about half an hour. No two-core run
-was made at this revision.
-
-Neither run had the machine to itself, so neither shows the time of an idle
-machine, and the target of about 30 minutes on eight cores is not shown. On
-two cores the mutant rows, two at a time, ran on for 105 minutes after
-``test-top`` had ended.
+The runs of 7ecb9e7 and a702cb5 have the RTL of this revision and were made
+on a machine given to CI but for the load named in the table. The run of
+a702cb5 is the nearest to an idle eight-core machine so far, and it meets
+the aim of about half an hour. No run had the machine to itself, so the time
+of an idle machine is not known. No two-core run was made at this revision.
+In the two-core run of 0ce73cd the mutant rows, two at a time, ran on for 105
+minutes after ``test-top`` had ended.
