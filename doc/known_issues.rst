@@ -233,22 +233,15 @@ states.
        ``refresh_overrun`` (``make test-top``)
        commits the longest T_XS that the rule accepts at the all-bank edge
        (T_REFI 623, T_XS 1,127) four times under a row flood at
-       POSTPONE_MAX 1 and checks the PHY model's owed count. At revision
-       a5e398a, whose APB read data is registered in the setup phase, it
-       fails on seeds 1 to 3 with an owed count of 3, and
-       ``commit_urgent_refresh`` fails with no commit taken. Both failures
-       are in the PHY model of the testbench, not in the design. The channel
-       pulls in one refresh in the first cycle after init completes (a REFAB,
-       or a REFPB to bank 0 in per-bank mode), and it now reaches the PHY
-       model before the STATUS read that shows INIT_DONE returns. The model
-       clears its refresh counts when that read returns, so its owed count is
-       one above the count of section 8.3 for the rest of the run. On seed 1
-       the owed count of ``stk_ref`` peaks at 2 (POSTPONE_MAX + 1) after the
-       first commit of T_XS 1,127, and the restart REFAB issues 44 cycles
-       before the credit that would take it to 3. In per-bank mode the
-       missing REFPB keeps the model's count of bank 0 one short, so
-       ``commit_urgent_refresh`` never sees the flooded bank last in a
-       round. The ``stk_power`` test also commits the longest accepted T_XS
+       POSTPONE_MAX 1 and checks the PHY model's owed count. It passes in
+       ``.ci/run`` at revision a702cb5, and so does
+       ``commit_urgent_refresh``. At revision a5e398a both failed, because
+       the PHY model of the testbench cleared its refresh counts when the
+       STATUS read that shows INIT_DONE returned, after the refresh that the
+       channel pulls in right after init had already reached it. The model
+       now counts that refresh (revision a31a8e0). The design was not
+       changed for it.
+       The ``stk_power`` test also commits the longest accepted T_XS
        at the reference T_REFI in both modes (583 per-bank, 4,095 all-bank)
        at random under traffic at POSTPONE_MAX 1 without an overrun, and checks that no PDE or SRE issues with a refresh owed. No
        set that the rule accepts is known to raise REFRESH_OVERRUN. Its pulse

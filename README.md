@@ -54,13 +54,13 @@ datasheets.
 | RAM wrappers that map arrays above 4,096 bits to the ASAP7 register-file macros in synthesis | stk_ram_1r1w, stk_ram_tiles |
 
 Which units are laid out, and the state of the top-level test
-of the synthesized netlist, are given under Layout. The known issues list every
+of the synthesized netlist, are given under Measured results, Layout. The known issues list every
 open fault, every missed or unmeasured target and every check not yet run.
 A whole scrub pass is tested at a reduced geometry (`make test-scrub`, run
 `complete`). The whole pass at the shipped geometry runs only in
 `make test-top-pending`, and no result of it is recorded.
 
-## Layout
+## Folders
 
 | Folder | Contents |
 |---|---|
