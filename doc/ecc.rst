@@ -41,7 +41,8 @@ Module                Contents
 ``stk_ecc_init``      Shifted key-equation start and poison test
 ``stk_ecc_bm_stage``  Two key-equation iterations and a register
 ``stk_ecc_chien``     Locator and evaluator at every lane
-``stk_ecc_correct``   Error values, correction, checks and status
+``stk_ecc_correct``   Checks, status and one lane unit per data lane
+``stk_ecc_forney``    Error value, correction and data register of a lane
 ===================== ======================================================
 
 2 Code
@@ -203,6 +204,9 @@ lane l is
 
 where Lambda_odd(z) = z Lambda'(z) is the odd half. The constant scale of the
 inversionless locator cancels. The division uses a 256-entry inverse table.
+Each of the 64 data lanes has its own ``stk_ecc_forney``, which multiplies the
+numerator by the inverse of the divisor, adds the value to a root lane and
+registers the corrected or received byte as ``stk_ecc_correct`` selects.
 Check lanes are searched for roots but not corrected, because only data is
 returned.
 

@@ -15,6 +15,7 @@ rtl/ecc/stk_ecc_erasure.sv
 rtl/ecc/stk_ecc_init.sv
 rtl/ecc/stk_ecc_bm_stage.sv
 rtl/ecc/stk_ecc_chien.sv
+rtl/ecc/stk_ecc_forney.sv
 rtl/ecc/stk_ecc_correct.sv
 rtl/ecc/stk_ecc_dec.sv
 rtl/bank/stk_bank_timers.sv

@@ -28,21 +28,11 @@ module stk_ecc_correct
   import stk_pkg::ECC_UNCORRECTABLE;
   import stk_pkg::ECC_POISON;
 
-  stk_pkg::stk_data_t                          corrected;
   logic                     [ROOT_COUNT_W-1:0] root_count;
   logic                                        failed;
   stk_pkg::stk_ecc_class_e                     ecc_class;
   stk_pkg::stk_ecc_status_t                    status;
-
-  // ---- Error values --------------------------------------------------------
-
-  always_comb begin
-    for (int unsigned lane = 0; lane < DATA_LANES; lane++) begin
-      gf_t value;
-      value = gf_mul(numerator_i[lane], GF_INV[denominator_i[lane]]);
-      corrected[lane*GF_W+:GF_W] = data_i[lane*GF_W+:GF_W] ^ (root_i[lane] ? value : '0);
-    end
-  end
+  logic                                        correct;
 
   // ---- Checks --------------------------------------------------------------
   // Roots are counted only at the 72 lanes, so a root outside the shortened
@@ -76,7 +66,9 @@ module stk_ecc_correct
     status.outside   = (ecc_class == ECC_CORRECTED) && (length_i != erasures_i);
   end
 
-  // ---- Output register -----------------------------------------------------
+  assign correct = (ecc_class == ECC_CORRECTED);
+
+  // ---- Status register -----------------------------------------------------
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -86,17 +78,29 @@ module stk_ecc_correct
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    data_o <= (ecc_class == ECC_CORRECTED) ? corrected : data_i;
+  // ---- Error values and data register ---------------------------------------
+
+  for (genvar lane = 0; lane < DATA_LANES; lane++) begin : g_lane
+    stk_ecc_forney u_forney (
+        .clk_i        (clk_i),
+        .correct_i    (correct),
+        .root_i       (root_i[lane]),
+        .numerator_i  (numerator_i[lane]),
+        .denominator_i(denominator_i[lane]),
+        .data_i       (data_i[lane*GF_W+:GF_W]),
+        .data_o       (data_o[lane*GF_W+:GF_W])
+    );
   end
 
   // ---- Assertions ----------------------------------------------------------
 `ifndef SYNTHESIS
   logic [DATA_LANES-1:0] denominator_zero;
+  logic [DATA_LANES-1:0] value_nonzero;
 
   always_comb begin
     for (int unsigned lane = 0; lane < DATA_LANES; lane++) begin
       denominator_zero[lane] = (denominator_i[lane] == '0);
+      value_nonzero[lane]    = (numerator_i[lane] != '0) && !denominator_zero[lane];
     end
   end
 
@@ -109,9 +113,11 @@ module stk_ecc_correct
   a_simple_roots :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       valid_i && ecc_class == ECC_CORRECTED |-> (root_i[DATA_LANES-1:0] & denominator_zero) == '0);
+  // The inverse table maps zero to zero, so a lane changes exactly when it is
+  // a root with a nonzero numerator and divisor.
   a_clean_untouched :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      valid_i && zero_i |-> corrected == data_i);
+      valid_i && zero_i |-> (root_i[DATA_LANES-1:0] & value_nonzero) == '0);
 `endif
 
 endmodule
