@@ -399,7 +399,8 @@ below with its best figure and the make target that measured it.
        stk_regs_timing, stk_regs_map, stk_regs_qos, stk_regs_conflict and
        the counter bank stk_regs_cnt_tenant, and
        the decoder stages stk_ecc_syndrome, stk_ecc_init, stk_ecc_erasure,
-       stk_ecc_bm_stage and stk_ecc_chien pass ``make pnr`` and ``make gate`` (README, Layout)
+       stk_ecc_bm_stage and stk_ecc_chien and the lane unit stk_ecc_forney
+       of stk_ecc_correct pass ``make pnr`` and ``make gate`` (README, Layout)
      - The block is laid out unit by unit, and memory limits how many
        layouts run at once. stk_rmw (14,281 cells with 21 register-file
        macros) stopped in clock-tree synthesis on its first attempt, where
@@ -416,14 +417,17 @@ below with its best figure and the make target that measured it.
        and stk_port_release (at ``STK_CFG_PNR``) were stopped unfinished in
        detailed route after about an hour on their first attempt, txq in its
        first iteration with 2,980 violations left at 90 % and release in pin
-       access. stk_ecc_correct, stk_bank (30,291 cells), stk_sched (35,223
+       access. stk_bank (30,291 cells), stk_sched (35,223
        cells at ``STK_CFG_PNR``) and stk_port_tq have not been laid out.
        stk_ecc_correct synthesizes to 49,453 cells, 5,200.6 um^2 and
        +798.7 ps at WC before placement (``make synth
        SYN_TOP=stk_ecc_correct SYN_F=rtl/ecc/stk_ecc.f``, revision 36106aa),
-       more than three times the units above, so its detailed route is
-       expected to exceed the 8 GB that a job on the shared machine may
-       take.
+       and is laid out by one of its 64 identical lane units,
+       stk_ecc_forney (821 cells after layout). The logic it keeps beside
+       the lanes (365 cells) is not laid out, and the lane's select input
+       is timed from the shared input delay of 834 ps, whereas it reaches
+       the lanes about 2.0 ns after the clock in a synthesis of that logic
+       alone (README, Layout).
        stk_regs_cnt (69,369 cells) is laid out by one of its eight identical
        tenant banks, stk_regs_cnt_tenant. The logic it keeps beside the
        banks (9,238 cells) and the logic of stk_chan beside its units (9,342

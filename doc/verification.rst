@@ -1971,7 +1971,10 @@ with the ASAP7 cell models and the register-file models of dv/ram, from X
 through reset. Every output must be known in every cycle after reset, and the
 control outputs must hold their reset values while the inputs are held at
 zero. The expected values are kept in dv/gate/stk_gate_tb.py, and ``make pnr``
-runs the check after every layout (README, Layout).
+runs the check after every layout (README, Layout). A unit without control
+state may have no reset port (the lane unit ``stk_ecc_forney``). Its data
+register is clocked with zero inputs while the testbench holds reset, and its
+output must then hold the value that the datasheet gives for those inputs.
 
 The inputs are random after 20 idle cycles, except that two units keep the
 rules of their parent. With wholly random inputs both units read list links,

@@ -29,9 +29,11 @@ PNR_SOURCES_stk_core_wsel  := rtl/common/stk_pkg.sv rtl/core/stk_core_wsel.sv
 # groups are laid out as separate units from the lists of their parents.
 # stk_regs_cnt holds eight identical tenant banks beside its event adders,
 # latency binning and read select, so the bank stk_regs_cnt_tenant stands
-# for it. The group itself is synthesized whole from the same list.
+# for it. The group itself is synthesized whole from the same list. Likewise
+# the correction stage stk_ecc_correct holds one stk_ecc_forney per data lane,
+# so one lane stands for its 64.
 PNR_ECC_UNITS  := stk_ecc_syndrome stk_ecc_erasure stk_ecc_init stk_ecc_bm_stage \
-                  stk_ecc_chien stk_ecc_correct
+                  stk_ecc_chien stk_ecc_correct stk_ecc_forney
 PNR_REGS_UNITS := stk_regs_timing stk_regs_map stk_regs_qos stk_regs_ecc stk_regs_err \
                   stk_regs_cnt_tenant stk_regs_conflict
 PNR_PORT_UNITS := stk_port_tq stk_port_release stk_port_txq

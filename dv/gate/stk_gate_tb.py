@@ -29,6 +29,9 @@ RANDOM_CYCLES = 500
 # array with element 0 at the top and a packed vector keeps bit 0 at the bottom.
 # A field named under "field" is checked only while its own qualifier is high
 # as well, because it carries no meaning otherwise.
+# A unit without control state may have no reset port ("reset_port" False),
+# and its reset values are then those its data registers load from the zero
+# inputs while the testbench holds reset.
 # Reset values are checked from the cycle named by "settle" on, for a unit
 # whose outputs follow its inputs through a pipeline that reset clears.
 # A unit with a "stimulus" entry keeps the input rules of that set (STIMULUS
@@ -314,6 +317,16 @@ UNITS = {
         "reset": {
             "data_o": 0,
             "status_o": 2 << 9,
+        },
+    },
+    # One lane of the correction stage holds only its data register, so it has
+    # no reset port. A zero numerator gives a zero error value, so the zero
+    # received symbol is registered unchanged while reset holds the inputs at
+    # zero (ECC datasheet, section 4.5).
+    "stk_ecc_forney": {
+        "reset_port": False,
+        "reset": {
+            "data_o": 0,
         },
     },
 
@@ -899,7 +912,8 @@ def write_testbench(top, ports, unit, ranges, seed):
     inputs = [(name, width) for direction, name, width in ports if direction == "input"]
     outputs = [(name, width) for direction, name, width in ports if direction == "output"]
     names = {name for _, name, _ in ports}
-    for required in ("clk_i", "rst_ni"):
+    required_ports = ("clk_i", "rst_ni") if unit.get("reset_port", True) else ("clk_i",)
+    for required in required_ports:
         if required not in names:
             sys.exit(f"FAIL: gate: {top} has no port {required}")
     data_inputs = [(name, width) for name, width in inputs if name not in ("clk_i", "rst_ni")]

@@ -239,15 +239,36 @@ floorplan to finish, with two threads on the shared machine.
 | stk_regs_cnt_tenant (tenant bank of stk_regs_cnt, revision 72e248e) | 8,547 | 1,128.2 | +405.7 ps | +35.7 ps | 0 | 32 min wall (three threads) | `make pnr SYN_TOP=stk_regs_cnt_tenant` |
 | stk_rmw (21 register-file macros and 9,726 hold buffers, revision 51e49da) | 27,157 | 6,585.5 | +678.2 ps | +14.0 ps | 0 | 85 min wall (three threads, beside the block timing, lint and test builds) | `make pnr SYN_TOP=stk_rmw` |
 | stk_ecc_chien (decoder stage of stk_ecc_dec, revision 51e49da) | 16,280 | 2,692.8 | +1,107.0 ps | +71.7 ps | 0 | 33 min wall (three threads, shared with other jobs) | `make pnr SYN_TOP=stk_ecc_chien` |
+| stk_ecc_forney (one data lane of stk_ecc_correct, revision d05b5a2) | 821 | 89.5 | +1,105.6 ps | +116.3 ps | 0 | 4 min wall | `make pnr SYN_TOP=stk_ecc_forney` |
 
 Units past about 50,000 cells are laid out by their own submodules (the
-decoder stages of stk_ecc_dec, the register groups of stk_regs, the tenant
-banks of stk_regs_cnt and the queues of the port) or from the same RTL at the
+decoder stages of stk_ecc_dec, the lane units of its correction stage, the
+register groups of stk_regs, the tenant banks of stk_regs_cnt and the queues
+of the port) or from the same RTL at the
 reduced depths of syn/stk_pnr_pkg.sv (queue_depth 16, rd_outstanding 32,
 wr_outstanding 16). The file lists and parameters of these units are set in
 syn/pnr.mk, so the make targets need no further arguments. The decoder's
 Berlekamp-Massey stages are represented by the last of the four (FIRST_SLOT
-6), which holds the most multipliers. The counter group stk_regs_cnt holds
+6), which holds the most multipliers. The correction stage stk_ecc_correct
+(49,453 cells, +798.7 ps at WC before placement, `make synth
+SYN_TOP=stk_ecc_correct`, revision 36106aa) holds one stk_ecc_forney for each
+of the 64 data lanes, with the inverse table, the multiplier, the correction
+and the data register of its lane, so one lane stands for all 64 (`make pnr
+SYN_TOP=stk_ecc_forney`). The lane synthesizes at 862 cells with +1,305.0 ps
+setup slack at WC before placement (`make synth SYN_TOP=stk_ecc_forney`,
+revision d05b5a2). The logic beside the lanes (root count, checks, class and
+the 11-bit status register) comes to 365 cells. A synthesis with the lanes
+removed by syn/stk_rest.tcl gives 2,540 cells, of which 2,175 are buffers on
+the lane pins, so it is not laid out as a top of its own. It was run as
+`make synth SYN_TOP=stk_ecc_correct BUILD=build/rest` with
+`PNR_REST_UNITS=stk_ecc_forney` and `SYNTH_CANONICALIZE_TCL` set to the full
+path of syn/stk_rest.tcl in the environment at revision d05b5a2, and it misses by 53.2 ps from
+`root_i` to the lanes' `correct_i`, because both ends of a path inside the
+stage then take 30 % of the period as port delay. The lane layout times
+`correct_i` from the shared input delay of 834 ps, whereas in that synthesis
+the select reaches the lane pins 2.0 ns after the clock, ahead of a single
+multiplexer into the data register. Its margin in the stage rests on that
+figure and was not measured in a layout. The counter group stk_regs_cnt holds
 eight identical banks (stk_regs_cnt_tenant), each with the line counters and
 the 16 histogram bins of one tenant and their snapshot copies, so one bank
 stands for all eight (`make pnr SYN_TOP=stk_regs_cnt_tenant`). A bank
@@ -359,6 +380,12 @@ memory for the netlist build, and passed on its second attempt at revision
 51e49da, whose RTL of the decoder is that of e8bccb3. Its detailed route took
 27 minutes and peaked at 7.0 GB.
 
+stk_ecc_forney was laid out from revision d05b5a2 with two threads beside the
+stk_bank layout and other jobs. Its detailed route took 2 minutes and peaked
+at 1.3 GB. The lane has no reset, so its row includes no reset recovery or
+removal, and `make gate` checks that the data register loads the zero input
+unchanged while reset holds the inputs at zero.
+
 stk_rmw synthesizes to 14,281 cells with 21 register-file macros. The write
 ports of its write buffer and RMW buffer take 1,089 data bits straight from
 unit inputs. The minimum input delay of 139 ps is counted from an ideal
@@ -380,7 +407,7 @@ unit, but it adds a cycle to the buffer write, which the earliest WR of the
 datapath datasheet (section 2.1) does not allow without a bypass, and it was
 not built.
 
-The units not yet laid out are stk_ecc_correct, stk_bank, stk_sched,
+The units not yet laid out are stk_bank, stk_sched,
 stk_port_tq, stk_port_release, stk_port_txq, the whole ports stk_port_axi and
 stk_port_nat, stk_regs_cnt_rest and stk_chan_rest (Known Issues, section 2).
 
