@@ -435,5 +435,9 @@ Endpoints             Slack (WC)    Path
 ``u_chien``           +1943.7 ps    locator and evaluator at every lane
 ===================== ============= ==========================================
 
-No placement or layout has been run on these modules, so the slack includes
-no wire delay.
+These figures are taken before placement, so they include no wire delay.
+The encoder and every decoder stage are also laid out as units of their own
+by ``make pnr``, the Berlekamp-Massey stages by the last of the four and
+the correction stage by one of its 64 lanes
+(``stk_ecc_forney``), and the figures after routing are listed in the
+README's layout table.
