@@ -239,9 +239,9 @@ way as the first review. Each fault below was shown with a failing case.
      - data corruption
      - The record is looked up at RD issue and updated at WR issue, so it
        follows DRAM command order.
-     - ``test-scrub`` record phases and the assertion
+     - ``v1_record_race``, ``test-scrub`` record phases and the assertion
        ``a_lookup_line_is_tag_line`` of ``stk_poison_rec``, run inside the
-       channel by ``test-chan``. No directed race test yet.
+       channel by ``test-chan``
    * - V2
      - At seven erased lanes a poisoned line with one more symbol error decodes
        as uncorrectable rather than poison. A scrub pass that records only

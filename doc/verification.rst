@@ -208,7 +208,9 @@ so the owed count restarts from zero at SRX with a new T_REFI interval
 The model attributes every data-bus cycle to the tenant that owns the cell,
 from the tenants' confinement and row ranges, for the share measurements. It
 can also record every RD and every write data word of chosen cells, which the
-scrub race test uses to tell the scrub's write-back from the host write.
+scrub race test uses to tell the scrub's write-back from the host write. For
+the same cells it logs every column command at its command cycle, so the
+poison record race test can place a WR between an RD and its read data.
 
 The model answers the training request after a programmed delay, or fails it,
 or never answers. The request may fall unanswered only once the training
@@ -469,6 +471,17 @@ Test                       Stimulus and checks                                  
                            Host reads then log both as poison with the record bit, and
                            so does a second pass, again without a write. At eight erased
                            garbage lanes both read SLVERR.
+``v1_record_race``         Six lines of every channel stored poisoned by one-byte writes    V1
+                           over uncorrectable lines, CLEAN on every channel, then eight
+                           erased garbage lanes. Port 0 reads each line (ID 0x10) and
+                           writes it in full (ID 0x20) 0 to 22 cycles after the AR
+                           handshake, every other read behind a read of another row of
+                           its bank. With the line's RD ahead of its WR at the PHY the
+                           read returns SLVERR and logs one record hit, and with the WR
+                           ahead it returns the written data. A later read returns the
+                           written data with OKAY. A race is a WR issued after the RD
+                           and before the read data reaches the PHY (RD + RL), and the
+                           run fails with fewer than 4 races.
 ``qos_commit``             Tenants 0 and 1 saturate channel 0 at quanta 1:1, then 3:1 is    None
                            committed under traffic. QUANTUM reads the shadow before the
                            commit, an illegal value is refused, and the shares are 50/50

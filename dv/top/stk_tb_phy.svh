@@ -233,6 +233,7 @@ class stk_tb_phy_chan;
   stk_tb_phy_event_t dropped                     [              $];
   bit                watch[int unsigned];
   stk_tb_phy_seen_t  seen                        [              $];
+  stk_tb_phy_seen_t  watch_columns               [              $];
 
   // ---- Counters --------------------------------------------------------------
   longint            count_act;
@@ -1151,6 +1152,10 @@ class stk_tb_phy_chan;
     command(col);
     if (watch.exists(key) && col.kind inside {K_RD, K_RDA})
       seen.push_back('{col.cycle, col.kind, key, stored(key)});
+
+    // every column command to a watched cell at its command cycle, so a WR
+    // is placed against an RD before its data arrives
+    if (watch.exists(key)) watch_columns.push_back('{col.cycle, col.kind, key, stored(key)});
     if (col.kind inside {K_RD, K_RDA}) begin
       stk_tb_phy_read entry;
       cmd_rd_tenant[owner(key)]++;

@@ -191,6 +191,7 @@ class stk_tb_tests;
       "poison_record_clean":      poison_record_clean();
       "poison_record_overflow":   poison_record_overflow();
       "poison_record_scrub":      poison_record_scrub();
+      "v1_record_race":           v1_record_race();
       "qos_commit":               qos_commit();
       "qos_regs":                 qos_regs();
       "qos_entry_cap":            qos_entry_cap();
@@ -957,6 +958,7 @@ class stk_tb_tests;
   `include "stk_tb_tests_perf.svh"
   `include "stk_tb_tests_power.svh"
   `include "stk_tb_tests_scrub.svh"
+  `include "stk_tb_tests_race.svh"
   `include "stk_tb_tests_qos.svh"
   `include "stk_tb_tests_refresh.svh"
   `include "stk_tb_tests_refresh_rule.svh"

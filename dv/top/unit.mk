@@ -37,7 +37,7 @@ TOP_CI_RUNS := \
   scrub_correct:1 r5_elog:1 erasure8_refused:1 lc_isolation:1 qos_regs:1 \
   qos_entry_cap:1 lc_throttled:1 lc_row_bound:1 pwr_down:1 pwr_self:1 \
   r13_counters:1 poison_record_clean:1 random_util:1 refresh_overrun:1 reset_apb_mid:1 \
-  poison_record_overflow:1 poison_record_scrub:1 tenant_r_isolation:1 tenant_w_isolation:1 \
+  poison_record_overflow:1 poison_record_scrub:1 v1_record_race:1 tenant_r_isolation:1 tenant_w_isolation:1 \
   reset_first_cycle:1 commit_urgent_refresh:1 commit_urgent_refresh_all_bank:1 commit_rule_edges:1 \
   commit_before_init:1 self_refresh_long_xs:1 self_refresh_long_xs_all_bank:1 \
   self_refresh_quiet_entry:1 tracker_hold:1 self_refresh_hold:1 pullin_zero_per_bank:1 \
