@@ -388,7 +388,7 @@ below with its best figure and the make target that measured it.
        either corner (``make pnr``)
      - stk_power, stk_ref, stk_init, stk_elog, stk_ecc_enc, stk_xbar,
        stk_core_wsel, stk_poison_rec, stk_chan_rsp, stk_qos, stk_amap,
-       stk_scrub, stk_rmw, the register groups stk_regs_err, stk_regs_ecc,
+       stk_scrub, stk_rmw, stk_bank, the register groups stk_regs_err, stk_regs_ecc,
        stk_regs_timing, stk_regs_map, stk_regs_qos, stk_regs_conflict and
        the counter bank stk_regs_cnt_tenant, the logic beside the banks
        stk_regs_cnt_rest, the decoder stages stk_ecc_syndrome, stk_ecc_init,
@@ -411,8 +411,9 @@ below with its best figure and the make target that measured it.
        and stk_port_release (at ``STK_CFG_PNR``) were stopped unfinished in
        detailed route after about an hour on their first attempt, txq in its
        first iteration with 2,980 violations left at 90 % and release in pin
-       access. stk_bank (30,291 cells), stk_sched (35,223
-       cells at ``STK_CFG_PNR``) and stk_port_tq have not been laid out.
+       access. stk_bank passed on its first attempt (38,522 cells,
+       revision bee9f94). stk_sched (35,223 cells at ``STK_CFG_PNR``) and
+       stk_port_tq have not been laid out.
        stk_ecc_correct synthesizes to 49,453 cells, 5,200.6 um^2 and
        +798.7 ps at WC before placement (``make synth
        SYN_TOP=stk_ecc_correct SYN_F=rtl/ecc/stk_ecc.f``, revision 36106aa),

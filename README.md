@@ -244,6 +244,7 @@ floorplan to finish, with two threads on the shared machine.
 | stk_ecc_chien (decoder stage of stk_ecc_dec, revision 51e49da) | 16,280 | 2,692.8 | +1,107.0 ps | +71.7 ps | 0 | 33 min wall (three threads, shared with other jobs) | `make pnr SYN_TOP=stk_ecc_chien` |
 | stk_regs_cnt_rest (logic of stk_regs_cnt beside its tenant banks, core utilization 20 %, revision bee9f94) | 10,460 | 1,137.7 | +357.2 ps | +61.4 ps | 0 | 25 min wall (two layouts at once) | `make pnr SYN_TOP=stk_regs_cnt_rest SYN_CORES=2` |
 | stk_ecc_forney (one data lane of stk_ecc_correct, revision d05b5a2) | 821 | 89.5 | +1,105.6 ps | +116.3 ps | 0 | 4 min wall | `make pnr SYN_TOP=stk_ecc_forney` |
+| stk_bank (bank, bank-group and four-activate-window timing checker, revision bee9f94) | 38,522 | 4,534.9 | +687.4 ps | +41.6 ps | 0 | 71 min wall (three threads, beside the netlist build and two other layouts), detailed route peak 11.5 GB | `make pnr SYN_TOP=stk_bank` |
 
 Units past about 50,000 cells are laid out by their own submodules (the
 decoder stages of stk_ecc_dec, the lane units of its correction stage, the
@@ -463,7 +464,7 @@ ffa15b3, and 5,058 cells (645.0 um^2) at bee9f94. The worst setup path of
 the layout runs from the committed timing set into the flag of the refresh
 rule, register to register. Its detailed route peaked at 3.5 GB.
 
-The units not yet laid out are stk_bank, stk_sched,
+The units not yet laid out are stk_sched,
 stk_port_tq, stk_port_release, stk_port_txq, the whole ports stk_port_axi and
 stk_port_nat and stk_chan_rest (Known Issues, section 2).
 
