@@ -16,6 +16,8 @@ $(AMAP_BIN): $(AMAP_SRCS)
 	  --build-jobs 2 -Mdir $(AMAP_BUILD)/obj --top-module tb_amap $(AMAP_SRCS) \
 	  > $(AMAP_BUILD)/build.log 2>&1 || { echo "FAIL: amap build (see $(AMAP_BUILD)/build.log)"; exit 1; }
 
+TEST_MODELS_test-amap := $(AMAP_BIN)
+
 test-amap: $(AMAP_BIN)
 	@$(AMAP_BIN) +verilator+seed+1 +verilator+rand+reset+2 | tee $(AMAP_BUILD)/run.log
 	@grep -q "^PASS: test-amap" $(AMAP_BUILD)/run.log || { echo "FAIL: test-amap"; exit 1; }

@@ -35,6 +35,8 @@ $(BANK_TB): $(BANK_SOURCES) dv/bank/unit.mk
 	  -o stk_bank_tb $(BANK_SOURCES) > $(BANK_BUILD)/build.log 2>&1 || \
 	  { tail -30 $(BANK_BUILD)/build.log; echo "FAIL: test-bank (build)"; exit 1; }
 
+TEST_MODELS_test-bank := $(BANK_TB)
+
 # The second run checks that the timing model flags an early command
 .PHONY: test-bank
 test-bank: $(BANK_TB)

@@ -29,6 +29,8 @@ $(CHAN_SIM): $(CHAN_RTL) $(CHAN_TB) rtl/stk_axi.f dv/chan/unit.mk
 	  $(CHAN_RTL) $(CHAN_TB) > $(CHAN_BUILD)/build.log 2>&1 \
 	  || { tail -30 $(CHAN_BUILD)/build.log; echo "FAIL: test-chan (build, see $(CHAN_BUILD)/build.log)"; exit 1; }
 
+TEST_MODELS_test-chan := $(CHAN_SIM)
+
 test-chan: $(CHAN_SIM)
 	@failed=0; \
 	for run in $(CHAN_RUNS); do \

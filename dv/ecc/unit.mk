@@ -40,6 +40,8 @@ $(ECC_BUILD)/vectors-$(ECC_SEED).txt: $(ECC_PY) rtl/ecc/stk_ecc_pkg.sv
 	@cat $(ECC_BUILD)/vectors-$(ECC_SEED).log
 	@mv $@.part $@
 
+TEST_MODELS_test-ecc := $(ECC_BIN)
+
 test-ecc: $(ECC_BIN) $(ECC_BUILD)/vectors-$(ECC_SEED).txt
 	@$(ECC_BIN) +vectors=$(ECC_BUILD)/vectors-$(ECC_SEED).txt +seed=$(ECC_SEED) \
 	  | tee $(ECC_BUILD)/run-$(ECC_SEED).log

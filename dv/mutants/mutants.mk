@@ -28,6 +28,13 @@ MUTANT_EQUIVALENT := m03 m37 m44
 
 .PHONY: mutants mutants-rows mutants-equiv mutants-draw
 
+# A row builds the models of its test (TEST_MODELS_<test>, set beside each
+# test) in its copy before the test runs, so that a mutant that does not build
+# is told from a kill. run.py then checks that the test builds nothing more.
+mutant-models-%:
+	@test -n "$(strip $(TEST_MODELS_$*))" || { echo "FAIL: no TEST_MODELS_$* for the mutant rows"; exit 1; }
+	@$(MAKE) --no-print-directory $(TEST_MODELS_$*)
+
 # The rows and the equivalence proofs are independent and run in parallel
 # under make -j
 mutants: mutants-equiv mutants-rows

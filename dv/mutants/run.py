@@ -4,23 +4,24 @@
 # Apply each mutant to a copy and run its test
 # ============================================================================
 """Runs the rows of mutants.tsv whose unit is enabled. A mutant is killed when
-its test fails, including by the testbench's cycle watchdog. A mutant that
-does not lint (does not build) or whose test runs past the wall-clock limit is
-not a kill and is reported as such, and the run fails.
+its test fails, including by the testbench's cycle watchdog. A mutant whose
+test models do not build, or whose build and test run past the wall-clock
+limit, is not a kill and is reported as such, and the run fails.
 """
 
 import argparse
 import os
+import re
 import shutil
 import subprocess
 import sys
+import time
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = Path(__file__).resolve().parent / "mutants.tsv"
 WORK = ROOT / "build" / "mutants"
-LINT_WAIVERS = ["-Wno-SYNCASYNCNET", "-Wno-fatal", "-Wno-lint", "-Wno-style"]
 
 # Rough build and run cost of each test, in models built. The costly rows
 # start first so that the pool does not end on one long row, and the report
@@ -75,19 +76,28 @@ def run_one(row, timeout, work):
     if not apply_row(row, target):
         return row["id"], "line-gone", ""
 
-    lint = subprocess.run(["verilator", "--lint-only", *LINT_WAIVERS, "-f", "rtl/stk_axi.f",
-                           "--top-module", "stk_axi"], cwd=target, capture_output=True,
-                          text=True)
-    if lint.returncode != 0:
-        return row["id"], "no-build", lint.stderr[-2000:]
     # The copy compiles through the ccache of the working tree, so only the
     # C++ files that the mutant changes are compiled again
     env = dict(os.environ)
     env.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
     env.setdefault("CCACHE_BASEDIR", str(ROOT))
+    deadline = time.monotonic() + timeout
+
+    def make(*goals, dry=False):
+        command = ["make", "--no-print-directory", *(["-n"] if dry else []), *goals]
+        return subprocess.run(command, cwd=target, capture_output=True, text=True, env=env,
+                              timeout=max(1, deadline - time.monotonic()))
+
+    # The test's own models are built first, so that a build error is told
+    # from a kill. The test must then build nothing more.
     try:
-        test = subprocess.run(["make", row["test"]], cwd=target, capture_output=True,
-                              text=True, timeout=timeout, env=env)
+        build = make(f"mutant-models-{row['test']}")
+        if build.returncode != 0:
+            return row["id"], "no-build", (build.stdout + build.stderr)[-2000:]
+        dry = make(row["test"], dry=True)
+        if dry.returncode != 0 or re.search(r"^\s*(\S*/)?verilator\s", dry.stdout, re.MULTILINE):
+            return row["id"], "models-incomplete", (dry.stdout + dry.stderr)[-2000:]
+        test = make(row["test"])
     except subprocess.TimeoutExpired:
         return row["id"], "timeout", ""
     if test.returncode != 0:

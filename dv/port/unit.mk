@@ -67,6 +67,8 @@ test-port-fv: $(PORT_FV_BIN)
 
 test-port: test-port-fv
 
+TEST_MODELS_test-port := $(PORT_BIN) $(PORT_FV_BIN)
+
 # ---- Formal: read release ---------------------------------------------------------
 # An undecided proof, a time-out or an unreached cover point fails the target.
 

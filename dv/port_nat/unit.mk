@@ -22,6 +22,8 @@ $(PORT_NAT_BIN): $(PORT_NAT_SRCS)
 	  --build-jobs 2 -Mdir $(PORT_NAT_BUILD)/obj --top-module tb_port_nat $(PORT_NAT_SRCS) \
 	  > $(PORT_NAT_BUILD)/build.log 2>&1 || { echo "FAIL: port-nat build (see $(PORT_NAT_BUILD)/build.log)"; exit 1; }
 
+TEST_MODELS_test-port-nat := $(PORT_NAT_BIN)
+
 .PHONY: test-port-nat
 test-port-nat: $(PORT_NAT_BIN)
 	@$(PORT_NAT_BIN) +verilator+seed+1 +verilator+rand+reset+2 | tee $(PORT_NAT_BUILD)/run.log

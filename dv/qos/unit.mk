@@ -29,6 +29,8 @@ $(QOS_BUILD)/p%/Vtb_qos: $(QOS_RTL) $(QOS_TB) dv/qos/unit.mk
 	  $(QOS_RTL) $(QOS_TB) > $(QOS_BUILD)/p$*/build.log 2>&1 \
 	  || { tail -40 $(QOS_BUILD)/p$*/build.log; echo "FAIL: test-qos build ($* ports)"; exit 1; }
 
+TEST_MODELS_test-qos := $(foreach n,$(QOS_PORTS),$(QOS_BUILD)/p$(n)/Vtb_qos)
+
 test-qos: $(foreach n,$(QOS_PORTS),$(QOS_BUILD)/p$(n)/Vtb_qos)
 	@for n in $(QOS_PORTS); do \
 	  $(QOS_BUILD)/p$$n/Vtb_qos +verilator+seed+$(QOS_SEED) +verilator+rand+reset+2 \

@@ -19,6 +19,8 @@ $(RAM_BUILD)/Vtb_ram: $(RAM_SRC) dv/ram/unit.mk
 	  $(RAM_SRC) > $(RAM_BUILD)/build.log 2>&1 \
 	  || { tail -30 $(RAM_BUILD)/build.log; echo "FAIL: test-ram (build)"; exit 1; }
 
+TEST_MODELS_test-ram := $(RAM_BUILD)/Vtb_ram
+
 test-ram: $(RAM_BUILD)/Vtb_ram
 	@$(RAM_BUILD)/Vtb_ram > $(RAM_BUILD)/run.log 2>&1; \
 	  grep -q "^PASS:" $(RAM_BUILD)/run.log && ! grep -q "^ERROR" $(RAM_BUILD)/run.log \

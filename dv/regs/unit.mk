@@ -42,6 +42,8 @@ $(REGS_BUILD)/%/obj/Vtb_regs: $(REGS_RTL) $(REGS_TB) rtl/regs/stk_hbmc_regs.h dv
 	  $(REGS_RTL) $(REGS_TB) > $(REGS_BUILD)/$*/build.log 2>&1 \
 	  || { tail -40 $(REGS_BUILD)/$*/build.log; echo "FAIL: test-regs build ($*)"; exit 1; }
 
+TEST_MODELS_test-regs := $(foreach v,$(REGS_VARIANTS),$(REGS_BUILD)/$(v)/obj/Vtb_regs)
+
 test-regs: $(foreach v,$(REGS_VARIANTS),$(REGS_BUILD)/$(v)/obj/Vtb_regs)
 	@for variant in $(REGS_VARIANTS); do \
 	  echo "test-regs: $$variant"; \

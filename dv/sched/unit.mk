@@ -111,3 +111,7 @@ test-sched-live: $(foreach depth,$(SCHED_LIVE_DEPTHS),$(SCHED_BUILD)/live$(depth
 	@echo "PASS: test-sched-live"
 
 test-sched: test-sched-live
+
+TEST_MODELS_test-sched := $(SCHED_BUILD)/Vtb_sched \
+  $(foreach depth,$(SCHED_LIVE_DEPTHS),$(SCHED_BUILD)/live$(depth)/Vtb_sched_live) \
+  $(SCHED_BUILD)/livelock/Vtb_sched_slot_livelock $(SCHED_BUILD)/resv/Vtb_sched_resv_service

@@ -25,6 +25,8 @@ $(SCRUB_SIM): $(SCRUB_RTL) $(SCRUB_TB) dv/scrub/unit.mk
 	  $(SCRUB_RTL) $(SCRUB_TB) > $(SCRUB_BUILD)/build.log 2>&1 \
 	  || { tail -30 $(SCRUB_BUILD)/build.log; echo "FAIL: test-scrub (build, see $(SCRUB_BUILD)/build.log)"; exit 1; }
 
+TEST_MODELS_test-scrub := $(SCRUB_SIM)
+
 test-scrub: $(SCRUB_SIM)
 	@failed=0; \
 	for run in $(SCRUB_RUNS); do \

@@ -106,6 +106,8 @@ $(TOP_SELF): rtl/common/stk_pkg.sv dv/top/stk_tb_pkg.sv dv/top/stk_tb_selftest.s
 TOP_RUN := TOP_KNOWN_FAIL="$(TOP_KNOWN_FAIL)" TOP_COUNTER_CHECK=$(TOP_COUNTER_CHECK) \
   TOP_JOBS=$(TOP_JOBS) TOP_COVERAGE=1 TOP_FIRST="$(TOP_FIRST)" dv/top/run_top.sh
 
+TEST_MODELS_test-top := $(TOP_SIM) $(TOP_SELF)
+
 test-top: $(TOP_SIM) $(TOP_SELF)
 	@$(TOP_RUN) $(TOP_BUILD) $(TOP_CI_RUNS)
 

@@ -50,10 +50,13 @@ row now holds the statement's present text with the same operator change
 (`!=` to `==` on the self-refresh state) and its present line. m37 took its new
 line number with its text unchanged.
 
-`make mutants` (`run.py`) lints each mutant copy and runs its test. `run.py
+`make mutants` (`run.py`) builds the models of each row's test in the mutant
+copy (`make mutant-models-<test>`, from the list `TEST_MODELS_<test>` beside
+each test) and then runs the test, which must build nothing more. `run.py
 --rows m04 m06` runs the named rows only, and `--units` selects by unit. A failing
-test, the testbench's cycle watchdog included, kills the mutant. A build error
-or a wall-clock time-out is not a kill. The run fails unless every mutant is
+test, the testbench's cycle watchdog included, kills the mutant. A model that
+does not build, a test that would build a model left out of its list, or a
+wall-clock time-out is not a kill. The run fails unless every mutant is
 killed, except the rows named in MUTANT_KNOWN_SURVIVORS (mutants.mk), each of
 which is a known issue until a new test kills it or a proof shows it
 equivalent, and the rows named in MUTANT_EQUIVALENT.
