@@ -8,6 +8,10 @@ SCHED_RTL   := rtl/common/stk_pkg.sv $(shell $(FLIST) rtl/sched/stk_sched.f)
 SCHED_TB    := dv/sched/stk_sched_tb_if.sv dv/sched/stk_sched_tb_pkg.sv dv/sched/tb_sched.sv
 SCHED_SEED  ?= 1
 
+# The runs take seconds, so the C++ is built at -O1, with the init code at
+# -O0. Each scheduler mutant row builds these models again.
+SCHED_CFLAGS := -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0"
+
 UNIT_TESTS     += test-sched
 FORMAL_TARGETS += formal-sched
 
@@ -18,7 +22,7 @@ FORMAL_TARGETS += formal-sched
 $(SCHED_BUILD)/Vtb_sched: $(SCHED_RTL) $(SCHED_TB) rtl/sched/stk_sched.f dv/sched/unit.mk
 	@mkdir -p $(SCHED_BUILD)
 	$(VERILATOR) $(UNIT_VFLAGS) --binary --timing --assert -O2 --x-assign unique --x-initial unique \
-	  --build-jobs 2 -Wno-SYNCASYNCNET --top-module tb_sched \
+	  --build-jobs 2 $(SCHED_CFLAGS) -Wno-SYNCASYNCNET --top-module tb_sched \
 	  -Mdir $(SCHED_BUILD)/obj -o ../Vtb_sched $(SCHED_RTL) $(SCHED_TB) > $(SCHED_BUILD)/build.log 2>&1 \
 	  || { tail -40 $(SCHED_BUILD)/build.log; echo "FAIL: test-sched (build)"; exit 1; }
 
@@ -61,7 +65,7 @@ SCHED_LIVE_ENV    := dv/sched/formal/stk_sched_live_tb_env.svh
 SCHED_LIVE_DEPTHS := 2 3
 SCHED_LIVE_SEEDS  := 1 2 3
 SCHED_LIVE_VFLAGS := --binary --timing --assert -O2 --x-assign unique --x-initial unique \
-  --build-jobs 2 -Wno-SYNCASYNCNET +incdir+dv/sched/formal
+  --build-jobs 2 $(SCHED_CFLAGS) -Wno-SYNCASYNCNET +incdir+dv/sched/formal
 
 $(SCHED_BUILD)/live%/Vtb_sched_live: $(SCHED_RTL) $(SCHED_LIVE_FV) $(SCHED_LIVE_ENV) \
     dv/sched/formal/tb_sched_live.sv rtl/sched/stk_sched.f dv/sched/unit.mk
