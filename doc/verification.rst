@@ -2294,7 +2294,10 @@ mutant rows (``make mutants-rows``) wait for the tests that they use
 (``MUTANT_TESTS``, read from dv/mutants/mutants.tsv) to pass on the unchanged
 tree, because a kill means nothing when the test fails without the mutant.
 The rows then run beside the equivalence proofs, the rows of the costliest
-tests first, and are reported in the order of the table.
+tests first, and are reported in the order of the table. Each row builds in
+its copy only the models of its own test (``TEST_MODELS_<test>``, set beside
+each test) and then runs the test, which must build nothing more. A model
+that does not build is no kill, as before, and fails the run.
 
 11.1 Job counts
 ---------------
@@ -2344,6 +2347,9 @@ split their functions and files (``--output-split-cfuncs 2000
 -O0. The top-level models group their files into ``TOP_GROUPS`` (8) C++
 files, so that they compile in parallel with a count that does not depend on
 the machine, and ccache hits on any machine. ``test-scrub`` holds no decoder.
+The scheduler models of ``test-sched`` also compile at -O1 and -O0 instead
+of Verilator's default -Os, because their runs take seconds and each of the
+ten scheduler mutant rows builds them again.
 
 11.3 Measured times
 -------------------
@@ -2381,10 +2387,10 @@ took 133 s instead of 19 s, and each of its two mutant rows runs them again,
 so the fast path stays at -O1. The decoder runs of ``test-ecc`` take a few
 seconds at any level, and most of that target is the Python vector
 generation, so the level of the ``test-ecc`` model matters little. Of the
-131 s of the mutant row m12, about 89 s are the Verilator lint of the whole
-``stk_axi`` build that tells a build error from a kill. It runs in every
-row, about 54 minutes of processor time over the 37 rows, and it was left as
-it is.
+131 s of the mutant row m12, about 89 s were the Verilator lint of the whole
+``stk_axi`` build that told a build error from a kill. That lint ran in
+every row and has since been replaced by the build of the row's own test
+models (section 11.4).
 
 The row m04 of the unchanged tree ran past the 600 s time-out of that
 revision on the loaded machine, which would fail ``make mutants`` as a row
@@ -2428,3 +2434,46 @@ Neither run had the machine to itself, so neither shows the time of an idle
 machine, and the target of about 30 minutes on eight cores is not shown. On
 two cores the mutant rows, two at a time, ran on for 105 minutes after
 ``test-top`` had ended.
+
+11.4 Processor time on one core
+-------------------------------
+
+The processor time of ``.ci/run`` at a702cb5 was 9,810 s (user and system)
+on eight cores, which is about 82 minutes on two cores even with both kept
+busy. Two changes cut it without changing a run, seed, cycle count, mutant
+or proof. Each mutant row now builds only the models of its own test in its
+copy, and no longer lints the whole ``stk_axi`` build, which cost about 55 s
+of processor time in every row. The scheduler models build at -O1 and -O0
+(section 11.2). Every figure below was measured on one core (``taskset``) of
+the shared machine. The mutant rows were run by ``run.py --rows`` one at a
+time, each form of ``run.py`` from its own copy of the same object cache, and
+the row results were the same in both. The times are listed below.
+
+================================== ============ ============ ==============================
+Target                             Before       After        Result
+================================== ============ ============ ==============================
+``make test-sched``                147.7 s      120.3 s      Passed, with the same figures
+                                   (bee9f94)    (41a5d36)    printed
+Six mutant rows together           589.5 s      259.6 s      All six killed, before and
+                                   (bee9f94)    (c6d9e1b)    after
+Mutant row m06 (``test-sched``)    210.7 s      166.6 s      Killed
+Mutant row m13 (``test-bank``)     75.6 s       23.6 s       Killed
+Mutant row m08 (``test-amap``)     62.6 s       7.7 s        Killed
+================================== ============ ============ ==============================
+
+The six rows are m06, m08, m13, m22, m25 and m35. The ``make test-sched``
+times include the build of its five models, whose objects were not in the
+cache either time.
+
+``make mutants-rows`` at 41a5d36 then ran all 37 rows on one core with
+``MUTANT_JOBS=1``. It killed 34 rows, and m03, m37 and m44 survived as
+proved equivalent, the same result as the CI run of a702cb5. It took 970 s
+of processor time (18 min), the runs of its nine tests on the unchanged
+tree included. The objects of 20 of the rows were already in the cache from
+an earlier run of the same target that was stopped from outside after those
+rows, so this figure is lower than that of an empty cache.
+
+Over the 37 rows the lint alone accounted for about 2,000 s, so the
+processor time of ``.ci/run`` should fall from 9,810 s to about 7,750 s, or
+about 65 minutes on two cores with both kept busy. This is an estimate from
+the figures above. The whole of ``.ci/run`` was not run at these revisions.
