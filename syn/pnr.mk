@@ -60,34 +60,41 @@ PNR_PARAMS_stk_port_txq     := N 32
 # (FIRST_SLOT 6) carries the most locator multipliers, so it stands for all.
 PNR_PARAMS_stk_ecc_bm_stage := FIRST_SLOT 6
 
-# ---- Whole ports ---------------------------------------------------------------
-# Each host port is laid out whole, with its front end, split, map, queues,
-# buffers and their register-file macros, at two channels and eight read and
-# eight write trackers (STK_CFG_AXI_PORT_PNR, STK_CFG_NAT_PORT_PNR). Two
-# channels halve the tenant queues and keep a queue per channel and tenant.
-# One channel does not elaborate, and fewer trackers put the write and
-# response buffers into flops, which adds cells. num_tenants is kept because
-# the port sizes its queues and counts by NUM_TENANTS. stk_port_nat comes to
-# 37,110 cells and stk_port_axi to 70,156, whose address map, R FIFO, AR
-# tracker queue and write merge do not shrink with any configuration field.
-# A full-size run sets VERILOG_TOP_PARAMS= and SYN_F=rtl/port/<port>.f on the
-# command line.
+# ---- Host ports ----------------------------------------------------------------
+# The ports are synthesized at two channels and eight read and eight write
+# trackers (STK_CFG_AXI_PORT_PNR, STK_CFG_NAT_PORT_PNR). Two channels halve
+# the tenant queues and keep a queue per channel and tenant. One channel does
+# not elaborate, and fewer trackers put the write and response buffers into
+# flops, which adds cells. num_tenants is kept because the port sizes its
+# queues and counts by NUM_TENANTS. stk_port_nat (37,110 cells) is laid out
+# whole, with its front end, split, map, queues, buffers and their
+# register-file macros. stk_port_axi comes to 70,156 cells, and its address
+# map, R FIFO, AR tracker queue and write merge do not shrink with any
+# configuration field, so it is laid out unit by unit: stk_amap,
+# stk_port_tq, stk_port_txq and stk_port_release above, and the logic around
+# them as stk_port_axi_rest below. A full-size run sets VERILOG_TOP_PARAMS=
+# and SYN_F=rtl/port/<port>.f on the command line.
 SYN_F_stk_port_axi      := syn/stk_port_pnr.f
 SYN_F_stk_port_nat      := syn/stk_port_nat_pnr.f
 PNR_PARAMS_stk_port_axi := CFG stk_pnr_pkg::STK_CFG_AXI_PORT_PNR
 PNR_PARAMS_stk_port_nat := CFG stk_pnr_pkg::STK_CFG_NAT_PORT_PNR
 
 # ---- Logic beside laid-out units ----------------------------------------------
-# stk_regs_cnt_rest and stk_chan_rest (syn/) wrap their parents, and
-# syn/stk_rest.tcl removes the units named here after elaboration, so that
-# the pins of those units become ports and only the logic around them is
-# laid out. stk_chan keeps its own registers, the PHY boundary, the command
-# steering and the read path of stk_chan_rd around the decoder.
+# stk_regs_cnt_rest, stk_chan_rest and stk_port_axi_rest (syn/) wrap their
+# parents, and syn/stk_rest.tcl removes the units named here after
+# elaboration, so that the pins of those units become ports and only the
+# logic around them is laid out. stk_chan keeps its own registers, the PHY
+# boundary, the command steering and the read path of stk_chan_rd around the
+# decoder. stk_port_axi keeps the split, the AW queue, the write merge, the
+# write and response buffers with their 25 macros and the write responses.
 SYN_F_stk_regs_cnt_rest          := syn/stk_regs_cnt_rest.f
 SYN_F_stk_chan_rest              := syn/stk_chan_rest.f
+SYN_F_stk_port_axi_rest          := syn/stk_port_axi_rest.f
 PNR_REST_UNITS_stk_regs_cnt_rest := stk_regs_cnt_tenant
 PNR_REST_UNITS_stk_chan_rest     := stk_bank stk_ref stk_power stk_sched stk_rmw \
                                     stk_poison_rec stk_chan_rsp stk_ecc_dec
+PNR_REST_UNITS_stk_port_axi_rest := stk_amap stk_port_tq stk_port_txq stk_port_release
+PNR_PARAMS_stk_port_axi_rest     := CFG stk_pnr_pkg::STK_CFG_AXI_PORT_PNR
 ifneq ($(PNR_REST_UNITS_$(SYN_TOP)),)
 export PNR_REST_UNITS         := $(PNR_REST_UNITS_$(SYN_TOP))
 export SYNTH_CANONICALIZE_TCL := $(abspath syn/stk_rest.tcl)
@@ -104,8 +111,10 @@ PNR_UTIL_stk_xbar      := 5
 PNR_UTIL_stk_core_wsel := 5
 
 # Ports and pin counts of the layout tops of the logic beside laid-out units
+# (stk_port_axi_rest has 7,515 port bits)
 PNR_UTIL_stk_regs_cnt_rest := 20
 PNR_UTIL_stk_chan_rest     := 1
+PNR_UTIL_stk_port_axi_rest := 6
 
 # The write ports of the stk_rmw buffers take 1,089 data bits straight from
 # unit inputs, whose minimum input delay (139 ps) counts from an ideal launch

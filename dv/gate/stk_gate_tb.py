@@ -512,6 +512,66 @@ UNITS = {
             "adm_req_o": ("adm_valid_o", 2),
         },
     },
+    # Layout top of stk_port_axi without its address map, tenant queues, AR
+    # tracker queue and read release, whose output pins are inputs here
+    # (syn/stk_rest.tcl). With every input zero the port is closed, and the
+    # idle pin of the release is low, so idle_o is low. The split is free and
+    # takes a burst, and every tenant holds no response slot, so each has
+    # room. The lookup and line pins come from data registers without reset,
+    # and the tracker of a lookup is the write's own, so a read carries none.
+    "stk_port_axi_rest": {
+        "stimulus": "axi_port_rest",
+        "types": {
+            "axi_req_i": "stk_pkg::stk_axi_req_t",
+            "axi_rsp_o": "stk_pkg::stk_axi_rsp_t",
+            "lat_sample_o": "stk_pkg::stk_lat_sample_t",
+            "rsp_i": "stk_pkg::stk_line_rsp_t",
+            "u_port_u_map_u_amap_side_i": "stk_port_pkg::stk_port_side_t",
+        },
+        "reset": {
+            "axi_rsp_o.aw_ready": 0,
+            "axi_rsp_o.w_ready": 0,
+            "axi_rsp_o.b_valid": 0,
+            "axi_rsp_o.ar_ready": 0,
+            "axi_rsp_o.r_valid": 0,
+            "adm_valid_o": 0,
+            "lat_sample_o.valid": 0,
+            "idle_o": 0,
+            "u_port_u_ar_queue_push_i": 0,
+            "u_port_u_ar_queue_ready_i": (1 << TENANTS) - 1,
+            "u_port_u_ar_queue_take_i": 1,
+            "u_port_u_map_u_amap_valid_i": 0,
+            "u_port_u_tq_push_i": 0,
+            "u_port_u_tq_adm_grant_i": 0,
+            "u_port_u_release_alloc_i": 0,
+            "u_port_u_release_link_i": 0,
+            "u_port_u_release_admit_i": 0,
+            "u_port_u_release_arrive_a_i": 0,
+            "u_port_u_release_arrive_b_i": 0,
+            "u_port_u_release_arrived_i": 0,
+            "u_port_u_release_decerr_i": 0,
+            "u_port_u_release_r_ready_i": 0,
+        },
+        "when": {
+            "wdata_o": "write_presented",
+            "u_port_u_release_rd_resp_i": "read_presented",
+            "u_port_u_release_rd_data_i": "read_presented",
+            "lat_sample_o": "lat_sample_o.valid",
+            "u_port_u_map_u_amap_line_i": "u_port_u_map_u_amap_valid_i",
+            "u_port_u_map_u_amap_tenant_i": "u_port_u_map_u_amap_valid_i",
+            "u_port_u_map_u_amap_side_i": "u_port_u_map_u_amap_valid_i",
+            "u_port_u_tq_push_req_i": "u_port_u_tq_push_i",
+            "u_port_u_tq_push_channel_i": "u_port_u_tq_push_i",
+            "u_port_u_release_link_tracker_i": "u_port_u_release_link_i",
+            "u_port_u_release_link_beats_i": "u_port_u_release_link_i",
+            "u_port_u_release_link_last_i": "u_port_u_release_link_i",
+        },
+        "field": {
+            "axi_rsp_o.b": "axi_rsp_o.b_valid",
+            "axi_rsp_o.r": "axi_rsp_o.r_valid",
+            "u_port_u_map_u_amap_side_i.tracker": "u_port_u_map_u_amap_side_i.write",
+        },
+    },
     "stk_port_nat": {
         "stimulus": "host_port",
         "types": {
@@ -947,6 +1007,84 @@ def host_port_rules(widths, ranges):
     return declarations, constrain, observe
 
 
+# The layout top of the AXI port keeps the write path, the write and response
+# buffers and the write responses, and the pins of its removed units are
+# driven as those units drive them. The address map returns every lookup two
+# cycles later with its own side fields, and only its window result and
+# location are random. The tenant queues present or grant a write only for a
+# write-buffer line that has gone to the map, picked at random among them, and
+# the read release
+# reads only a response slot that a line has landed in and frees only a slot
+# that a line was linked to. A write or read presented in one cycle shows its
+# line on the buffer output in the next. The port is open in 15 of 16 cycles,
+# and a write burst has one to four beats, three in four of them full, so
+# that write lines complete within the phase. The other inputs stay wholly
+# random.
+def axi_port_rest_rules(widths, ranges):
+    side_width = widths["u_port_u_map_u_amap_side_i"]
+    slots = widths["u_port_u_release_arrived_i"]
+    slot_width = widths["u_port_u_release_rd_slot_o"]
+    lines = 1 << widths["u_port_u_tq_wr_index_o"]
+    if slots != 1 << slot_width:
+        sys.exit("FAIL: gate: arrived_i does not hold one bit per response slot")
+    if widths["u_port_u_map_u_amap_side_o"] != side_width:
+        sys.exit("FAIL: gate: the side fields of the map differ in width")
+    side_write = expression("u_port_u_map_u_amap_side_i.write", ranges)
+    side_index = expression("u_port_u_map_u_amap_side_i.index", ranges)
+    rsp_slot_low = ranges[("rsp_i", "slot")][1]
+    rsp_slot = f"rsp_i[{rsp_slot_low + slot_width - 1}:{rsp_slot_low}]"
+    declarations = [
+        f"  reg [{side_width - 1}:0] map_side [0:1];",
+        "  reg [1:0] map_valid = '0;",
+        f"  reg [{lines - 1}:0] line_filled = '0;",
+        f"  reg [{slots - 1}:0] slot_landed = '0;",
+        f"  reg [{slots - 1}:0] slot_linked = '0;",
+        "  reg write_presented = 1'b0;",
+        "  reg read_presented = 1'b0;",
+        "  integer env_i;",
+        "  integer env_count;",
+        "  integer env_pick;",
+    ]
+    aw_len = expression("axi_req_i.aw.len", ranges)
+    aw_size = expression("axi_req_i.aw.size", ranges)
+    constrain = [
+        "    open_i = $unsigned($random(seed)) % 16 != 0;",
+        f"    {aw_len} = $unsigned($random(seed)) % 4;",
+        f"    if ($unsigned($random(seed)) % 4 != 0) {aw_size} = 6;",
+        "    u_port_u_map_u_amap_valid_o = map_valid[1];",
+        "    u_port_u_map_u_amap_side_o = map_side[1];",
+        "    u_port_u_tq_wr_granted_o = u_port_u_tq_wr_granted_o && u_port_u_tq_wr_present_o;",
+        "    env_pick = -1;",
+    ] + random_pick(lines, "line_filled[env_i]", "env_pick") + [
+        "    if (u_port_u_tq_wr_present_o && env_pick >= 0) u_port_u_tq_wr_index_o = env_pick;",
+        "    if (u_port_u_tq_wr_present_o && env_pick < 0) begin",
+        "      u_port_u_tq_wr_present_o = 1'b0;",
+        "      u_port_u_tq_wr_granted_o = 1'b0;",
+        "      refused = refused + 1;",
+        "    end",
+        "    if (u_port_u_release_rd_en_o && !slot_landed[u_port_u_release_rd_slot_o]) begin",
+        "      u_port_u_release_rd_en_o = 1'b0;",
+        "      refused = refused + 1;",
+        "    end",
+        "    if (u_port_u_release_free_o && !slot_linked[u_port_u_release_free_slot_o]) begin",
+        "      u_port_u_release_free_o = 1'b0;",
+        "      refused = refused + 1;",
+        "    end",
+    ]
+    observe = [
+        "    map_valid[1] = map_valid[0];",
+        "    map_side[1] = map_side[0];",
+        "    map_valid[0] = u_port_u_map_u_amap_valid_i === 1'b1;",
+        "    map_side[0] = u_port_u_map_u_amap_side_i;",
+        f"    if (map_valid[0] && {side_write} === 1'b1) line_filled[{side_index}] = 1'b1;",
+        f"    if (rsp_valid_i) slot_landed[{rsp_slot}] = 1'b1;",
+        "    if (u_port_u_release_link_i === 1'b1) slot_linked[u_port_u_release_link_slot_i] = 1'b1;",
+        "    write_presented = u_port_u_tq_wr_present_o;",
+        "    read_presented = u_port_u_release_rd_en_o;",
+    ]
+    return declarations, constrain, observe
+
+
 STIMULUS = {
     "write_buffer": {
         "fields": ["wr_issue_i.valid", "wr_issue_i.entry", "wr_issue_i.rmw", "wr_issue_i.rmw_slot",
@@ -965,6 +1103,11 @@ STIMULUS = {
         "fields": ["adm_req_o.write", "adm_req_o.slot", "rsp_i.slot", "rsp_i.resp",
                    "tenant_cfg_i.enable", "tenant_cfg_i.win_base", "tenant_cfg_i.win_log2"],
         "rules": host_port_rules,
+    },
+    "axi_port_rest": {
+        "fields": ["u_port_u_map_u_amap_side_i.write", "u_port_u_map_u_amap_side_i.index", "rsp_i.slot",
+                   "axi_req_i.aw.len", "axi_req_i.aw.size"],
+        "rules": axi_port_rest_rules,
     },
 }
 
