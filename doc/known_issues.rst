@@ -429,19 +429,37 @@ below with its best figure and the make target that measured it.
        banks (9,238 cells) and the logic of stk_chan beside its units (9,342
        cells) are prepared as the layout tops stk_regs_cnt_rest and
        stk_chan_rest, whose removed units leave their pins as ports, so
-       paths through those units are not timed there. The whole ports are
-       prepared at two channels and eight read and eight write trackers.
+       paths through those units are not timed there. The ports are
+       synthesized at two channels and eight read and eight write trackers.
        stk_port_nat synthesizes at 37,110 cells, within the 40,000 cells of
-       a layout of one unit. stk_port_axi synthesizes at 70,156 cells and
-       stays above that limit at every
+       a layout of one unit, and is laid out whole. stk_port_axi
+       synthesizes at 70,156 cells and stays above that limit at every
        configuration that keeps its structure, because its address map,
        R FIFO, AR tracker queue and write merge do not shrink with any
-       configuration field. Both keep 25 register-file macros. At eight
+       configuration field. It is laid out unit by unit, as stk_amap,
+       stk_port_tq, stk_port_txq, stk_port_release and the layout top
+       stk_port_axi_rest (17,690 cells with the 25 register-file macros of
+       the write and response buffers), so paths through the four units
+       are not timed in stk_port_axi_rest (README, Layout). stk_port_tq
+       takes the shipped depth with its RAMs on macros, while the port at
+       eight trackers builds them from flops. At eight
        trackers the RAMs of the tenant queues,
        the AR tracker queue and the AW queue fall below the wrapper's macro
-       limit of 4,096 bits and are built from flops. The port layouts need
-       the machine's slot for large jobs and have not been run. The gate
-       checks of both ports have run only on their synthesized netlists.
+       limit of 4,096 bits and are built from flops. stk_port_axi_rest
+       stopped in the hold repair after clock-tree synthesis, where 3,221
+       endpoints fed from unit inputs missed hold by up to -329.6 ps and the
+       repair reached the flow's buffer limit at 6,197 buffers with
+       -270.8 ps left. The inputs carry the shared minimum input delay of
+       139 ps from an ideal clock, while its 7,515 pins set a die of 288.5 um
+       on a side and a clock tree of six buffer levels. The buffer limit
+       was not raised as for stk_rmw, because about 15,000 more buffers
+       (an estimate from stk_rmw's repair) would be expected to take the
+       detailed route past the 8 GB that a job may take. A first attempt
+       failed after global placement, when the flow's copy of that step's
+       log could not be written. The layout of stk_port_nat has not been
+       recorded at this revision.
+       The gate checks of both whole ports have run only on their
+       synthesized netlists.
        ``make gate`` has no expected values for stk_regs_cnt_rest and
        stk_chan_rest, so stk_regs_cnt_rest, which passed every layout check
        of ``make pnr``, still fails that target, and stk_chan_rest was

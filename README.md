@@ -255,14 +255,14 @@ synthesizes at 7,498 cells with +706.9 ps setup slack at WC before placement
 (`make synth SYN_TOP=stk_regs_cnt_tenant`, revision 7217655). The logic that
 stk_regs_cnt keeps beside its banks is prepared as stk_regs_cnt_rest (below).
 
-Each host port is prepared for a layout as a whole, with its front end, line
-split, address map, admission counts, tenant queues, write merge, reorder and
-response buffers and their register-file macros, from the same RTL at two
-channels and eight read and eight write trackers (`STK_CFG_AXI_PORT_PNR` and
-`STK_CFG_NAT_PORT_PNR` in syn/stk_pnr_pkg.sv). Widths, tenants and every
-feature are those of the shipped configurations. The port rows will use these
-configurations (`make pnr SYN_TOP=stk_port_axi` and `make pnr
-SYN_TOP=stk_port_nat`, with no further arguments).
+The host ports are laid out from the same RTL at two channels and eight read
+and eight write trackers (`STK_CFG_AXI_PORT_PNR` and `STK_CFG_NAT_PORT_PNR` in
+syn/stk_pnr_pkg.sv). Widths, tenants and every feature are those of the
+shipped configurations. stk_port_nat is laid out whole at
+`STK_CFG_NAT_PORT_PNR`, with its front end, line split, address map, tenant
+queues, reorder and response buffers and their register-file macros (`make
+pnr SYN_TOP=stk_port_nat`). stk_port_axi does not fit one layout at any
+configuration that keeps its structure and is laid out unit by unit (below).
 
 Only num_channels, rd_outstanding and wr_outstanding size the port. Two
 channels halve the tenant queues and their RAMs, and still leave a queue per
@@ -303,8 +303,73 @@ merge, 4,576 to the AW queue, 5,018 to the rest of the read release and 4,375
 to the port's own logic. Only the tenant queues scale with a configuration
 field, and the others hold 56,677 of the hierarchical cells. Before this change the
 ports had four channels and synthesized to 86,491 (AXI) and 53,726 (native)
-cells. The port layouts have not been run, because each needs the machine's
-slot for large jobs.
+cells.
+
+stk_port_axi is therefore laid out unit by unit, as the units in the table
+below. Four of its submodules are units of their own, and the logic around
+them is laid out as stk_port_axi_rest (syn/stk_port_axi_rest.sv), which wraps
+the port at `STK_CFG_AXI_PORT_PNR` in the same way as the layout tops of
+stk_regs_cnt and stk_chan (next paragraph). Only stk_amap has passed its
+layout so far.
+
+| Unit | Instance in stk_port_axi | Configuration | Layout state | Make target |
+|---|---|---|---|---|
+| stk_amap | `u_map.u_amap` | stk_axi configuration, four channels, one-bit side | Passes (layout table) | `make pnr SYN_TOP=stk_amap` |
+| stk_port_tq | `u_tq` | stk_axi configuration, four channels, 192 entries per channel | Not run | `make pnr SYN_TOP=stk_port_tq` |
+| stk_port_txq | `u_ar_queue` | N 32 | Stopped in detailed route | `make pnr SYN_TOP=stk_port_txq` |
+| stk_port_release | `u_release` | `STK_CFG_PNR`, four channels, 32 trackers and slots | Stopped in detailed route | `make pnr SYN_TOP=stk_port_release` |
+| stk_port_axi_rest | Every other instance and the port's own logic | `STK_CFG_AXI_PORT_PNR` | Fails hold repair after clock-tree synthesis (below) | `make pnr SYN_TOP=stk_port_axi_rest SYN_CORES=2` |
+
+Each unit is the RTL of its instance with the same submodules. stk_amap
+carries the 19-bit side of the port through its two stages, where the
+laid-out unit carries one bit, and the port's map selects one of two
+channels. stk_port_txq and stk_port_release take four times the port's
+depth, and like the port's instances they hold no RAM macro (the
+tracker queue RAM of 32 x 72 bits stays below the wrapper's limit of 4,096
+bits). stk_port_tq takes the shipped depth, where its RAMs sit on macros,
+whereas at eight trackers the port builds them from flops.
+stk_port_axi_rest keeps the acceptance and room logic, both line splits,
+the AW queue, the write merge, the write and response buffers on their 25
+register-file macros (fakeregfile_32x46), the write responses and the map
+arbitration. The flow places its macros with the halo of syn/config.mk, as
+for the other units with macros. Its 7,515 port bits set the die, so it
+takes a core utilization of 6 %. Paths through the four removed units are
+not timed there.
+
+The gate check of stk_port_axi_rest drives the pins of the removed units as
+those units would. The address map returns each lookup two cycles later with
+its own side fields, the tenant queues present a write only for a buffer
+line that has gone to the map, and the read release reads only a response
+slot that a line has landed in and frees only a slot that a line was linked
+to. With every input zero the idle pin of the release is low, so idle_o is
+expected low after reset. On the synthesized netlist at revision 472b62a the
+check passes on seeds 1, 2 and 3, with a write line checked on `wdata_o` in
+236, 242 and 251 of 500 random cycles and a read line on the release's data
+pins in 264, 232 and 241. A copy of the generated testbench that let the
+release read slots that no line had landed in and moved each presented
+write to another buffer line failed with unknown read data on both buffers,
+so the check can fail. That copy was run outside the tree.
+
+`make pnr SYN_TOP=stk_port_axi_rest SYN_CORES=2` at revision 472b62a placed
+the 25 macros with their halo and the 7,515 pins on a die of 288.5 um by
+288.5 um, and global placement took 17 minutes. That step then failed only
+because the flow's copy of its log stopped being written while the step went
+on, and the cause of that write failure was not found. The run was resumed from the database that global placement had
+written, and it stopped in the hold repair after clock-tree synthesis
+(RSZ-0060). After the clock tree was built, 3,221 endpoints missed hold at
+up to -329.6 ps (-588.2 ns in total). They are the write-data pins of the
+response-buffer macros, fed from `rsp_i`, and registers loaded straight
+from unit inputs, such as the read split's address (from the pins of the AR
+tracker queue) and the write merge's data (from W). The repair reached the flow's limit at 6,197 buffers with -270.8 ps
+left. Each of these inputs has a minimum input delay of 139 ps counted from an
+ideal clock, against a clock tree of six buffer levels across the die. The
+die is set by the pins, not the cells. At the delay per buffer that stk_rmw's
+repair gave, the -224.1 ns left would take about 15,000 more buffers, against
+9,726 in all for stk_rmw, whose detailed route peaked at 9.9 GB. That estimate
+was not run, and raising the limit as for stk_rmw was not tried, because the
+layout would be expected to pass the 8 GB that a job may take. The
+unit has no row in the layout table, and `make gate` has not run on a
+routed netlist.
 
 The logic beside the units of stk_regs_cnt and stk_chan is prepared for
 layout from wrappers of the two parents (syn/stk_regs_cnt_rest.sv and
@@ -324,15 +389,17 @@ stk_regs_cnt_rest takes 20 % for its 1,683. Paths through the removed units
 are not timed in either layout, and their pins carry the input and output
 delays of the shared SDC.
 
-The layout configurations and tops below are synthesized and ready for
-`make pnr`. The figures are from `make synth SYN_TOP=<unit>` at the slow
-corner before placement.
+The layout configurations and tops below are synthesized. The figures are
+from `make synth SYN_TOP=<unit>` at the slow corner before placement. The
+stk_port_axi row gives the size of the whole port, which is laid out by its
+units instead.
 
 | Unit | Configuration | Cells | Cell area (um^2) | Macros | Setup slack, WC | Revision |
 |---|---|---|---|---|---|---|
 | stk_port_axi | `STK_CFG_AXI_PORT_PNR`, two channels | 70,156 | 11,502.5 | 25 | +420.6 ps (register to register +880.1 ps) | 1f3bbfa |
 | stk_port_nat | `STK_CFG_NAT_PORT_PNR`, two channels | 37,110 | 7,086.0 | 25 | +702.0 ps (register to register +1,379.4 ps) | 1f3bbfa |
 | stk_regs_cnt_rest | Tenant banks removed | 9,238 | 1,056.4 | 0 | +887.6 ps (register to register +2,193.9 ps) | 011f5ad |
+| stk_port_axi_rest | `STK_CFG_AXI_PORT_PNR`, address map, tenant queues, AR tracker queue and read release removed | 17,690 | 4,364.0 | 25 | +383.9 ps (register to register +1,627.5 ps) | 472b62a |
 | stk_chan_rest | Units and decoder removed | 9,342 | 1,336.4 | 0 | +822.5 ps (register to register +2,438.0 ps) | 011f5ad |
 
 dv/gate/stk_gate_tb.py holds no expected values for stk_regs_cnt_rest and
@@ -418,8 +485,9 @@ datapath datasheet (section 2.1) does not allow without a bypass, and it was
 not built.
 
 The units not yet laid out are stk_ecc_correct, stk_bank, stk_sched,
-stk_port_tq, stk_port_release, stk_port_txq, the whole ports stk_port_axi and
-stk_port_nat, stk_regs_cnt_rest and stk_chan_rest (Known Issues, section 2).
+stk_port_tq, stk_port_release, stk_port_txq, stk_port_axi_rest, the whole
+port stk_port_nat, stk_regs_cnt_rest and stk_chan_rest (Known Issues,
+section 2).
 
 The top-level test of a synthesized netlist (`make gate-top`, outside CI,
 doc/verification.rst, section 10.2) uses the reduced configuration
