@@ -118,6 +118,12 @@ PNR_UTIL_stk_chan_rest     := 1
 # 20 %. The limit applies to that step only.
 PNR_HOLD_BUFFERS_stk_rmw := 80
 
+# stk_port_nat has the same cause on the write-data pins of its response
+# buffer macros, which take the read lines straight from unit inputs. Its
+# first attempt stopped in clock-tree synthesis after 8,923 hold buffers at
+# the flow's limit with -158 ps left on those pins.
+PNR_HOLD_BUFFERS_stk_port_nat := 80
+
 PNR_SOURCES        = $(PNR_SOURCES_$(SYN_TOP))
 PNR_UTIL           = $(PNR_UTIL_$(SYN_TOP))
 PNR_HOLD_BUFFERS   = $(PNR_HOLD_BUFFERS_$(SYN_TOP))
