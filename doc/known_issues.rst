@@ -349,6 +349,20 @@ states.
        either shipped build. The one such function, ``put`` of
        ``stk_bank_ready``, made every command of the synthesized timing
        checker ready in every cycle (section 2).
+   * - Hold at unit inputs is timed from an ideal launch clock
+     - Weakness of the layout constraints
+     - The shared SDC gives every input a minimum delay of 5 % of the period
+       (139 ps) from the ideal clock edge, while the flops and macros that
+       take the input see the propagated clock 150 to 330 ps later. The hold
+       repair after clock-tree synthesis must then delay every such input by
+       the clock tree's insertion delay. This inserted 9,726 buffers in
+       stk_rmw and 20,973 in stk_port_nat, and stopped stk_port_axi_rest at
+       the flow's buffer limit. In the block the launching flops sit on the
+       same clock tree, so these buffers guard a case that the block does
+       not have. A virtual clock for the port delays with the expected
+       insertion delay as its latency would model it, but it changes the
+       constraints of every unit, and the layouts of the README were run
+       with the present file.
 
 2 Missed or unmeasured targets
 ==============================
@@ -455,6 +469,18 @@ below with its best figure and the make target that measured it.
        detailed route past the 8 GB that a job may take. A first attempt
        failed after global placement, when the flow's copy of that step's
        log could not be written while the disk was full.
+       stk_port_nat missed on two attempts at revision 91617ff
+       (``make pnr SYN_TOP=stk_port_nat``). The first stopped in the hold
+       repair after clock-tree synthesis at the flow's limit of 8,923
+       buffers with -158.1 ps left, on the write-data pins of the response
+       buffer macros and on registers loaded straight from unit inputs. The
+       second, with that limit raised to 80 % of the instances as for
+       stk_rmw, repaired every hold path with 20,973 buffers (cell area
+       +18.8 %) and then failed in the detailed placement of the clock-tree
+       step (DPL-0036) at the core utilization of 40 %. No setup path failed
+       in either. A third attempt at a lower utilization would route about
+       58,000 instances, which by the figures above needs more memory than a
+       job may take beside the other layouts.
        The gate checks of both whole ports have run only on their
        synthesized netlists. ``make gate`` has no expected values for
        stk_chan_rest, and stk_chan_rest was stopped after its floorplan for
