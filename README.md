@@ -284,10 +284,13 @@ stk_regs_cnt keeps beside its banks is laid out as stk_regs_cnt_rest (below).
 The host ports are laid out from the same RTL at two channels and eight read
 and eight write trackers (`STK_CFG_AXI_PORT_PNR` and `STK_CFG_NAT_PORT_PNR` in
 syn/stk_pnr_pkg.sv). Widths, tenants and every feature are those of the
-shipped configurations. stk_port_nat is laid out whole at
+shipped configurations. stk_port_nat is to be laid out whole at
 `STK_CFG_NAT_PORT_PNR`, with its front end, line split, address map, tenant
 queues, reorder and response buffers and their register-file macros (`make
-pnr SYN_TOP=stk_port_nat`). stk_port_axi does not fit one layout at any
+pnr SYN_TOP=stk_port_nat`). Both attempts at revision 91617ff missed, in the
+hold repair and then in the detailed placement after it, because of the
+minimum input delay of the shared SDC (Known Issues, sections 1 and 2).
+stk_port_axi does not fit one layout at any
 configuration that keeps its structure and is laid out unit by unit (below).
 
 Only num_channels, rd_outstanding and wr_outstanding size the port. Two
