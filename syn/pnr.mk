@@ -74,8 +74,9 @@ PNR_PARAMS_stk_port_nat := CFG stk_pnr_pkg::STK_CFG_NAT_PORT_PNR
 # stk_regs_cnt_rest and stk_chan_rest (syn/) wrap their parents, and
 # syn/stk_rest.tcl removes the units named here after elaboration, so that
 # the pins of those units become ports and only the logic around them is
-# laid out. stk_chan keeps its own registers, the PHY boundary, the command
-# steering and the read path of stk_chan_rd around the decoder.
+# laid out. Outputs that are only wires from inputs are dropped with them.
+# stk_chan keeps its own registers, the PHY boundary, the command steering
+# and the read path of stk_chan_rd around the decoder.
 SYN_F_stk_regs_cnt_rest          := syn/stk_regs_cnt_rest.f
 SYN_F_stk_chan_rest              := syn/stk_chan_rest.f
 PNR_REST_UNITS_stk_regs_cnt_rest := stk_regs_cnt_tenant
@@ -98,7 +99,19 @@ PNR_UTIL_stk_core_wsel := 5
 
 # Ports and pin counts of the layout tops of the logic beside laid-out units
 PNR_UTIL_stk_regs_cnt_rest := 20
-PNR_UTIL_stk_chan_rest     := 1
+PNR_UTIL_stk_chan_rest     := 12
+
+# stk_chan_rest keeps 5,448 port bits once its feedthroughs are dropped. At
+# the placer's default spacing of two tracks they need a die of about 200 um,
+# over which the clock tree arrives 360 to 420 ps late at WC, and about 1,600
+# registers loaded straight from inputs (139 ps minimum input delay from an
+# ideal launch clock) then miss hold by up to 300 ps. Its pins are therefore
+# placed one track apart, which halves the die edge they need and lets the
+# die shrink to 100 um at 12 %, where the clock arrives 210 to 260 ps late.
+# Its repair after clock-tree synthesis still inserts about 5,700 hold
+# buffers, 48 % of the instances, so its limit is raised to 60 %.
+PNR_PIN_TRACKS_stk_chan_rest   := 1
+PNR_HOLD_BUFFERS_stk_chan_rest := 60
 
 # The write ports of the stk_rmw buffers take 1,089 data bits straight from
 # unit inputs, whose minimum input delay (139 ps) counts from an ideal launch
@@ -112,6 +125,7 @@ PNR_HOLD_BUFFERS_stk_rmw := 80
 PNR_SOURCES        = $(PNR_SOURCES_$(SYN_TOP))
 PNR_UTIL           = $(PNR_UTIL_$(SYN_TOP))
 PNR_HOLD_BUFFERS   = $(PNR_HOLD_BUFFERS_$(SYN_TOP))
+PNR_PIN_TRACKS     = $(PNR_PIN_TRACKS_$(SYN_TOP))
 PNR_F              = $(or $(SYN_F),$(if $(PNR_SOURCES),$(SYN_WORK)/sources.f))
 PNR_RESULTS        = $(SYN_WORK)/results/asap7/$(SYN_TOP)/base
 PNR_LOGS           = $(SYN_WORK)/logs/asap7/$(SYN_TOP)/base
@@ -145,6 +159,7 @@ pnr-layout: synth-netlist
 	@start=$$(date +%s); \
 	 $(SYN_FLOW) $(if $(PNR_UTIL),CORE_UTILIZATION=$(PNR_UTIL)) \
 	   $(if $(PNR_HOLD_BUFFERS),PRE_CTS_TCL=$(abspath syn/pnr_cts.tcl) PNR_HOLD_BUFFERS=$(PNR_HOLD_BUFFERS)) \
+	   $(if $(PNR_PIN_TRACKS),PLACE_PINS_ARGS="-min_distance $(PNR_PIN_TRACKS) -min_distance_in_tracks") \
 	   finish > $(SYN_WORK)/pnr.log 2>&1 \
 	   || { tail -20 $(SYN_WORK)/pnr.log; echo "FAIL: pnr $(SYN_TOP) layout"; exit 1; }; \
 	 echo "pnr: $(SYN_TOP) layout took $$(( ($$(date +%s) - start + 30) / 60 )) min"

@@ -38,3 +38,40 @@ foreach unit $::env(PNR_REST_UNITS) {
     error "stk_rest: $unit is still instantiated in $rest_top"
   }
 }
+
+# ---- Feedthroughs --------------------------------------------------------------
+# An output whose every bit is a wire from input ports joins two removed
+# units (or a unit and the parent's boundary) and holds no logic of the top,
+# so it is dropped, and so is every input left without a reader. Laid out,
+# these wires would only add pins and widen the die that the pins set.
+
+proc rest_cells { top selection } {
+  return [llength [tee -q -s result.string select -list {*}$selection "$top/c:*" %i]]
+}
+
+set feedthroughs {}
+foreach port [tee -q -s result.string select -list "$rest_top/o:*"] {
+  set name [lindex [split $port /] end]
+  if {[rest_cells $rest_top [list "$rest_top/w:$name" %ci*]] == 0 &&
+      [llength [tee -q -s result.string select -list "$rest_top/w:$name" %ci* "$rest_top/i:*" %i]] != 0} {
+    lappend feedthroughs "$rest_top/w:$name"
+  }
+}
+if {[llength $feedthroughs] != 0} {
+  delete -port {*}$feedthroughs
+  opt_clean
+}
+
+set unread {}
+foreach port [tee -q -s result.string select -list "$rest_top/i:*"] {
+  set name [lindex [split $port /] end]
+  if {[rest_cells $rest_top [list "$rest_top/w:$name" %co*]] == 0 &&
+      [llength [tee -q -s result.string select -list "$rest_top/w:$name" %co* "$rest_top/o:*" %i]] == 0} {
+    lappend unread "$rest_top/w:$name"
+  }
+}
+if {[llength $unread] != 0} {
+  delete -port {*}$unread
+  opt_clean
+}
+puts "stk_rest: [llength $feedthroughs] feedthrough outputs and [llength $unread] unread inputs removed"

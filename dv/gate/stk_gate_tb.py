@@ -170,6 +170,41 @@ UNITS = {
             "bw_evt_o": 0,
         },
     },
+    # Laid out without its units and decoder, whose outputs become inputs held
+    # at zero instead of at their own reset values. idle_o and mrs_ready_o
+    # follow those inputs, so they are only checked to be known here, and the
+    # outputs that were wires between removed units are not ports. The read
+    # word has no reset and is loaded only on read-valid, so it is checked for
+    # a due line that is not missing (bit 1 of the decoder tag).
+    "stk_chan_rest": {
+        "types": {
+            "phy_cmd_o": "stk_pkg::stk_phy_cmd_t",
+            "phy_wdata_o": "stk_pkg::stk_phy_wdata_t",
+            "ecc_evt_o": "stk_pkg::stk_ecc_evt_t",
+            "u_chan_u_bank_row_cmd_i": "stk_pkg::stk_row_cmd_t",
+            "u_chan_u_rmw_alloc_i": "stk_pkg::stk_wbuf_alloc_t",
+            "u_chan_u_rmw_fill_i": "stk_pkg::stk_rmw_fill_t",
+        },
+        "reset": {
+            "timing_pending_o": 0,
+            "power_state_o": 0,
+            "ecc_evt_o.valid": 0,
+            "phy_missing_o": 0,
+            "phy_spurious_o": 0,
+            "phy_cmd_o.row.valid": 0,
+            "phy_cmd_o.col.valid": 0,
+            "phy_wdata_o.valid": 0,
+            "u_chan_u_bank_commit_req_i": 0,
+            "u_chan_u_bank_row_cmd_i.valid": 0,
+            "u_chan_u_rmw_alloc_i.valid": 0,
+            "u_chan_u_rmw_fill_i.valid": 0,
+            "u_chan_u_rsp_push_valid_i": 0,
+            "u_chan_u_rd_u_dec_valid_i": 0,
+        },
+        "when": {
+            "u_chan_u_rd_u_dec_word_i": "u_chan_u_rd_u_dec_valid_i && !u_chan_u_rd_u_dec_tag_i[1]",
+        },
+    },
     "stk_chan_rsp": {
         "reset": {
             "avail_o": 0,
