@@ -438,10 +438,12 @@ below with its best figure and the make target that measured it.
        queues, the AR tracker queue and the AW queue fall below the wrapper's
        macro limit of 4,096 bits and are built from flops. The port layouts
        need the machine's slot for large jobs and have not been run.
-       ``make gate`` has no expected values for these four tops, so
-       stk_regs_cnt_rest, which passed every layout check of ``make pnr``,
-       still fails that target, and stk_chan_rest was stopped after its
-       floorplan for lack of memory. The native
+       ``make gate`` has no expected values for the two ports and
+       stk_regs_cnt_rest, so stk_regs_cnt_rest, which passed every layout
+       check of ``make pnr``, still fails that target. stk_chan_rest missed
+       hold in clock-tree synthesis on its pin-limited die at 1 % and is laid
+       out without its feedthroughs at 12 %, and its detailed route has not
+       yet given a routed result (README, Layout). The native
        port at the layout configuration granted no request credit at the
        reset caps (found by a copy of its unit test run at eight credits),
        because its front end cut each tenant cap to the width of its credit

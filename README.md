@@ -285,7 +285,9 @@ The logic beside the units of stk_regs_cnt and stk_chan is prepared for
 layout from wrappers of the two parents (syn/stk_regs_cnt_rest.sv and
 syn/stk_chan_rest.sv). After elaboration, syn/stk_rest.tcl removes every
 instance of the units that syn/pnr.mk names for the top and makes their
-pins into ports. stk_regs_cnt cannot be reduced by num_tenants instead,
+pins into ports. It then drops every output that is only a wire from
+input ports, with the inputs that are left unread, because such a wire
+joins two removed units and holds no logic of the top. stk_regs_cnt cannot be reduced by num_tenants instead,
 because it sizes its banks by the package constant NUM_TENANTS.
 stk_regs_cnt_rest keeps the event adders, latency binning, histogram edges,
 snapshot command and read select beside the eight banks. stk_chan_rest keeps
@@ -293,9 +295,13 @@ the channel's boundary registers (committed timing set, control, power and
 policy fields, PHY command, write data and read data), the row-command
 steering, the line location of the poison record and the read path of
 stk_chan_rd around the decoder. It leaves out stk_bank, stk_sched, stk_rmw,
-stk_ref, stk_power, stk_poison_rec, stk_chan_rsp and stk_ecc_dec. Its 10,390
-port bits set the die, so it takes a core utilization of 1 %, and
-stk_regs_cnt_rest takes 20 % for its 1,683. Paths through the removed units
+stk_ref, stk_power, stk_poison_rec, stk_chan_rsp and stk_ecc_dec. Of its
+10,390 port bits, 4,942 are such wires (among them the bank state and
+readiness passed from stk_bank to stk_sched and stk_power, the write data
+to stk_rmw and the response of stk_chan_rsp), and 5,448 remain. They set
+the die, so its pins are placed one track apart instead of two and it takes
+a core utilization of 12 %. stk_regs_cnt_rest has no such wire and takes
+20 % for its 1,683 port bits. Paths through the removed units
 are not timed in either layout, and their pins carry the input and output
 delays of the shared SDC.
 
@@ -308,17 +314,33 @@ corner before placement.
 | stk_port_axi | `STK_CFG_AXI_PORT_PNR` | 86,491 | 13,732.2 | 25 | +468.1 ps (register to register +617.4 ps) | b8521c9 |
 | stk_port_nat | `STK_CFG_NAT_PORT_PNR` | 53,726 | 9,358.6 | 25 | +671.5 ps (register to register +1,250.4 ps) | b8521c9 |
 | stk_regs_cnt_rest | Tenant banks removed | 9,238 | 1,056.4 | 0 | +887.6 ps (register to register +2,193.9 ps) | 011f5ad |
-| stk_chan_rest | Units and decoder removed | 9,342 | 1,336.4 | 0 | +822.5 ps (register to register +2,438.0 ps) | 011f5ad |
+| stk_chan_rest | Units, decoder and feedthroughs removed | 6,430 | 1,125.2 | 0 | +844.5 ps (register to register +2,456.5 ps) | 9445326 |
 
-dv/gate/stk_gate_tb.py holds no expected values for these four tops, so
-`make gate`, and with it `make pnr`, fails for each of them until they are
-added. `make pnr SYN_TOP=stk_regs_cnt_rest` at revision 011f5ad passed every
+dv/gate/stk_gate_tb.py holds no expected values for stk_port_axi,
+stk_port_nat and stk_regs_cnt_rest, so `make gate`, and with it `make pnr`,
+fails for each of them until they are added. `make pnr SYN_TOP=stk_regs_cnt_rest` at revision 011f5ad passed every
 layout check (10,528 cells, 1,149.5 um^2 of cells on a die of 5,879.4 um^2,
 +754.6 ps setup slack at WC, +51.4 ps hold slack at BC, no unrouted net and
 no router DRC violation, 24 minutes with two threads) and then failed in
-`make gate` for that reason, so it has no row in the layout table. The
-layout of stk_chan_rest was stopped after its floorplan, because less
-memory was left than a layout beside the other jobs needs. The port unit tests are written for the full depths (the AXI
+`make gate` for that reason, so it has no row in the layout table.
+
+The first layout of stk_chan_rest (`make pnr SYN_TOP=stk_chan_rest`,
+revision bee9f94, all 10,390 port bits at 1 %) stopped in clock-tree
+synthesis. On its die of 370 um the clock reached the registers 540 to
+790 ps late at WC, and 2,994 endpoints, the registers loaded straight from
+inputs and the reset removal checks, missed hold by up to 640 ps, because
+the minimum input delay of 139 ps counts from an ideal launch clock. The
+repair reached the flow's limit of 20 % of the instances (5,432 buffers)
+with -485 ps left. The feedthroughs were then dropped and the pins placed
+one track apart (syn/pnr.mk gives the figures behind both), which shrinks
+the die to 100.8 um. At revision 9445326 the clock-tree step inserted 5,670
+hold buffers at 1,608 endpoints under a limit of 60 %, and after global
+route no setup or hold violation was left (+527.3 ps setup slack from
+estimated parasitics). Its detailed route peaked at 7.2 GB and was down
+to two spacing violations on M4 after its third optimization iteration,
+still running in the stubborn-tile iterations, so no routed figure of this
+unit is recorded. The detailed route was started a second time after the
+first run was stopped when the shared disk filled. The port unit tests are written for the full depths (the AXI
 testbench assumes 128 response slots, the native one 128 read and 64 write
 credits). Copies of both testbenches with the layout configuration and
 those counts set to eight were built outside the tree and run on seed 1, and
