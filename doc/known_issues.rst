@@ -441,9 +441,8 @@ below with its best figure and the make target that measured it.
        ``make gate`` has no expected values for the two ports and
        stk_regs_cnt_rest, so stk_regs_cnt_rest, which passed every layout
        check of ``make pnr``, still fails that target. stk_chan_rest missed
-       hold in clock-tree synthesis on its pin-limited die at 1 % and is laid
-       out without its feedthroughs at 12 %, and its detailed route has not
-       yet given a routed result (README, Layout). The native
+       hold in clock-tree synthesis on its pin-limited die at 1 % and passed
+       without its feedthroughs at 12 % (README, Layout). The native
        port at the layout configuration granted no request credit at the
        reset caps (found by a copy of its unit test run at eight credits),
        because its front end cut each tenant cap to the width of its credit

@@ -239,6 +239,7 @@ floorplan to finish, with two threads on the shared machine.
 | stk_regs_cnt_tenant (tenant bank of stk_regs_cnt, revision 72e248e) | 8,547 | 1,128.2 | +405.7 ps | +35.7 ps | 0 | 32 min wall (three threads) | `make pnr SYN_TOP=stk_regs_cnt_tenant` |
 | stk_rmw (21 register-file macros and 9,726 hold buffers, revision 51e49da) | 27,157 | 6,585.5 | +678.2 ps | +14.0 ps | 0 | 85 min wall (three threads, beside the block timing, lint and test builds) | `make pnr SYN_TOP=stk_rmw` |
 | stk_ecc_chien (decoder stage of stk_ecc_dec, revision 51e49da) | 16,280 | 2,692.8 | +1,107.0 ps | +71.7 ps | 0 | 33 min wall (three threads, shared with other jobs) | `make pnr SYN_TOP=stk_ecc_chien` |
+| stk_chan_rest (logic of stk_chan beside its units, feedthroughs dropped, core utilization 12 %, pin-limited, 5,670 hold buffers, revision 9445326) | 16,323 | 1,863.3 | +535.5 ps | +34.0 ps | 0 | 43 min (two threads, detailed route 35 min at 7.2 GB) | `make pnr SYN_TOP=stk_chan_rest` |
 
 Units past about 50,000 cells are laid out by their own submodules (the
 decoder stages of stk_ecc_dec, the register groups of stk_regs, the tenant
@@ -335,12 +336,12 @@ with -485 ps left. The feedthroughs were then dropped and the pins placed
 one track apart (syn/pnr.mk gives the figures behind both), which shrinks
 the die to 100.8 um. At revision 9445326 the clock-tree step inserted 5,670
 hold buffers at 1,608 endpoints under a limit of 60 %, and after global
-route no setup or hold violation was left (+527.3 ps setup slack from
-estimated parasitics). Its detailed route peaked at 7.2 GB and was down
-to two spacing violations on M4 after its third optimization iteration,
-still running in the stubborn-tile iterations, so no routed figure of this
-unit is recorded. The detailed route was started a second time after the
-first run was stopped when the shared disk filled. The port unit tests are written for the full depths (the AXI
+route no setup or hold violation was left. The routed unit passed every
+check of `make pnr` and `make gate` (row above, die 10,166.9 um^2, hold
+slack +18.8 ps at WC). Its detailed route cleared the last two spacing
+violations on M4 in the stubborn-tile iterations. It was started a second
+time after the first run was stopped when the shared disk filled, and the
+run time counts only the second. The port unit tests are written for the full depths (the AXI
 testbench assumes 128 response slots, the native one 128 read and 64 write
 credits). Copies of both testbenches with the layout configuration and
 those counts set to eight were built outside the tree and run on seed 1, and
@@ -404,7 +405,7 @@ not built.
 
 The units not yet laid out are stk_ecc_correct, stk_bank, stk_sched,
 stk_port_tq, stk_port_release, stk_port_txq, the whole ports stk_port_axi and
-stk_port_nat, stk_regs_cnt_rest and stk_chan_rest (Known Issues, section 2).
+stk_port_nat and stk_regs_cnt_rest (Known Issues, section 2).
 
 The top-level test of a synthesized netlist (`make gate-top`, outside CI,
 doc/verification.rst, section 10.2) uses the reduced configuration
