@@ -441,8 +441,10 @@ below with its best figure and the make target that measured it.
        tenant banks, stk_regs_cnt_tenant. The logic it keeps beside the
        banks passes ``make pnr`` and ``make gate`` as the layout top
        stk_regs_cnt_rest (10,460 cells, revision bee9f94), and the logic of
-       stk_chan beside its units (9,342 cells) is prepared as the layout top
-       stk_chan_rest. The removed units of both leave their pins as ports,
+       stk_chan beside its units passes them as the layout top stk_chan_rest
+       (16,323 cells, revision 9445326), after it missed hold in clock-tree
+       synthesis on its pin-limited die at 1 % and passed without its
+       feedthroughs at 12 % (README, Layout). The removed units of both leave their pins as ports,
        so paths through those units are not timed there. The ports are
        synthesized at two channels and eight read and eight write trackers.
        stk_port_nat synthesizes at 37,110 cells, within the 40,000 cells of
@@ -482,9 +484,7 @@ below with its best figure and the make target that measured it.
        58,000 instances, which by the figures above needs more memory than a
        job may take beside the other layouts.
        The gate checks of both whole ports have run only on their
-       synthesized netlists. ``make gate`` has no expected values for
-       stk_chan_rest, and stk_chan_rest was stopped after its floorplan for
-       lack of memory. The native port at eight trackers granted no request
+       synthesized netlists. The native port at eight trackers granted no request
        credit at the
        reset caps (found by a copy of its unit test run at eight credits),
        because its front end cut each tenant cap to the width of its credit

@@ -245,6 +245,7 @@ floorplan to finish, with two threads on the shared machine.
 | stk_regs_cnt_rest (logic of stk_regs_cnt beside its tenant banks, core utilization 20 %, revision bee9f94) | 10,460 | 1,137.7 | +357.2 ps | +61.4 ps | 0 | 25 min wall (two layouts at once) | `make pnr SYN_TOP=stk_regs_cnt_rest SYN_CORES=2` |
 | stk_ecc_forney (one data lane of stk_ecc_correct, revision d05b5a2) | 821 | 89.5 | +1,105.6 ps | +116.3 ps | 0 | 4 min wall | `make pnr SYN_TOP=stk_ecc_forney` |
 | stk_bank (bank, bank-group and four-activate-window timing checker, revision bee9f94) | 38,522 | 4,534.9 | +687.4 ps | +41.6 ps | 0 | 71 min wall (three threads, beside the netlist build and two other layouts), detailed route peak 11.5 GB | `make pnr SYN_TOP=stk_bank` |
+| stk_chan_rest (logic of stk_chan beside its units, feedthroughs dropped, core utilization 12 %, pin-limited, 5,670 hold buffers, revision 9445326) | 16,323 | 1,863.3 | +535.5 ps | +34.0 ps | 0 | 43 min (two threads, detailed route 35 min at 7.2 GB) | `make pnr SYN_TOP=stk_chan_rest` |
 
 Units past about 50,000 cells are laid out by their own submodules (the
 decoder stages of stk_ecc_dec, the lane units of its correction stage, the
@@ -404,7 +405,9 @@ The logic beside the units of stk_regs_cnt and stk_chan is prepared for
 layout from wrappers of the two parents (syn/stk_regs_cnt_rest.sv and
 syn/stk_chan_rest.sv). After elaboration, syn/stk_rest.tcl removes every
 instance of the units that syn/pnr.mk names for the top and makes their
-pins into ports. stk_regs_cnt cannot be reduced by num_tenants instead,
+pins into ports. It then drops every output that is only a wire from
+input ports, with the inputs that are left unread, because such a wire
+joins two removed units and holds no logic of the top. stk_regs_cnt cannot be reduced by num_tenants instead,
 because it sizes its banks by the package constant NUM_TENANTS.
 stk_regs_cnt_rest keeps the event adders, latency binning, histogram edges,
 snapshot command and read select beside the eight banks. stk_chan_rest keeps
@@ -412,9 +415,13 @@ the channel's boundary registers (committed timing set, control, power and
 policy fields, PHY command, write data and read data), the row-command
 steering, the line location of the poison record and the read path of
 stk_chan_rd around the decoder. It leaves out stk_bank, stk_sched, stk_rmw,
-stk_ref, stk_power, stk_poison_rec, stk_chan_rsp and stk_ecc_dec. Its 10,390
-port bits set the die, so it takes a core utilization of 1 %, and
-stk_regs_cnt_rest takes 20 % for its 1,683. Paths through the removed units
+stk_ref, stk_power, stk_poison_rec, stk_chan_rsp and stk_ecc_dec. Of its
+10,390 port bits, 4,942 are such wires (among them the bank state and
+readiness passed from stk_bank to stk_sched and stk_power, the write data
+to stk_rmw and the response of stk_chan_rsp), and 5,448 remain. They set
+the die, so its pins are placed one track apart instead of two and it takes
+a core utilization of 12 %. stk_regs_cnt_rest has no such wire and takes
+20 % for its 1,683 port bits. Paths through the removed units
 are not timed in either layout, and their pins carry the input and output
 delays of the shared SDC.
 
@@ -429,11 +436,9 @@ units instead.
 | stk_port_nat | `STK_CFG_NAT_PORT_PNR`, two channels | 37,110 | 7,086.0 | 25 | +702.0 ps (register to register +1,379.4 ps) | 1f3bbfa |
 | stk_regs_cnt_rest | Tenant banks removed | 9,186 | 1,044.8 | 0 | +654.5 ps (register to register +2,186.0 ps) | bee9f94, laid out since (Layout) |
 | stk_port_axi_rest | `STK_CFG_AXI_PORT_PNR`, address map, tenant queues, AR tracker queue and read release removed | 17,690 | 4,364.0 | 25 | +383.9 ps (register to register +1,627.5 ps) | 472b62a |
-| stk_chan_rest | Units and decoder removed | 9,342 | 1,336.4 | 0 | +822.5 ps (register to register +2,438.0 ps) | 011f5ad |
+| stk_chan_rest | Units, decoder and feedthroughs removed | 6,430 | 1,125.2 | 0 | +844.5 ps (register to register +2,456.5 ps) | 9445326 |
 
-dv/gate/stk_gate_tb.py holds no expected values for stk_chan_rest, so
-`make gate`, and with it `make pnr`, fails for it until they are added. The
-entries of the two ports were run on their
+The gate-check entries of the two ports were run on their
 synthesized netlists (`make gate SYN_TOP=<port>
 GATE_NETLIST=build/syn/<port>/results/asap7/<port>/base/1_2_yosys.v`,
 revision 1f3bbfa) and pass on seeds 1 and 2. In the random phase each channel
@@ -452,9 +457,25 @@ delays of the shared SDC. Since revision ffa15b3 the read data is
 registered in stk_regs instead of stk_regs_cnt, so that path holds no
 register. Its detailed route peaked at 4.5 GB. At revision 011f5ad, before that change, it had passed every layout
 check (10,528 cells, +754.6 ps setup slack at WC) and failed only in
-`make gate`, for lack of expected values. The
-layout of stk_chan_rest was stopped after its floorplan, because less
-memory was left than a layout beside the other jobs needs. The port unit tests are written for the full depths and four channels (the AXI
+`make gate`, for lack of expected values.
+
+The first layout of stk_chan_rest (`make pnr SYN_TOP=stk_chan_rest`,
+revision bee9f94, all 10,390 port bits at 1 %) stopped in clock-tree
+synthesis. On its die of 370 um the clock reached the registers 540 to
+790 ps late at WC, and 2,994 endpoints, the registers loaded straight from
+inputs and the reset removal checks, missed hold by up to 640 ps, because
+the minimum input delay of 139 ps counts from an ideal launch clock. The
+repair reached the flow's limit of 20 % of the instances (5,432 buffers)
+with -485 ps left. The feedthroughs were then dropped and the pins placed
+one track apart (syn/pnr.mk gives the figures behind both), which shrinks
+the die to 100.8 um. At revision 9445326 the clock-tree step inserted 5,670
+hold buffers at 1,608 endpoints under a limit of 60 %, and after global
+route no setup or hold violation was left. The routed unit passed every
+check of `make pnr` and `make gate` (row above, die 10,166.9 um^2, hold
+slack +18.8 ps at WC). Its detailed route cleared the last two spacing
+violations on M4 in the stubborn-tile iterations. It was started a second
+time after the first run was stopped when the shared disk filled, and the
+run time counts only the second. The port unit tests are written for the full depths (the AXI
 testbench assumes 128 response slots, the native one 128 read and 64 write
 credits, and both spread addresses over four channels), and take the shipped
 configuration without a parameter, so neither was run at the layout
@@ -535,8 +556,8 @@ the layout runs from the committed timing set into the flag of the refresh
 rule, register to register. Its detailed route peaked at 3.5 GB.
 
 The units not yet laid out are stk_sched,
-stk_port_tq, stk_port_release, stk_port_txq, stk_port_axi_rest, the whole
-port stk_port_nat and stk_chan_rest (Known Issues, section 2).
+stk_port_tq, stk_port_release, stk_port_txq, stk_port_axi_rest and the whole
+port stk_port_nat (Known Issues, section 2).
 
 The top-level test of a synthesized netlist (`make gate-top`, outside CI,
 doc/verification.rst, section 10.2) uses the reduced configuration
