@@ -405,7 +405,8 @@ below with its best figure and the make target that measured it.
        stk_scrub, stk_rmw, stk_bank, the register groups stk_regs_err, stk_regs_ecc,
        stk_regs_timing, stk_regs_map, stk_regs_qos, stk_regs_conflict and
        the counter bank stk_regs_cnt_tenant, the logic beside the banks
-       stk_regs_cnt_rest, the decoder stages stk_ecc_syndrome, stk_ecc_init,
+       stk_regs_cnt_rest, the logic of stk_chan beside its units
+       stk_chan_rest, the decoder stages stk_ecc_syndrome, stk_ecc_init,
        stk_ecc_erasure, stk_ecc_bm_stage and stk_ecc_chien and the lane unit
        stk_ecc_forney of stk_ecc_correct pass ``make pnr`` and ``make gate``
        (README, Layout)
