@@ -53,8 +53,6 @@ $(foreach unit,$(PNR_PORT_UNITS),$(eval SYN_F_$(unit) := syn/stk_port_pnr.f))
 # both share one netlist in build/syn/<unit>. A run at full size sets
 # VERILOG_TOP_PARAMS= and its own SYN_F on the command line.
 PNR_PARAMS_stk_sched        := CFG stk_pnr_pkg::STK_CFG_PNR
-PNR_PARAMS_stk_port_release := CFG stk_pnr_pkg::STK_CFG_PNR
-PNR_PARAMS_stk_port_txq     := N 32
 
 # The decoder has four Berlekamp-Massey stages of two slots each. The last
 # (FIRST_SLOT 6) carries the most locator multipliers, so it stands for all.
@@ -78,6 +76,13 @@ SYN_F_stk_port_axi      := syn/stk_port_pnr.f
 SYN_F_stk_port_nat      := syn/stk_port_nat_pnr.f
 PNR_PARAMS_stk_port_axi := CFG stk_pnr_pkg::STK_CFG_AXI_PORT_PNR
 PNR_PARAMS_stk_port_nat := CFG stk_pnr_pkg::STK_CFG_NAT_PORT_PNR
+
+# Units of stk_port_axi, with the parameters of their instances in the port
+# at STK_CFG_AXI_PORT_PNR, so that with stk_amap and stk_port_axi_rest they
+# make up one port. The AR tracker queue holds one entry per read tracker.
+PNR_PARAMS_stk_port_tq      := CFG stk_pnr_pkg::STK_CFG_AXI_PORT_PNR
+PNR_PARAMS_stk_port_txq     := N 8
+PNR_PARAMS_stk_port_release := CFG stk_pnr_pkg::STK_CFG_AXI_PORT_PNR
 
 # ---- Logic beside laid-out units ----------------------------------------------
 # stk_regs_cnt_rest, stk_chan_rest and stk_port_axi_rest (syn/) wrap their

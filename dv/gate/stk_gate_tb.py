@@ -436,7 +436,7 @@ UNITS = {
             "wr_index_o": "wr_present_o",
         },
         "each": {
-            "adm_req_o": ("adm_valid_o", 4),
+            "adm_req_o": ("adm_valid_o", 2),
         },
     },
     "stk_port_release": {
@@ -614,7 +614,7 @@ UNITS = {
 # A tracker is pushed only while it is not queued, and the burst carries its
 # own tracker, so the burst taken names the tracker it frees (AXI host port
 # datasheet, section 6.4). The trackers are all the values of push_index_i,
-# as at the laid-out N of 32.
+# as at the laid-out N of 8.
 def tracker_queue_rules(widths, ranges):
     trackers = 1 << widths["push_index_i"]
     pushed = expression("push_data_i.tracker", ranges)
