@@ -356,6 +356,23 @@ states.
        either shipped build. The one such function, ``put`` of
        ``stk_bank_ready``, made every command of the synthesized timing
        checker ready in every cycle (section 2).
+   * - Verilator runs the ASAP7 sequential UDPs out of step
+     - Tool limitation, failing check (``make gate-top-seq-case``)
+     - Verilator 5.052 accepts the UDP tables of the platform's sequential
+       cell file (asap7sc7p5t_SEQ_RVT_TT_220101.v) without a warning, but it
+       does not simulate ``DFFASRHQNx1_ASAP7_75t_R``, the flop with
+       asynchronous set and reset, as a flop. A flop that samples it can see
+       the value it takes at the same clock edge, and it can load a value of
+       the wrong cycle itself. The smallest case is
+       dv/tests/cases/asap7_seq_udp.sv, in which one flop of each kind
+       samples one of each kind and must show its source's value of the
+       cycle before. Icarus with the same cell files passes it, and Verilator
+       gets 31 of its 64 cycles wrong. ``make gate-top-seq-case`` runs both
+       and fails while Verilator behaves so. In the netlist of ``make
+       gate-top`` at revision bee9f94, PRDATA of ``stk_regs`` (a flop
+       without reset loaded from the registers, which have one) showed the
+       value written by the same APB access, where the RTL shows the value
+       before it.
 
 2 Missed or unmeasured targets
 ==============================

@@ -2142,6 +2142,14 @@ and ports (syn/stk_ref_args.py) and fails on any. ``make gate-top-ref-case``
 reads the smallest such case (dv/tests/cases/read_slang_ref.sv) and fails
 while the tool still drops the writes (Known Issues, section 2).
 
+Verilator 5.052 simulates the UDP of the platform's flop with asynchronous
+set and reset (``DFFASRHQNx1_ASAP7_75t_R``) out of step with the other
+flops, so a flop that samples it, or that it samples, can take a value of
+the wrong cycle. ``make gate-top-seq-case`` runs the smallest such case
+(dv/tests/cases/asap7_seq_udp.sv) in Icarus and in Verilator with the
+platform's cell files. Icarus checks the case, and the target fails while
+the Verilator run fails (Known Issues, section 1).
+
 10.3 Results
 ------------
 

@@ -232,6 +232,39 @@ gate-top-ref-case:
 	 test "$$result" = "8'01010011" || { echo "FAIL: gate-top-ref-case"; exit 1; }; \
 	 echo "PASS: gate-top-ref-case"
 
+# ---- Sequential cells of the platform ------------------------------------------------
+# make gate-top-seq-case runs dv/tests/cases/asap7_seq_udp.sv, a chain of the
+# platform's flops in which every sampler must show its source's value of
+# the cycle before, in Icarus and in Verilator with the platform's cell
+# files. The Icarus run checks the case. The target fails while Verilator
+# runs the sequential UDPs out of step (Known Issues, section 1).
+
+GTOP_CELL_DIR   := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GTOP_SEQ_CASE   := dv/tests/cases/asap7_seq_udp.sv
+GTOP_SEQ_WORK   := $(GTOP_BUILD)/seq_case
+GTOP_SEQ_VFLAGS := --binary -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique \
+  --top-module asap7_seq_udp
+
+.PHONY: gate-top-seq-case
+
+gate-top-seq-case:
+	@mkdir -p $(GTOP_SEQ_WORK)
+	@$(IVERILOG) -g2012 -o $(GTOP_SEQ_WORK)/icarus -s asap7_seq_udp $(GTOP_SEQ_CASE) \
+	   $(wildcard $(GTOP_CELL_DIR)/*RVT*.v) $(GTOP_CELL_DIR)/empty.v > $(GTOP_SEQ_WORK)/icarus.build.log 2>&1 \
+	   && vvp -n $(GTOP_SEQ_WORK)/icarus > $(GTOP_SEQ_WORK)/icarus.log 2>&1 \
+	   && grep '^PASS: asap7_seq_udp' $(GTOP_SEQ_WORK)/icarus.log > /dev/null \
+	   || { cat $(GTOP_SEQ_WORK)/icarus.log; echo "FAIL: gate-top-seq-case (Icarus, platform cells)"; exit 1; }
+	@echo "gate-top-seq-case: Icarus with the platform cells passed"
+	@$(VERILATOR) $(GTOP_SEQ_VFLAGS) -Mdir $(GTOP_SEQ_WORK)/udp $(GTOP_SEQ_CASE) \
+	   $(wildcard $(GTOP_CELL_DIR)/*RVT*.v) $(GTOP_CELL_DIR)/empty.v > $(GTOP_SEQ_WORK)/udp.build.log 2>&1 \
+	   && $(GTOP_SEQ_WORK)/udp/Vasap7_seq_udp > $(GTOP_SEQ_WORK)/udp.log 2>&1 \
+	   || { cat $(GTOP_SEQ_WORK)/udp.log; echo "FAIL: gate-top-seq-case (Verilator build or run)"; exit 1; }
+	@grep '^\(PASS\|FAIL\): asap7_seq_udp' $(GTOP_SEQ_WORK)/udp.log \
+	   || { echo "FAIL: gate-top-seq-case (no result in $(GTOP_SEQ_WORK)/udp.log)"; exit 1; }
+	@grep '^PASS: asap7_seq_udp' $(GTOP_SEQ_WORK)/udp.log > /dev/null \
+	   || { echo "FAIL: gate-top-seq-case (Verilator with the platform UDPs)"; exit 1; }
+	@echo "PASS: gate-top-seq-case"
+
 # ---- RTL of the same wrapper and configuration -------------------------------------
 # stk_axi is the wrapper here, so the RTL top is compiled from a copy renamed
 # stk_axi_rtl, with the register-file macros and their models as in the
