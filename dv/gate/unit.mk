@@ -190,6 +190,7 @@ gate-top-run:
 GTOP_ELAB_WORK    =  $(abspath $(GTOP_BUILD)/elab/syn)
 GTOP_ELAB_CANON   =  $(GTOP_ELAB_WORK)/results/asap7/stk_gate_axi/base/1_1_yosys_canonicalize.rtlil
 GTOP_ELAB_NETLIST := $(GTOP_BUILD)/elab/stk_gate_axi_elab.v
+GTOP_ELAB_SHARE   =  $(GTOP_ELAB_WORK)/logs/asap7/stk_gate_axi/base/1_1_yosys_canonicalize.log
 GTOP_ELAB_MEM_GB  ?= 3
 
 .PHONY: gate-top-elab gate-top-elab-canon
@@ -204,8 +205,8 @@ gate-top-elab: $(GTOP_SOURCES)
 	   SYN_WORK=$(GTOP_ELAB_WORK) VERILOG_TOP_PARAMS="CFG $(GTOP_CFG)" SYN_CORES=1 \
 	   SYNTH_CANONICALIZE_TCL=$(abspath dv/gate/stk_gate_share.tcl) > $(GTOP_BUILD)/elab/canon.log 2>&1 \
 	   || { tail -20 $(GTOP_BUILD)/elab/canon.log; echo "FAIL: gate-top-elab (elaboration)"; exit 1; }
-	@grep '^stk_gate_share: [0-9]* modules' $(GTOP_BUILD)/elab/canon.log \
-	   || { echo "FAIL: gate-top-elab: no module sharing"; exit 1; }
+	@grep '^stk_gate_share: [0-9]* modules' $(GTOP_ELAB_SHARE) \
+	   || { echo "FAIL: gate-top-elab: no module sharing in $(GTOP_ELAB_SHARE)"; exit 1; }
 	@$(YOSYS) -q -l $(GTOP_BUILD)/elab/yosys.log -p "read_rtlil $(GTOP_ELAB_CANON); \
 	   hierarchy -top stk_gate_axi; proc; memory -nomap; bwmuxmap; opt_clean; \
 	   write_verilog -noattr $(GTOP_ELAB_NETLIST)" > /dev/null \
