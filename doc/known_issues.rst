@@ -357,7 +357,8 @@ states.
        ``stk_bank_ready``, made every command of the synthesized timing
        checker ready in every cycle (section 2).
    * - Verilator runs the ASAP7 sequential UDPs out of step
-     - Tool limitation, failing check (``make gate-top-seq-case``)
+     - Tool limitation, failing check (``make gate-top-seq-case``), worked
+       around in the netlist builds
      - Verilator 5.052 accepts the UDP tables of the platform's sequential
        cell file (asap7sc7p5t_SEQ_RVT_TT_220101.v) without a warning, but it
        does not simulate ``DFFASRHQNx1_ASAP7_75t_R``, the flop with
@@ -372,7 +373,11 @@ states.
        gate-top`` at revision bee9f94, PRDATA of ``stk_regs`` (a flop
        without reset loaded from the registers, which have one) showed the
        value written by the same APB access, where the RTL shows the value
-       before it.
+       before it. The Verilator builds of the netlist use the behavioural
+       models of dv/gate/stk_gate_seq_cells.v in place of the platform's
+       sequential cell file, and ``make gate-top-seq-models`` checks them on
+       the same case before every netlist build (verification plan, section
+       10.2). ``make gate`` runs in Icarus and keeps the platform's cells.
 
 2 Missed or unmeasured targets
 ==============================
@@ -504,8 +509,15 @@ below with its best figure and the make target that measured it.
        was not traced. The fixed RTL was synthesized at revision 66ff357
        (``make gate-top``, 1,677,169 cells in 19 minutes). The channel library
        and two of the four port libraries were built, and the build was then
-       stopped to leave the machine to CI, so its runs have not started and
-       whether the netlist passes is not known.
+       stopped to leave the machine to CI. The netlist of revision bee9f94
+       passed reset, the APB set-up and init and failed ``random:1``: reads
+       inside a tenant's window returned DECERR from cycle 346, and from
+       cycle 478 write data left the channels off WL. That run simulated the
+       platform's sequential cells, whose flop with asynchronous reset
+       Verilator runs out of step (section 1), so the flops of the netlist
+       took values of the wrong cycle. The Verilator builds now use the
+       models of dv/gate/stk_gate_seq_cells.v, and the netlist has not yet
+       been run with them, so whether it passes is not known.
 
 3 Features not yet built
 ========================

@@ -2103,11 +2103,13 @@ Step                     Action
                          macros. The step fails unless ``stk_chan`` is one module
                          instantiated four times and ``stk_ecc_dec`` one module
                          instantiated once, and it reports the cell count.
-``gate-top-build``       Verilator libraries of ``stk_chan`` and the four
-                         ``stk_port_axi`` modules, then the build of the testbench, the
-                         wrapper and the rest of the netlist, with the platform's RVT
-                         cell models, empty.v and the register-file models of dv/ram,
-                         ``--x-initial unique`` and ``--x-assign unique``, C++ at -O1
+``gate-top-build``       ``make gate-top-seq-models``, then Verilator libraries of
+                         ``stk_chan`` and the four ``stk_port_axi`` modules, then the
+                         build of the testbench, the wrapper and the rest of the
+                         netlist, with the platform's combinational RVT cell models,
+                         empty.v, the sequential cell models of dv/gate and the
+                         register-file models of dv/ram, ``--x-initial unique`` and
+                         ``--x-assign unique``, C++ at -O1
 ``gate-top-run``         ``smoke:1`` and ``random:1`` (``GTOP_RUNS``) by
                          dv/top/run_top.sh, with a limit of four hours per run
 ======================== ================================================================
@@ -2145,10 +2147,20 @@ while the tool still drops the writes (Known Issues, section 2).
 Verilator 5.052 simulates the UDP of the platform's flop with asynchronous
 set and reset (``DFFASRHQNx1_ASAP7_75t_R``) out of step with the other
 flops, so a flop that samples it, or that it samples, can take a value of
-the wrong cycle. ``make gate-top-seq-case`` runs the smallest such case
-(dv/tests/cases/asap7_seq_udp.sv) in Icarus and in Verilator with the
-platform's cell files. Icarus checks the case, and the target fails while
-the Verilator run fails (Known Issues, section 1).
+the wrong cycle. The Verilator builds of the netlist therefore leave out the
+platform's sequential cell file and use dv/gate/stk_gate_seq_cells.v, which
+models each of its cells with an ``always`` block under the same name and
+pins. A cell of the netlist without a model stops the build. The model of
+``DFFASRHQNx1_ASAP7_75t_R`` leaves set or reset only at a clock edge, and a
+run in which SETN and RESETN are both low stops, because the netlist ties
+one of them high. ``make gate-top-seq-models`` runs the smallest case
+(dv/tests/cases/asap7_seq_udp.sv), in which every flop of a chain of both
+kinds must show its source's value of the cycle before, in Icarus with the
+platform's cell files, which checks the case, and in Verilator with the
+models. ``gate-top-build`` runs it first, and it removes libraries that were
+built with other cell or macro models. ``make gate-top-seq-case`` adds the
+Verilator run with the platform's UDPs and fails while Verilator runs them
+out of step (Known Issues, section 1).
 
 10.3 Results
 ------------
@@ -2281,6 +2293,40 @@ The first run of ``make gate-top-elab`` was made from the working tree of
 was also checked by ``make test-bank``, ``make lint``, ``make elab``, ``make
 test-top`` (75 runs, 25 min with the build) and ``make test-top-nat`` (15
 runs, 12 min with the build), which all passed on the RTL of 5078359.
+
+The netlist of bee9f94 (``make gate-top`` outside this clone) passed reset,
+the APB set-up and init, and then ``random:1`` failed. From cycle 346 the
+first reads inside a tenant's window returned DECERR on every port, and from
+cycle 478 the PHY model saw write data off WL after the WR on every
+channel, followed by read data mismatches. The steps that found the cause
+are listed below.
+
+==== ================================================== ==================================
+Step Build                                              Result
+==== ================================================== ==================================
+1    ``make gate-top-elab`` at bee9f94                  ``smoke:1`` and ``random:1`` passed
+2    The netlist's testbench build with the RTL         The outputs of both agreed up to
+     ``stk_regs`` beside the netlist's, its inputs      cycle 162, where the print limit
+     taken from the netlist's instance, and every       ended the comparison, except PRDATA
+     output compared in every cycle (libraries of the   and ``map_conflict_o``. PRDATA
+     netlist run, 12 min build)                         differed in the access phases of map
+                                                        writes, several times holding the
+                                                        value being written where the RTL
+                                                        held the one before
+3    dv/tests/cases/asap7_seq_udp.sv, a chain of        Icarus passed. Verilator got 31 of
+     DFFHQx4 and DFFASRHQNx1 cells, in Icarus and       64 cycles wrong with the platform's
+     Verilator with the platform's cell files, and in   cells and passed with the models
+     Verilator with dv/gate/stk_gate_seq_cells.v
+==== ================================================== ==================================
+
+PRDATA comes from a flop without reset that is loaded from registers with
+an asynchronous reset, which the netlist maps to DFFHQx4 and DFFASRHQNx1.
+Verilator 5.052 evaluates the UDP of DFFASRHQNx1 out of step with the other
+flops, so the netlist ran with flops that took values of the wrong cycle,
+and the word-level design, which has no cells, did not. The Verilator builds
+of the netlist now use the models of dv/gate/stk_gate_seq_cells.v (section
+10.2). The netlist was not synthesized again, because the fault lies in its
+simulation.
 
 11 Continuous integration
 =========================

@@ -26,8 +26,14 @@ GTOP_SYN_WORK     =  $(abspath $(BUILD)/syn/stk_gate_axi)
 GTOP_NETLIST      =  $(GTOP_SYN_WORK)/results/asap7/stk_gate_axi/base/1_2_yosys.v
 GTOP_STAT         =  $(GTOP_SYN_WORK)/reports/asap7/stk_gate_axi/base/synth_stat.txt
 GTOP_SHARE_LOG    =  $(GTOP_SYN_WORK)/logs/asap7/stk_gate_axi/base/1_1_yosys_canonicalize.log
-GTOP_CELLS        := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
-                     $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+# The platform's sequential cells are replaced by the models of
+# dv/gate/stk_gate_seq_cells.v, because Verilator runs their UDPs out of step
+# (make gate-top-seq-case).
+GTOP_CELL_DIR     := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GTOP_SEQ_UDP      := $(GTOP_CELL_DIR)/asap7sc7p5t_SEQ_RVT_TT_220101.v
+GTOP_SEQ_MODELS   := dv/gate/stk_gate_seq_cells.v
+GTOP_CELLS        := $(filter-out $(GTOP_SEQ_UDP),$(wildcard $(GTOP_CELL_DIR)/*RVT*.v)) \
+                     $(GTOP_CELL_DIR)/empty.v $(GTOP_SEQ_MODELS)
 GTOP_MACROS       := dv/ram/stk_regfile_model.sv dv/ram/fakeregfile_32x46.sv \
                      dv/ram/fakeregfile_64x64.sv dv/ram/fakeregfile_128x64.sv
 GTOP_WRAP         := dv/gate/stk_gate_pkg.sv dv/gate/stk_axi_gate.sv
@@ -124,7 +130,9 @@ gate-top-synth: $(GTOP_SOURCES)
 # of the channel took cc1plus past 3 GB within two minutes. A library whose
 # archive exists is kept, and one whose C++ was written but not compiled is
 # only compiled, so a stopped build goes on where it stopped. The netlist is
-# split again only when it is newer than the split.
+# split again only when it is newer than the split, and the libraries are
+# removed when the cell or macro models differ from those they were built
+# with (models.txt).
 
 GTOP_BLOCKS       ?= stk_chan stk_port_axi
 GTOP_MIN_AVAIL_GB ?= 2
@@ -137,13 +145,17 @@ GTOP_LIB_VFLAGS   := --cc --build --x-assign unique --x-initial unique \
   --output-split-cfuncs 2000 --output-split 20000 \
   -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0" --timescale 1ps/1ps
 
-gate-top-build:
+gate-top-build: gate-top-seq-models
 	@test -f $(GTOP_NETLIST) || { echo "FAIL: gate-top: no netlist $(GTOP_NETLIST) (run make gate-top-synth)"; exit 1; }
 	@if test ! $(GTOP_SPLIT)/blocks.txt -nt $(GTOP_NETLIST); then \
 	   rm -rf $(GTOP_SPLIT) $(GTOP_LIBS); \
 	   $(PYTHON) dv/gate/stk_gate_split.py $(GTOP_NETLIST) $(GTOP_SPLIT) $(GTOP_BLOCKS) || exit 1; \
 	 fi
-	@mkdir -p $(GTOP_LIBS)
+	@models=$$(md5sum $(GTOP_CELLS) $(GTOP_MACROS)); \
+	 if test -d $(GTOP_LIBS) && test "$$models" != "$$(cat $(GTOP_LIBS)/models.txt 2>/dev/null)"; then \
+	   echo "gate-top: cell or macro models changed, libraries removed"; rm -rf $(GTOP_LIBS); \
+	 fi; \
+	 mkdir -p $(GTOP_LIBS); echo "$$models" > $(GTOP_LIBS)/models.txt
 	@start=$$(date +%s); \
 	 for block in $$(cat $(GTOP_SPLIT)/blocks.txt); do \
 	   dir=$(GTOP_LIBS)/$$block; \
@@ -233,29 +245,38 @@ gate-top-ref-case:
 	 test "$$result" = "8'01010011" || { echo "FAIL: gate-top-ref-case"; exit 1; }; \
 	 echo "PASS: gate-top-ref-case"
 
-# ---- Sequential cells of the platform ------------------------------------------------
-# make gate-top-seq-case runs dv/tests/cases/asap7_seq_udp.sv, a chain of the
-# platform's flops in which every sampler must show its source's value of
-# the cycle before, in Icarus and in Verilator with the platform's cell
-# files. The Icarus run checks the case. The target fails while Verilator
-# runs the sequential UDPs out of step (Known Issues, section 1).
+# ---- Sequential cells ------------------------------------------------------------------
+# make gate-top-seq-models runs dv/tests/cases/asap7_seq_udp.sv, a chain of
+# the platform's flops in which every sampler must show its source's value
+# of the cycle before, in Icarus with the platform's cell files, which checks
+# the case, and in Verilator with GTOP_CELLS. Both must pass, and
+# gate-top-build runs it first. make gate-top-seq-case adds the Verilator run
+# with the platform's sequential UDPs and fails while Verilator runs them out
+# of step (Known Issues, section 1).
 
-GTOP_CELL_DIR   := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GTOP_SEQ_CASE   := dv/tests/cases/asap7_seq_udp.sv
 GTOP_SEQ_WORK   := $(GTOP_BUILD)/seq_case
 GTOP_SEQ_VFLAGS := --binary -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique \
   --top-module asap7_seq_udp
 
-.PHONY: gate-top-seq-case
+.PHONY: gate-top-seq-models gate-top-seq-case
 
-gate-top-seq-case:
+gate-top-seq-models:
 	@mkdir -p $(GTOP_SEQ_WORK)
 	@$(IVERILOG) -g2012 -o $(GTOP_SEQ_WORK)/icarus -s asap7_seq_udp $(GTOP_SEQ_CASE) \
 	   $(wildcard $(GTOP_CELL_DIR)/*RVT*.v) $(GTOP_CELL_DIR)/empty.v > $(GTOP_SEQ_WORK)/icarus.build.log 2>&1 \
 	   && vvp -n $(GTOP_SEQ_WORK)/icarus > $(GTOP_SEQ_WORK)/icarus.log 2>&1 \
 	   && grep '^PASS: asap7_seq_udp' $(GTOP_SEQ_WORK)/icarus.log > /dev/null \
-	   || { cat $(GTOP_SEQ_WORK)/icarus.log; echo "FAIL: gate-top-seq-case (Icarus, platform cells)"; exit 1; }
-	@echo "gate-top-seq-case: Icarus with the platform cells passed"
+	   || { cat $(GTOP_SEQ_WORK)/icarus.log; echo "FAIL: gate-top-seq-models (Icarus, platform cells)"; exit 1; }
+	@echo "gate-top-seq-models: Icarus with the platform cells passed"
+	@$(VERILATOR) $(GTOP_SEQ_VFLAGS) -Mdir $(GTOP_SEQ_WORK)/models $(GTOP_SEQ_CASE) $(GTOP_CELLS) \
+	   > $(GTOP_SEQ_WORK)/models.build.log 2>&1 \
+	   && $(GTOP_SEQ_WORK)/models/Vasap7_seq_udp > $(GTOP_SEQ_WORK)/models.log 2>&1 \
+	   && grep '^PASS: asap7_seq_udp' $(GTOP_SEQ_WORK)/models.log > /dev/null \
+	   || { cat $(GTOP_SEQ_WORK)/models.log; echo "FAIL: gate-top-seq-models (Verilator, $(GTOP_SEQ_MODELS))"; exit 1; }
+	@echo "gate-top-seq-models: Verilator with $(GTOP_SEQ_MODELS) passed"
+
+gate-top-seq-case: gate-top-seq-models
 	@$(VERILATOR) $(GTOP_SEQ_VFLAGS) -Mdir $(GTOP_SEQ_WORK)/udp $(GTOP_SEQ_CASE) \
 	   $(wildcard $(GTOP_CELL_DIR)/*RVT*.v) $(GTOP_CELL_DIR)/empty.v > $(GTOP_SEQ_WORK)/udp.build.log 2>&1 \
 	   && $(GTOP_SEQ_WORK)/udp/Vasap7_seq_udp > $(GTOP_SEQ_WORK)/udp.log 2>&1 \

@@ -417,3 +417,15 @@ revision 66ff357 the synthesis of the fixed RTL took 19 minutes and gave
 1,677,169 cells. Its channel library and two port libraries were built, the
 build was stopped to leave the machine to CI, and the netlist runs have not
 been made (Known Issues, section 2).
+
+The netlist of revision bee9f94 failed random:1 after init, with DECERR
+inside tenant windows and write data off WL, while `make gate-top-elab`
+passed. The cause was the simulation of the cells. Verilator 5.052 runs the
+UDP of the platform's flop with asynchronous reset (DFFASRHQNx1) out of step
+with the other flops, so flops of the netlist took values of the wrong
+cycle. The netlist builds in Verilator now use behavioural models of the
+sequential cells (dv/gate/stk_gate_seq_cells.v), which `make
+gate-top-seq-models` checks against Icarus on a small case before every
+build, and `make gate-top-seq-case` fails while Verilator still runs the
+platform's UDPs wrongly (Known Issues, section 1). The netlist has not yet
+been run with the models.
