@@ -533,9 +533,13 @@ below with its best figure and the make target that measured it.
        its mutant rows take longer than before (the ``stk_power`` commit
        sweep), so the two-core figure of this revision is not known.
    * - A top-level test of the synthesized netlist (``make gate-top``)
-     - Not yet run on a netlist since the fix. The design as synthesis reads
-       it passes smoke:1 and random:1 through the same split and libraries at
-       revision 5078359 (``make gate-top-elab``)
+     - Not passed. The netlist of revision bee9f94 (1,678,359 cells,
+       synthesis 19 minutes, channel library 21 minutes at 6.9 GB, each port
+       7 to 9 minutes at 4.5 GB, testbench build 8 minutes) failed
+       ``random:1`` under Verilator's runs of the platform's sequential
+       cells. The design as synthesis reads it passes smoke:1 and random:1
+       through the same split and libraries at revision bee9f94 (``make
+       gate-top-elab``)
      - At revision e8bccb3 the netlist of ``stk_gate_pkg::STK_CFG_GATE``
        (1,668,446 cells), built in Verilator as per-block libraries with the
        ASAP7 cell models, passed reset, the APB set-up and init and then
