@@ -560,7 +560,9 @@ below with its best figure and the make target that measured it.
        stopped to leave the machine to CI. The netlist of revision bee9f94
        passed reset, the APB set-up and init and failed ``random:1``: reads
        inside a tenant's window returned DECERR from cycle 346, and from
-       cycle 478 write data left the channels off WL. That run simulated the
+       cycle 478 write data left the channels off WL. Its ``smoke:1`` run
+       was stopped unfinished after about an hour, because it simulated the
+       same cells. That run simulated the
        platform's sequential cells, whose flop with asynchronous reset
        Verilator runs out of step (section 1), so the flops of the netlist
        took values of the wrong cycle. The Verilator builds now use the
