@@ -399,7 +399,8 @@ below with its best figure and the make target that measured it.
        stk_regs_timing, stk_regs_map, stk_regs_qos, stk_regs_conflict and
        the counter bank stk_regs_cnt_tenant, and
        the decoder stages stk_ecc_syndrome, stk_ecc_init, stk_ecc_erasure,
-       stk_ecc_bm_stage and stk_ecc_chien pass ``make pnr`` and ``make gate`` (README, Layout)
+       stk_ecc_bm_stage and stk_ecc_chien, and the tenant queues of the AXI
+       port, stk_port_tq, pass ``make pnr`` and ``make gate`` (README, Layout)
      - The block is laid out unit by unit, and memory limits how many
        layouts run at once. stk_rmw (14,281 cells with 21 register-file
        macros) stopped in clock-tree synthesis on its first attempt, where
@@ -412,12 +413,22 @@ below with its best figure and the make target that measured it.
        stk_rmw alone (9,726 buffers, README, Layout), and its detailed route
        then peaked at 9.9 GB. stk_ecc_chien was
        stopped in detailed route on its first attempt to leave memory for
-       the netlist build of ``make gate-top`` and passed on its second. stk_port_txq (at 32 trackers)
-       and stk_port_release (at ``STK_CFG_PNR``) were stopped unfinished in
-       detailed route after about an hour on their first attempt, txq in its
-       first iteration with 2,980 violations left at 90 % and release in pin
-       access. stk_ecc_correct, stk_bank (30,291 cells), stk_sched (35,223
-       cells at ``STK_CFG_PNR``) and stk_port_tq have not been laid out.
+       the netlist build of ``make gate-top`` and passed on its second.
+       stk_port_tq, stk_port_txq and stk_port_release are laid out at the
+       parameters of their instances in stk_port_axi at
+       ``STK_CFG_AXI_PORT_PNR``. Earlier attempts of stk_port_txq at 32
+       trackers and stk_port_release at ``STK_CFG_PNR``, which are not the
+       port's parameters, were stopped unfinished in detailed route after
+       about an hour, txq in its first iteration with 2,980 violations left
+       at 90 % and release in pin access. At the port's parameters
+       stk_port_tq passed (20,799 cells, detailed route peak 7.1 GB), and
+       stk_port_txq (8,520 cells) and stk_port_release (16,187 cells before
+       placement) have not yet finished a layout. stk_amap was laid out
+       with its default side type of one bit, whereas the port passes a line
+       side of 19 bits through its two stages, so its row does not describe
+       the port's instance exactly. stk_ecc_correct, stk_bank (30,291 cells)
+       and stk_sched (35,223 cells at ``STK_CFG_PNR``) have not been laid
+       out.
        stk_ecc_correct synthesizes to 49,453 cells, 5,200.6 um^2 and
        +798.7 ps at WC before placement (``make synth
        SYN_TOP=stk_ecc_correct SYN_F=rtl/ecc/stk_ecc.f``, revision 36106aa),

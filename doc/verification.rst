@@ -2016,15 +2016,16 @@ for every qualifier of a data output the number of random cycles in which it
 was high, because a qualified output is checked only in those cycles.
 ``GATE_SEED`` sets the seed of the random phase (1 by default). The counts of
 ``stk_port_release`` are given below for the netlist of ``make synth
-SYN_TOP=stk_port_release`` at ``STK_CFG_PNR`` (34,647 cells, no layout),
-measured by ``make gate SYN_TOP=stk_port_release GATE_NETLIST=<that netlist>
-GATE_SEED=<seed>`` at this revision. Both runs passed.
+SYN_TOP=stk_port_release`` at ``STK_CFG_AXI_PORT_PNR`` (16,187 cells, eight
+trackers and slots, two channels), measured before layout by ``make gate
+SYN_TOP=stk_port_release GATE_NETLIST=<that netlist> GATE_SEED=<seed>`` at
+revision c249c1f. Both runs passed.
 
 ==== ============ =========== ============== ======================= =========
 Seed ``rd_en_o``  ``free_o``  ``r_valid_o``  ``lat_sample_o.valid``  Refused
 ==== ============ =========== ============== ======================= =========
-1    253          185         446            34                      195
-2    287          201         470            60                      102
+1    209          154         352            34                      126
+2    262          181         368            52                      207
 ==== ============ =========== ============== ======================= =========
 
 The counts are cycles of the 500 random cycles. A refused input of

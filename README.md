@@ -239,6 +239,7 @@ floorplan to finish, with two threads on the shared machine.
 | stk_regs_cnt_tenant (tenant bank of stk_regs_cnt, revision 72e248e) | 8,547 | 1,128.2 | +405.7 ps | +35.7 ps | 0 | 32 min wall (three threads) | `make pnr SYN_TOP=stk_regs_cnt_tenant` |
 | stk_rmw (21 register-file macros and 9,726 hold buffers, revision 51e49da) | 27,157 | 6,585.5 | +678.2 ps | +14.0 ps | 0 | 85 min wall (three threads, beside the block timing, lint and test builds) | `make pnr SYN_TOP=stk_rmw` |
 | stk_ecc_chien (decoder stage of stk_ecc_dec, revision 51e49da) | 16,280 | 2,692.8 | +1,107.0 ps | +71.7 ps | 0 | 33 min wall (three threads, shared with other jobs) | `make pnr SYN_TOP=stk_ecc_chien` |
+| stk_port_tq (tenant queues of stk_port_axi, `STK_CFG_AXI_PORT_PNR`, revision c249c1f) | 20,799 | 2,933.5 | +567.1 ps | +38.9 ps | 0 | 45 min wall (beside other layouts and netlist builds) | `make pnr SYN_TOP=stk_port_tq` |
 
 Units past about 50,000 cells are laid out by their own submodules (the
 decoder stages of stk_ecc_dec, the register groups of stk_regs, the tenant
@@ -305,6 +306,31 @@ field, and the others hold 56,677 of the hierarchical cells. Before this change 
 ports had four channels and synthesized to 86,491 (AXI) and 53,726 (native)
 cells. The port layouts have not been run, because each needs the machine's
 slot for large jobs.
+
+stk_port_axi is therefore laid out as stk_amap, its tenant queues
+(stk_port_tq), its AR tracker queue (stk_port_txq), its read release
+(stk_port_release) and the logic around them (the layout top
+stk_port_axi_rest).
+The three port units take the parameters of their instances in the port at
+`STK_CFG_AXI_PORT_PNR`, as set in syn/pnr.mk. stk_port_tq and
+stk_port_release take that configuration as CFG, and stk_port_txq takes N 8,
+one entry per read tracker. Every RAM of the three is below 4,096 bits at
+this configuration and is built from flops. The table below gives their
+synthesis at the slow corner before placement (`make synth SYN_TOP=<unit>`,
+revision c249c1f).
+
+| Unit | Parameters | Cells | Cell area (um^2) | Setup slack, WC | Hold slack, BC |
+|---|---|---|---|---|---|
+| stk_port_tq | CFG `STK_CFG_AXI_PORT_PNR` | 20,575 | 2,826.6 | +887.7 ps (register to register +1,835.1 ps) | +38.2 ps |
+| stk_port_txq | N 8 | 8,520 | 1,143.0 | +466.9 ps (register to register +1,787.0 ps) | +43.1 ps |
+| stk_port_release | CFG `STK_CFG_AXI_PORT_PNR` | 16,187 | 2,264.0 | +701.7 ps (register to register +2,080.6 ps) | +38.1 ps |
+
+The earlier layouts of stk_port_txq at N 32 and stk_port_release at
+`STK_CFG_PNR` used configurations that are not those of the port, and both
+were stopped unfinished in detailed route. stk_port_tq passed `make pnr` at
+the flow's core utilization of 40 %. Its detailed route took 33 of its 45
+minutes and peaked at 7.1 GB, and the router's violations fell from 3,940
+after the first iteration to none after the fifth.
 
 The logic beside the units of stk_regs_cnt and stk_chan is prepared for
 layout from wrappers of the two parents (syn/stk_regs_cnt_rest.sv and
@@ -418,7 +444,7 @@ datapath datasheet (section 2.1) does not allow without a bypass, and it was
 not built.
 
 The units not yet laid out are stk_ecc_correct, stk_bank, stk_sched,
-stk_port_tq, stk_port_release, stk_port_txq, the whole ports stk_port_axi and
+stk_port_release, stk_port_txq, the whole ports stk_port_axi and
 stk_port_nat, stk_regs_cnt_rest and stk_chan_rest (Known Issues, section 2).
 
 The top-level test of a synthesized netlist (`make gate-top`, outside CI,
