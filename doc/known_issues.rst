@@ -399,8 +399,9 @@ below with its best figure and the make target that measured it.
        stk_regs_timing, stk_regs_map, stk_regs_qos, stk_regs_conflict and
        the counter bank stk_regs_cnt_tenant, and
        the decoder stages stk_ecc_syndrome, stk_ecc_init, stk_ecc_erasure,
-       stk_ecc_bm_stage and stk_ecc_chien, and the tenant queues of the AXI
-       port, stk_port_tq, pass ``make pnr`` and ``make gate`` (README, Layout)
+       stk_ecc_bm_stage and stk_ecc_chien, and the tenant queues and read
+       release of the AXI port, stk_port_tq and stk_port_release, pass
+       ``make pnr`` and ``make gate`` (README, Layout)
      - The block is laid out unit by unit, and memory limits how many
        layouts run at once. stk_rmw (14,281 cells with 21 register-file
        macros) stopped in clock-tree synthesis on its first attempt, where
@@ -421,9 +422,10 @@ below with its best figure and the make target that measured it.
        port's parameters, were stopped unfinished in detailed route after
        about an hour, txq in its first iteration with 2,980 violations left
        at 90 % and release in pin access. At the port's parameters
-       stk_port_tq passed (20,799 cells, detailed route peak 7.1 GB), and
-       stk_port_txq (8,520 cells) and stk_port_release (16,187 cells before
-       placement) have not yet finished a layout. stk_amap was laid out
+       stk_port_tq (20,799 cells) and stk_port_release (17,212 cells)
+       passed, with detailed route peaks of 7.1 GB and 5.8 GB, and
+       stk_port_txq (8,520 cells before placement) has not yet finished a
+       layout. stk_amap was laid out
        with its default side type of one bit, whereas the port passes a line
        side of 19 bits through its two stages, so its row does not describe
        the port's instance exactly. stk_ecc_correct, stk_bank (30,291 cells)

@@ -240,6 +240,7 @@ floorplan to finish, with two threads on the shared machine.
 | stk_rmw (21 register-file macros and 9,726 hold buffers, revision 51e49da) | 27,157 | 6,585.5 | +678.2 ps | +14.0 ps | 0 | 85 min wall (three threads, beside the block timing, lint and test builds) | `make pnr SYN_TOP=stk_rmw` |
 | stk_ecc_chien (decoder stage of stk_ecc_dec, revision 51e49da) | 16,280 | 2,692.8 | +1,107.0 ps | +71.7 ps | 0 | 33 min wall (three threads, shared with other jobs) | `make pnr SYN_TOP=stk_ecc_chien` |
 | stk_port_tq (tenant queues of stk_port_axi, `STK_CFG_AXI_PORT_PNR`, revision c249c1f) | 20,799 | 2,933.5 | +567.1 ps | +38.9 ps | 0 | 45 min wall (beside other layouts and netlist builds) | `make pnr SYN_TOP=stk_port_tq` |
+| stk_port_release (read release of stk_port_axi, `STK_CFG_AXI_PORT_PNR`, revision c249c1f) | 17,212 | 2,417.2 | +611.7 ps | +38.6 ps | 0 | 55 min wall (about 25 min of it paused for other work) | `make pnr SYN_TOP=stk_port_release` |
 
 Units past about 50,000 cells are laid out by their own submodules (the
 decoder stages of stk_ecc_dec, the register groups of stk_regs, the tenant
@@ -327,10 +328,16 @@ revision c249c1f).
 
 The earlier layouts of stk_port_txq at N 32 and stk_port_release at
 `STK_CFG_PNR` used configurations that are not those of the port, and both
-were stopped unfinished in detailed route. stk_port_tq passed `make pnr` at
-the flow's core utilization of 40 %. Its detailed route took 33 of its 45
-minutes and peaked at 7.1 GB, and the router's violations fell from 3,940
-after the first iteration to none after the fifth.
+were stopped unfinished in detailed route. At the port's parameters
+stk_port_tq and stk_port_release passed `make pnr` at the flow's core
+utilization of 40 %. The detailed route of stk_port_tq took 33 of its 45
+minutes and peaked at 7.1 GB, and its violations fell from 3,940 after the
+first iteration to none after the fifth. That of stk_port_release peaked at
+5.8 GB, and its violations fell from 2,963 after the first iteration to none
+after the sixth. Pin access, where the earlier attempt had stopped,
+completed at this size. The layout of stk_port_release was paused for about 25
+minutes in detailed route while the machine was held for other work, which
+its run time includes.
 
 The logic beside the units of stk_regs_cnt and stk_chan is prepared for
 layout from wrappers of the two parents (syn/stk_regs_cnt_rest.sv and
@@ -444,7 +451,7 @@ datapath datasheet (section 2.1) does not allow without a bypass, and it was
 not built.
 
 The units not yet laid out are stk_ecc_correct, stk_bank, stk_sched,
-stk_port_release, stk_port_txq, the whole ports stk_port_axi and
+stk_port_txq, the whole ports stk_port_axi and
 stk_port_nat, stk_regs_cnt_rest and stk_chan_rest (Known Issues, section 2).
 
 The top-level test of a synthesized netlist (`make gate-top`, outside CI,
