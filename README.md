@@ -246,6 +246,8 @@ floorplan to finish, with two threads on the shared machine.
 | stk_ecc_forney (one data lane of stk_ecc_correct, revision d05b5a2) | 821 | 89.5 | +1,105.6 ps | +116.3 ps | 0 | 4 min wall | `make pnr SYN_TOP=stk_ecc_forney` |
 | stk_bank (bank, bank-group and four-activate-window timing checker, revision bee9f94) | 38,522 | 4,534.9 | +687.4 ps | +41.6 ps | 0 | 71 min wall (three threads, beside the netlist build and two other layouts), detailed route peak 11.5 GB | `make pnr SYN_TOP=stk_bank` |
 | stk_chan_rest (logic of stk_chan beside its units, feedthroughs dropped, core utilization 12 %, pin-limited, 5,670 hold buffers, revision 9445326) | 16,323 | 1,863.3 | +535.5 ps | +34.0 ps | 0 | 43 min (two threads, detailed route 35 min at 7.2 GB) | `make pnr SYN_TOP=stk_chan_rest` |
+| stk_port_tq (tenant queues of stk_port_axi, `STK_CFG_AXI_PORT_PNR`, revision c249c1f) | 20,799 | 2,933.5 | +567.1 ps | +38.9 ps | 0 | 45 min wall (beside other layouts and netlist builds) | `make pnr SYN_TOP=stk_port_tq` |
+| stk_port_release (read release of stk_port_axi, `STK_CFG_AXI_PORT_PNR`, revision c249c1f) | 17,212 | 2,417.2 | +611.7 ps | +38.6 ps | 0 | 55 min wall (about 25 min of it paused for other work) | `make pnr SYN_TOP=stk_port_release` |
 
 Units past about 50,000 cells are laid out by their own submodules (the
 decoder stages of stk_ecc_dec, the lane units of its correction stage, the
@@ -339,25 +341,21 @@ stk_port_axi is therefore laid out unit by unit, as the units in the table
 below. Four of its submodules are units of their own, and the logic around
 them is laid out as stk_port_axi_rest (syn/stk_port_axi_rest.sv), which wraps
 the port at `STK_CFG_AXI_PORT_PNR` in the same way as the layout tops of
-stk_regs_cnt and stk_chan (next paragraph). Only stk_amap has passed its
-layout so far.
+stk_regs_cnt and stk_chan (next paragraph).
 
 | Unit | Instance in stk_port_axi | Configuration | Layout state | Make target |
 |---|---|---|---|---|
 | stk_amap | `u_map.u_amap` | stk_axi configuration, four channels, one-bit side | Passes (layout table) | `make pnr SYN_TOP=stk_amap` |
-| stk_port_tq | `u_tq` | stk_axi configuration, four channels, 192 entries per channel | Not run | `make pnr SYN_TOP=stk_port_tq` |
-| stk_port_txq | `u_ar_queue` | N 32 | Stopped in detailed route | `make pnr SYN_TOP=stk_port_txq` |
-| stk_port_release | `u_release` | `STK_CFG_PNR`, four channels, 32 trackers and slots | Stopped in detailed route | `make pnr SYN_TOP=stk_port_release` |
+| stk_port_tq | `u_tq` | `STK_CFG_AXI_PORT_PNR` | Passes (layout table) | `make pnr SYN_TOP=stk_port_tq` |
+| stk_port_txq | `u_ar_queue` | N 8 | Running at this revision | `make pnr SYN_TOP=stk_port_txq` |
+| stk_port_release | `u_release` | `STK_CFG_AXI_PORT_PNR` | Passes (layout table) | `make pnr SYN_TOP=stk_port_release` |
 | stk_port_axi_rest | Every other instance and the port's own logic | `STK_CFG_AXI_PORT_PNR` | Fails hold repair after clock-tree synthesis (below) | `make pnr SYN_TOP=stk_port_axi_rest SYN_CORES=2` |
 
 Each unit is the RTL of its instance with the same submodules. stk_amap
 carries the 19-bit side of the port through its two stages, where the
 laid-out unit carries one bit, and the port's map selects one of two
-channels. stk_port_txq and stk_port_release take four times the port's
-depth, and like the port's instances they hold no RAM macro (the
-tracker queue RAM of 32 x 72 bits stays below the wrapper's limit of 4,096
-bits). stk_port_tq takes the shipped depth, where its RAMs sit on macros,
-whereas at eight trackers the port builds them from flops.
+channels. stk_port_tq, stk_port_txq and stk_port_release take the
+parameters of their instances in the port, and like them hold no RAM macro.
 stk_port_axi_rest keeps the acceptance and room logic, both line splits,
 the AW queue, the write merge, the write and response buffers on their 25
 register-file macros (fakeregfile_32x46), the write responses and the map
@@ -400,6 +398,37 @@ was not run, and raising the limit as for stk_rmw was not tried, because the
 layout would be expected to pass the 8 GB that a job may take. The
 unit has no row in the layout table, and `make gate` has not run on a
 routed netlist.
+
+stk_port_axi is therefore laid out as stk_amap, its tenant queues
+(stk_port_tq), its AR tracker queue (stk_port_txq), its read release
+(stk_port_release) and the logic around them (the layout top
+stk_port_axi_rest).
+The three port units take the parameters of their instances in the port at
+`STK_CFG_AXI_PORT_PNR`, as set in syn/pnr.mk. stk_port_tq and
+stk_port_release take that configuration as CFG, and stk_port_txq takes N 8,
+one entry per read tracker. Every RAM of the three is below 4,096 bits at
+this configuration and is built from flops. The table below gives their
+synthesis at the slow corner before placement (`make synth SYN_TOP=<unit>`,
+revision c249c1f).
+
+| Unit | Parameters | Cells | Cell area (um^2) | Setup slack, WC | Hold slack, BC |
+|---|---|---|---|---|---|
+| stk_port_tq | CFG `STK_CFG_AXI_PORT_PNR` | 20,575 | 2,826.6 | +887.7 ps (register to register +1,835.1 ps) | +38.2 ps |
+| stk_port_txq | N 8 | 8,520 | 1,143.0 | +466.9 ps (register to register +1,787.0 ps) | +43.1 ps |
+| stk_port_release | CFG `STK_CFG_AXI_PORT_PNR` | 16,187 | 2,264.0 | +701.7 ps (register to register +2,080.6 ps) | +38.1 ps |
+
+The earlier layouts of stk_port_txq at N 32 and stk_port_release at
+`STK_CFG_PNR` used configurations that are not those of the port, and both
+were stopped unfinished in detailed route. At the port's parameters
+stk_port_tq and stk_port_release passed `make pnr` at the flow's core
+utilization of 40 %. The detailed route of stk_port_tq took 33 of its 45
+minutes and peaked at 7.1 GB, and its violations fell from 3,940 after the
+first iteration to none after the fifth. That of stk_port_release peaked at
+5.8 GB, and its violations fell from 2,963 after the first iteration to none
+after the sixth. Pin access, where the earlier attempt had stopped,
+completed at this size. The layout of stk_port_release was paused for about 25
+minutes in detailed route while the machine was held for other work, which
+its run time includes.
 
 The logic beside the units of stk_regs_cnt and stk_chan is prepared for
 layout from wrappers of the two parents (syn/stk_regs_cnt_rest.sv and
@@ -556,8 +585,7 @@ the layout runs from the committed timing set into the flag of the refresh
 rule, register to register. Its detailed route peaked at 3.5 GB.
 
 The units not yet laid out are stk_sched,
-stk_port_tq, stk_port_release, stk_port_txq, stk_port_axi_rest and the whole
-port stk_port_nat (Known Issues, section 2).
+stk_port_txq, stk_port_axi_rest and the whole port stk_port_nat (Known Issues, section 2).
 
 The top-level test of a synthesized netlist (`make gate-top`, outside CI,
 doc/verification.rst, section 10.2) uses the reduced configuration
