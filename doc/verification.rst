@@ -2517,15 +2517,17 @@ Cores     Revision   Elapsed    Result
 8         a702cb5    26.4 min   Passed. The machine was otherwise idle but for one core,
                                 on which a block synthesis ran, and a stopped netlist
                                 build that held 4 GB of memory
+8         eef869d    16.2 min   Passed, alone. Every other job of the machine (two
+                                layouts, a netlist run and a netlist build) was stopped
+                                for the length of the run. 7,378 s of processor time,
+                                3.9 GB peak
 ========= ========== ========== =======================================================
 
-The runs of 7ecb9e7 and a702cb5 have the RTL of this revision and were made
-on a machine given to CI but for the load named in the table. The run of
-a702cb5 is the nearest to an idle eight-core machine so far, and it meets
-the aim of about half an hour. No run had the machine to itself, so the time
-of an idle machine is not known. No two-core run was made at this revision.
-In the two-core run of 0ce73cd the mutant rows, two at a time, ran on for 105
-minutes after ``test-top`` had ended.
+The run of eef869d had the eight cores to itself and meets the aim of about
+half an hour. The later revisions change only the documents and the recipe of
+``make gate-top`` with its cell models (dv/gate), which ``make ci`` does not
+run. In the two-core run of 0ce73cd the mutant rows, two at a time, ran on
+for 105 minutes after ``test-top`` had ended.
 
 11.4 Processor time on one core
 -------------------------------
