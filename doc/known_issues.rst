@@ -399,9 +399,10 @@ below with its best figure and the make target that measured it.
        stk_regs_timing, stk_regs_map, stk_regs_qos, stk_regs_conflict and
        the counter bank stk_regs_cnt_tenant, and
        the decoder stages stk_ecc_syndrome, stk_ecc_init, stk_ecc_erasure,
-       stk_ecc_bm_stage and stk_ecc_chien, and the tenant queues and read
-       release of the AXI port, stk_port_tq and stk_port_release, pass
-       ``make pnr`` and ``make gate`` (README, Layout)
+       stk_ecc_bm_stage and stk_ecc_chien, and the tenant queues, AR
+       tracker queue and read release of the AXI port, stk_port_tq,
+       stk_port_txq and stk_port_release, pass ``make pnr`` and ``make
+       gate`` (README, Layout)
      - The block is laid out unit by unit, and memory limits how many
        layouts run at once. stk_rmw (14,281 cells with 21 register-file
        macros) stopped in clock-tree synthesis on its first attempt, where
@@ -422,13 +423,13 @@ below with its best figure and the make target that measured it.
        port's parameters, were stopped unfinished in detailed route after
        about an hour, txq in its first iteration with 2,980 violations left
        at 90 % and release in pin access. At the port's parameters
-       stk_port_tq (20,799 cells) and stk_port_release (17,212 cells)
-       passed, with detailed route peaks of 7.1 GB and 5.8 GB, and
-       stk_port_txq (8,520 cells before placement) has not yet finished a
-       layout. stk_amap was laid out
-       with its default side type of one bit, whereas the port passes a line
-       side of 19 bits through its two stages, so its row does not describe
-       the port's instance exactly. stk_ecc_correct, stk_bank (30,291 cells)
+       stk_port_tq (20,799 cells), stk_port_release (17,212 cells) and
+       stk_port_txq (8,569 cells) passed, with detailed route peaks of
+       7.1 GB, 5.8 GB and 3.7 GB. The first attempt of stk_port_txq at N 8
+       stopped when its floorplan could not be written to a full disk.
+       stk_amap was laid out with its default side type of one bit,
+       whereas the port passes a line side of 19 bits through its two
+       stages, so its row does not describe the port's instance exactly. stk_ecc_correct, stk_bank (30,291 cells)
        and stk_sched (35,223 cells at ``STK_CFG_PNR``) have not been laid
        out.
        stk_ecc_correct synthesizes to 49,453 cells, 5,200.6 um^2 and

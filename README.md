@@ -241,6 +241,7 @@ floorplan to finish, with two threads on the shared machine.
 | stk_ecc_chien (decoder stage of stk_ecc_dec, revision 51e49da) | 16,280 | 2,692.8 | +1,107.0 ps | +71.7 ps | 0 | 33 min wall (three threads, shared with other jobs) | `make pnr SYN_TOP=stk_ecc_chien` |
 | stk_port_tq (tenant queues of stk_port_axi, `STK_CFG_AXI_PORT_PNR`, revision c249c1f) | 20,799 | 2,933.5 | +567.1 ps | +38.9 ps | 0 | 45 min wall (beside other layouts and netlist builds) | `make pnr SYN_TOP=stk_port_tq` |
 | stk_port_release (read release of stk_port_axi, `STK_CFG_AXI_PORT_PNR`, revision c249c1f) | 17,212 | 2,417.2 | +611.7 ps | +38.6 ps | 0 | 55 min wall (about 25 min of it paused for other work) | `make pnr SYN_TOP=stk_port_release` |
+| stk_port_txq (AR tracker queue of stk_port_axi, N 8, revision c249c1f) | 8,569 | 1,184.0 | +286.0 ps | +46.3 ps | 0 | 18 min wall | `make pnr SYN_TOP=stk_port_txq` |
 
 Units past about 50,000 cells are laid out by their own submodules (the
 decoder stages of stk_ecc_dec, the register groups of stk_regs, the tenant
@@ -328,16 +329,23 @@ revision c249c1f).
 
 The earlier layouts of stk_port_txq at N 32 and stk_port_release at
 `STK_CFG_PNR` used configurations that are not those of the port, and both
-were stopped unfinished in detailed route. At the port's parameters
-stk_port_tq and stk_port_release passed `make pnr` at the flow's core
-utilization of 40 %. The detailed route of stk_port_tq took 33 of its 45
-minutes and peaked at 7.1 GB, and its violations fell from 3,940 after the
-first iteration to none after the fifth. That of stk_port_release peaked at
-5.8 GB, and its violations fell from 2,963 after the first iteration to none
-after the sixth. Pin access, where the earlier attempt had stopped,
-completed at this size. The layout of stk_port_release was paused for about 25
-minutes in detailed route while the machine was held for other work, which
-its run time includes.
+were stopped unfinished in detailed route. At the port's parameters all
+three passed `make pnr` at the flow's core utilization of 40 %. The table
+below gives the detailed route of each, with the router's violations after
+its first iteration and the iteration after which none were left.
+
+| Unit | Detailed route peak | Violations after the first iteration | Clean after iteration |
+|---|---|---|---|
+| stk_port_tq | 7.1 GB | 3,940 | 5 |
+| stk_port_release | 5.8 GB | 2,963 | 6 |
+| stk_port_txq | 3.7 GB | 1,479 | 6 |
+
+The detailed route of stk_port_tq took 33 of its 45 minutes. stk_port_release
+completed pin access, where the earlier attempt had stopped, and its layout
+was paused for about 25 minutes while the machine was held for other work,
+which its run time includes. The first layout of stk_port_txq at N 8 stopped
+when its floorplan could not be written to a full disk, and the second
+passed.
 
 The logic beside the units of stk_regs_cnt and stk_chan is prepared for
 layout from wrappers of the two parents (syn/stk_regs_cnt_rest.sv and
@@ -450,8 +458,8 @@ unit, but it adds a cycle to the buffer write, which the earliest WR of the
 datapath datasheet (section 2.1) does not allow without a bypass, and it was
 not built.
 
-The units not yet laid out are stk_ecc_correct, stk_bank, stk_sched,
-stk_port_txq, the whole ports stk_port_axi and
+The units not yet laid out are stk_ecc_correct, stk_bank, stk_sched, the
+whole ports stk_port_axi and
 stk_port_nat, stk_regs_cnt_rest and stk_chan_rest (Known Issues, section 2).
 
 The top-level test of a synthesized netlist (`make gate-top`, outside CI,
