@@ -348,7 +348,7 @@ stk_regs_cnt and stk_chan (next paragraph).
 |---|---|---|---|---|
 | stk_amap | `u_map.u_amap` | stk_axi configuration, four channels, one-bit side | Passes (layout table) | `make pnr SYN_TOP=stk_amap` |
 | stk_port_tq | `u_tq` | `STK_CFG_AXI_PORT_PNR` | Passes (layout table) | `make pnr SYN_TOP=stk_port_tq` |
-| stk_port_txq | `u_ar_queue` | N 8 | Running at this revision | `make pnr SYN_TOP=stk_port_txq` |
+| stk_port_txq | `u_ar_queue` | N 8 | Passes (layout table) | `make pnr SYN_TOP=stk_port_txq` |
 | stk_port_release | `u_release` | `STK_CFG_AXI_PORT_PNR` | Passes (layout table) | `make pnr SYN_TOP=stk_port_release` |
 | stk_port_axi_rest | Every other instance and the port's own logic | `STK_CFG_AXI_PORT_PNR` | Fails hold repair after clock-tree synthesis (below) | `make pnr SYN_TOP=stk_port_axi_rest SYN_CORES=2` |
 
