@@ -462,8 +462,17 @@ below with its best figure and the make target that measured it.
        whereas the port passes a line side of 19 bits through its two
        stages, so its row does not describe the port's instance exactly.
        stk_bank passed on its first attempt (38,522 cells, revision
-       bee9f94). stk_sched (35,223 cells at ``STK_CFG_PNR``) has not finished
-       a layout.
+       bee9f94). stk_sched at ``STK_CFG_PNR`` missed on its first attempt
+       (``make pnr SYN_TOP=stk_sched``, revision bee9f94, 36,622 cells, 104
+       minutes): every net routed with no DRC violation and hold met
+       (+25.4 ps at BC), but setup missed by 83.3 ps at WC on a path from
+       ``bank_state_i`` through the column picker to ``col_cmd_o``, with no
+       register on it. Each end carries the shared port delay of 834 ps, so
+       the logic has 1.1 ns of the 2.78 ns period, whereas in the channel the
+       bank state comes from the registers of stk_bank and the command goes
+       to the channel's PHY command register. That path therefore does not
+       exist in the block as the unit budget states it, but the two port
+       budgets are the layout's rule and no second attempt was made.
        stk_ecc_correct synthesizes to 49,453 cells, 5,200.6 um^2 and
        +798.7 ps at WC before placement (``make synth
        SYN_TOP=stk_ecc_correct SYN_F=rtl/ecc/stk_ecc.f``, revision 36106aa),
@@ -536,15 +545,6 @@ below with its best figure and the make target that measured it.
        the outputs are known. ``make gate``
        has expected reset values for the units listed in
        dv/gate/stk_gate_tb.py and fails for any other.
-   * - CI time on two cores, against the limit of 120 minutes
-     - Not measured at this revision. On 8 cores ``.ci/run`` passed in 26.4
-       minutes at revision a702cb5 (verification plan, section 11.3)
-     - The eight-core run meets the aim of about half an hour. The last
-       two-core run (224 minutes at 0ce73cd) shared the machine with block
-       syntheses and layouts and ended at a testbench fault fixed since. No
-       two-core run was made at this revision, whose ``make test-bank`` and
-       its mutant rows take longer than before (the ``stk_power`` commit
-       sweep), so the two-core figure of this revision is not known.
    * - A top-level test of the synthesized netlist (``make gate-top``)
      - Not passed. The netlist of revision bee9f94 (1,678,359 cells,
        synthesis 19 minutes, channel library 21 minutes at 6.9 GB, each port

@@ -2521,10 +2521,16 @@ Cores     Revision   Elapsed    Result
                                 layouts, a netlist run and a netlist build) was stopped
                                 for the length of the run. 7,378 s of processor time,
                                 3.9 GB peak
+2         eef869d    58.3 min   Passed, under ``taskset -c 0,1``. Two to three layouts
+(taskset)                       and a netlist build ran on the other six cores, and
+                                available memory was below 8 GB in 58 of 118 samples
+                                taken every 30 s (lowest 2.7 GB). 6,955 s of processor
+                                time, 3.9 GB peak
 ========= ========== ========== =======================================================
 
-The run of eef869d had the eight cores to itself and meets the aim of about
-half an hour. The later revisions change only the documents and the recipe of
+The eight-core run of eef869d had the machine to itself and meets the aim of
+about half an hour. The two-core run of the same revision meets the aim of
+about 70 minutes, within the limit of 120. The later revisions change only the documents and the recipe of
 ``make gate-top`` with its cell models (dv/gate), which ``make ci`` does not
 run. In the two-core run of 0ce73cd the mutant rows, two at a time, ran on
 for 105 minutes after ``test-top`` had ended.
