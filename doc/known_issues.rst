@@ -384,7 +384,9 @@ states.
        models of dv/gate/stk_gate_seq_cells.v in place of the platform's
        sequential cell file, and ``make gate-top-seq-models`` checks them on
        the same case before every netlist build (verification plan, section
-       10.2). ``make gate`` runs in Icarus and keeps the platform's cells.
+       10.2). With them the netlist of revision dedd8a4 passes smoke:1 and
+       random:1 (``make gate-top``). ``make gate`` runs in Icarus and keeps
+       the platform's cells.
 
 2 Missed or unmeasured targets
 ==============================
@@ -545,46 +547,9 @@ below with its best figure and the make target that measured it.
        the outputs are known. ``make gate``
        has expected reset values for the units listed in
        dv/gate/stk_gate_tb.py and fails for any other.
-   * - A top-level test of the synthesized netlist (``make gate-top``)
-     - Not passed. The netlist of revision bee9f94 (1,678,359 cells,
-       synthesis 19 minutes, channel library 21 minutes at 6.9 GB, each port
-       7 to 9 minutes at 4.5 GB, testbench build 8 minutes) failed
-       ``random:1`` under Verilator's runs of the platform's sequential
-       cells. The design as synthesis reads it passes smoke:1 and random:1
-       through the same split and libraries at revision bee9f94 (``make
-       gate-top-elab``)
-     - At revision e8bccb3 the netlist of ``stk_gate_pkg::STK_CFG_GATE``
-       (1,668,446 cells), built in Verilator as per-block libraries with the
-       ASAP7 cell models, passed reset, the APB set-up and init and then
-       failed smoke:1 and random:1: every channel issued REFAB every two
-       cycles against T_RFC_AB of 504 clocks, and ACT and RD closer than
-       T_RCD_RD. The cause was ``put`` of ``stk_bank_ready``, which wrote
-       the readiness lists through ``ref`` arguments that read_slang drops
-       (section 1), so every command of the synthesized timing checker was
-       ready in every cycle. The committed timing set, the library boundary
-       and the module sharing were right. The word-level design of ``make
-       gate-top-elab`` failed in the same way before the fix and passes
-       after it (verification plan, section 10.3). A read inside a tenant's
-       window that returned DECERR on the netlist was not reproduced by the
-       word-level design, whose scoreboard refused no response, and its cause
-       was not traced. The fixed RTL was synthesized at revision 66ff357
-       (``make gate-top``, 1,677,169 cells in 19 minutes). The channel library
-       and two of the four port libraries were built, and the build was then
-       stopped to leave the machine to CI. The netlist of revision bee9f94
-       passed reset, the APB set-up and init and failed ``random:1``: reads
-       inside a tenant's window returned DECERR from cycle 346, and from
-       cycle 478 write data left the channels off WL. Its ``smoke:1`` run
-       was stopped unfinished after about an hour, because it simulated the
-       same cells. That run simulated the
-       platform's sequential cells, whose flop with asynchronous reset
-       Verilator runs out of step (section 1), so the flops of the netlist
-       took values of the wrong cycle. The Verilator builds now use the
-       models of dv/gate/stk_gate_seq_cells.v, and the netlist has not yet
-       been run with them, so whether it passes is not known.
 
 3 Features not yet built
 ========================
 
 Every required feature is built. Features whose tests are limited are listed
-in section 1, and the top-level test of the synthesized netlist, which is a
-check and not a feature of the block, in section 2.
+in section 1.

@@ -2297,7 +2297,7 @@ With the error limit lifted, ``random:1`` of step 2 reported 11,964 errors,
 every one of them a PHY timing error, and no response that the scoreboard
 refused. The DECERR inside a tenant's window that the netlist of e8bccb3
 returned was therefore not reproduced, and its cause was not traced.
-Whether the fix removes it will show only in a netlist run.
+The netlist run with the sequential cell models below passes without it.
 
 The runs after the fix are listed below.
 
@@ -2362,8 +2362,37 @@ Verilator 5.052 evaluates the UDP of DFFASRHQNx1 out of step with the other
 flops, so the netlist ran with flops that took values of the wrong cycle,
 and the word-level design, which has no cells, did not. The Verilator builds
 of the netlist now use the models of dv/gate/stk_gate_seq_cells.v (section
-10.2). The netlist was not synthesized again, because the fault lies in its
-simulation.
+10.2). The netlist was not synthesized again for that step, because the
+fault lies in its simulation.
+
+The run with the models is listed below. It was made with ``make gate-top``
+at revision dedd8a4 in a clean clone, with nothing else running on the
+machine.
+
+======================= ====================================================== =====================
+Step                    Result                                                 Time and memory
+======================= ====================================================== =====================
+``gate-top-synth``      Passed. 1,697,047 cells, of which 200 are              15 min, about 4 GB
+                        register-file macros. 1,437 elaborated modules         (lowest available
+                        shared into 315, and ``stk_chan`` is one module        memory 19.2 GB)
+                        instantiated four times
+``gate-top-build``      Passed. ``gate-top-seq-models`` passed in Icarus       Channel 8 min at
+                        and Verilator, 73 netlist modules in 5 blocks, the     5.3 GB, ports 3 min
+                        channel library, four port libraries and the           each at 2.9 to
+                        testbench build                                        3.2 GB, testbench
+                                                                               5 min at 4.3 GB,
+                                                                               24 min in all
+``gate-top-run``        ``smoke:1`` passed (5 read and 3 write lines, 1,371    4 s and 28 s, below
+                        cycles). ``random:1`` passed (4,495 read and 4,373     0.1 GB each
+                        write lines, 277,950 bytes compared, 98 DECERR beats
+                        expected by the scoreboard, 8,306 cycles)
+======================= ====================================================== =====================
+
+The whole target took 39 minutes. The DECERR beats are those of reads and
+writes outside the tenants' windows that the random test sends on purpose.
+The DECERR inside a tenant's window that the netlists of e8bccb3 and
+bee9f94 showed was therefore a fault of the cell simulation, not of the
+netlist.
 
 11 Continuous integration
 =========================

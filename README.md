@@ -56,8 +56,9 @@ feature that no test exercises is stated in its row.
 | APB registers with PSLVERR checks, a refresh rule on every timing commit, interrupts, ECC and PHY error counters, per-tenant line counters and 16-bin read-latency histograms with snapshot and clear, C header (rtl/regs/stk_hbmc_regs.h) | stk_regs | `make test-regs` (phases header, refresh rule, events, tenant counters), `make test-top` (apb_errors, refresh_overrun, r7_read_valid, apb_counter_snapshot), `make test-top-nat` (r13_counters, counters_snap, counters_reset) |
 | RAM wrappers that map arrays above 4,096 bits to the ASAP7 register-file macros in synthesis | stk_ram_1r1w, stk_ram_tiles | `make test-ram` (buffer shapes on the register-file macro models). No test checks which arrays map to the macros in synthesis. |
 
-Which units are laid out, and the state of the top-level test
-of the synthesized netlist, are given under Measured results, Layout. The known issues list every
+Which units are laid out, and the top-level test of the synthesized
+netlist, which passes smoke:1 and random:1, are given under Measured results,
+Layout. The known issues list every
 open fault, every missed or unmeasured target and every check not yet run.
 A whole scrub pass is tested at a reduced geometry (`make test-scrub`, run
 `complete`). The whole pass at the shipped geometry runs only in
@@ -638,5 +639,17 @@ cycle. The netlist builds in Verilator now use behavioural models of the
 sequential cells (dv/gate/stk_gate_seq_cells.v), which `make
 gate-top-seq-models` checks against Icarus on a small case before every
 build, and `make gate-top-seq-case` fails while Verilator still runs the
-platform's UDPs wrongly (Known Issues, section 1). The netlist has not yet
-been run with the models.
+platform's UDPs wrongly (Known Issues, section 1).
+
+With the models, the netlist of revision dedd8a4 passes smoke:1 and random:1
+(`make gate-top`, 39 minutes in all on a machine with nothing else running).
+The table below gives each step.
+
+| Step | Result | Time | Peak memory |
+|---|---|---|---|
+| `gate-top-synth` | 1,697,047 cells with 200 register-file macros, 1,437 elaborated modules shared into 315 | 15 min | about 4 GB (lowest available memory 19.2 GB) |
+| `gate-top-build`, channel library | one `stk_chan` module for four instances | 8 min | 5.3 GB |
+| `gate-top-build`, four port libraries | one per port | 3 min each | 2.9 to 3.2 GB |
+| `gate-top-build`, testbench and rest of the netlist | | 5 min | 4.3 GB |
+| `gate-top-run`, smoke:1 | 5 read and 3 write lines, 1,371 cycles, passed | 4 s | 49 MB |
+| `gate-top-run`, random:1 | 4,495 read and 4,373 write lines, 277,950 bytes compared, 8,306 cycles, passed | 28 s | 65 MB |
