@@ -2389,10 +2389,11 @@ Step                    Result                                                 T
 ======================= ====================================================== =====================
 
 The whole target took 39 minutes. The DECERR beats are those of reads and
-writes outside the tenants' windows that the random test sends on purpose.
-The DECERR inside a tenant's window that the netlists of e8bccb3 and
-bee9f94 showed was therefore a fault of the cell simulation, not of the
-netlist.
+writes outside the tenants' windows that the random test sends on purpose,
+and none falls inside a window. The DECERR inside a window that the netlist
+of bee9f94 showed came from the cell simulation. Whether the one of e8bccb3
+came from the ``ref`` fault or from the cell simulation, both removed since,
+was not traced.
 
 11 Continuous integration
 =========================
@@ -2555,10 +2556,13 @@ Cores     Revision   Elapsed    Result
                                 available memory was below 8 GB in 58 of 118 samples
                                 taken every 30 s (lowest 2.7 GB). 6,955 s of processor
                                 time, 3.9 GB peak
+8         e0fca22    14.6 min   Passed, alone. No other build, test or layout ran.
+                                6,758 s of processor time, 3.8 GB peak, lowest
+                                available memory 17.0 GB
 ========= ========== ========== =======================================================
 
-The eight-core run of eef869d had the machine to itself and meets the aim of
-about half an hour. The two-core run of the same revision meets the aim of
+The eight-core runs of eef869d and e0fca22 had the machine to themselves and
+meet the aim of about half an hour. The two-core run of the same revision meets the aim of
 about 70 minutes, within the limit of 120. The later revisions change only the documents and the recipe of
 ``make gate-top`` with its cell models (dv/gate), which ``make ci`` does not
 run. In the two-core run of 0ce73cd the mutant rows, two at a time, ran on

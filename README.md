@@ -127,7 +127,7 @@ A figure recorded earlier was not printed again by that run. The runs of `make t
 | Cover points | every point hit | 66 of 66 | `make coverage` | As above |
 | Mutants of dv/mutants/mutants.tsv | every row killed or proved equivalent | 34 of 37 killed, m03, m37 and m44 proved equivalent | `make mutants` | eef869d inside `.ci/run`. The proofs hold at the stk_axi configuration and the default parameters. |
 | Formal proofs of `make formal` | every task proved or its cover points reached | every task passed | `make formal` | eef869d inside `.ci/run`. The bounded wait is proved at two entries only, and `make formal-sched-live` (abc pdr) is undecided after 45 minutes and fails. |
-| CI time of the six targets on 8 cores | about 30 minutes | 16.2 minutes | `.ci/run` (`make ci`) | eef869d, clean clone, empty HOME, passed, alone on the machine (every other job stopped for the run) |
+| CI time of the six targets on 8 cores | about 30 minutes | 14.6 minutes | `.ci/run` (`make ci`) | e0fca22, clean clone, empty HOME, passed, alone on the machine (verification plan, section 11.3) |
 | CI time of the six targets on 2 cores | within 120 minutes, aim about 70 | 58.3 minutes | `.ci/run` (`make ci`) under `taskset -c 0,1` | eef869d, clean clone, empty HOME, passed. Layouts and a netlist build ran on the other six cores, and available memory fell below 8 GB for about half the run (lowest 2.7 GB) (verification plan, section 11.3) |
 | stk_ecc_dec: cells, worst setup slack | 0 ps or more | 120,968 cells, +1,047 ps | `make synth SYN_TOP=stk_ecc_dec` | 94cb77c. rtl/ecc is unchanged since. |
 | stk_ecc_enc: cells, worst setup slack | 0 ps or more | 9,271 cells, +1,368 ps | `make synth SYN_TOP=stk_ecc_enc` | 94cb77c |
@@ -594,7 +594,8 @@ ffa15b3, and 5,058 cells (645.0 um^2) at bee9f94. The worst setup path of
 the layout runs from the committed timing set into the flag of the refresh
 rule, register to register. Its detailed route peaked at 3.5 GB.
 
-The units not yet laid out are stk_port_axi_rest and the whole port stk_port_nat (Known Issues, section 2).
+The units that have not passed a layout are stk_sched, stk_port_axi_rest and
+the whole port stk_port_nat (Known Issues, section 2).
 
 The top-level test of a synthesized netlist (`make gate-top`, outside CI,
 doc/verification.rst, section 10.2) uses the reduced configuration
