@@ -2559,13 +2559,19 @@ Cores     Revision   Elapsed    Result
 8         e0fca22    14.6 min   Passed, alone. No other build, test or layout ran.
                                 6,758 s of processor time, 3.8 GB peak, lowest
                                 available memory 17.0 GB
+2         e0fca22    50.7 min   Passed, under ``taskset -c 0,1``, with no other build,
+(taskset)                       test or layout on the machine. 6,064 s of processor
+                                time, 3.9 GB peak, lowest available memory 18.8 GB
 ========= ========== ========== =======================================================
 
 The eight-core runs of eef869d and e0fca22 had the machine to themselves and
-meet the aim of about half an hour. The two-core run of the same revision meets the aim of
-about 70 minutes, within the limit of 120. The later revisions change only the documents and the recipe of
-``make gate-top`` with its cell models (dv/gate), which ``make ci`` does not
-run. In the two-core run of 0ce73cd the mutant rows, two at a time, ran on
+meet the aim of about half an hour. The two-core runs of both revisions meet
+the aim of about 70 minutes, within the limit of 120. The one of e0fca22 had
+the machine to itself and took 7.6 minutes less than the one of eef869d,
+which shared the machine with layouts. Between eef869d and e0fca22 only the
+documents and the recipe of ``make gate-top`` with its cell models (dv/gate)
+changed, which ``make ci`` does not run, and later revisions change only the
+documents. In the two-core run of 0ce73cd the mutant rows, two at a time, ran on
 for 105 minutes after ``test-top`` had ended.
 
 11.4 Processor time on one core

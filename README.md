@@ -128,7 +128,7 @@ A figure recorded earlier was not printed again by that run. The runs of `make t
 | Mutants of dv/mutants/mutants.tsv | every row killed or proved equivalent | 34 of 37 killed, m03, m37 and m44 proved equivalent | `make mutants` | eef869d inside `.ci/run`. The proofs hold at the stk_axi configuration and the default parameters. |
 | Formal proofs of `make formal` | every task proved or its cover points reached | every task passed | `make formal` | eef869d inside `.ci/run`. The bounded wait is proved at two entries only, and `make formal-sched-live` (abc pdr) is undecided after 45 minutes and fails. |
 | CI time of the six targets on 8 cores | about 30 minutes | 14.6 minutes | `.ci/run` (`make ci`) | e0fca22, clean clone, empty HOME, passed, alone on the machine (verification plan, section 11.3) |
-| CI time of the six targets on 2 cores | within 120 minutes, aim about 70 | 58.3 minutes | `.ci/run` (`make ci`) under `taskset -c 0,1` | eef869d, clean clone, empty HOME, passed. Layouts and a netlist build ran on the other six cores, and available memory fell below 8 GB for about half the run (lowest 2.7 GB) (verification plan, section 11.3) |
+| CI time of the six targets on 2 cores | within 120 minutes, aim about 70 | 50.7 minutes | `.ci/run` (`make ci`) under `taskset -c 0,1` | e0fca22, clean clone, empty HOME, passed, with no other build, test or layout on the machine (verification plan, section 11.3) |
 | stk_ecc_dec: cells, worst setup slack | 0 ps or more | 120,968 cells, +1,047 ps | `make synth SYN_TOP=stk_ecc_dec` | 94cb77c. rtl/ecc is unchanged since. |
 | stk_ecc_enc: cells, worst setup slack | 0 ps or more | 9,271 cells, +1,368 ps | `make synth SYN_TOP=stk_ecc_enc` | 94cb77c |
 | stk_bank: cells, worst setup slack | 0 ps or more | 35,488 cells, 4,303.7 um^2, +915.0 ps (register to register +1,433.2 ps) | `make synth SYN_TOP=stk_bank SYN_F=rtl/bank/stk_bank.f` | 662a71e. The earlier figure (30,291 cells, +1,050.7 ps at 8e28ef0) was of a netlist that had lost the readiness merge of `stk_bank_ready` (Known Issues, section 1). |
