@@ -547,6 +547,14 @@ below with its best figure and the make target that measured it.
        the outputs are known. ``make gate``
        has expected reset values for the units listed in
        dv/gate/stk_gate_tb.py and fails for any other.
+   * - The synthesized netlist of the whole block started from X in Icarus
+       leaves reset with every control output known
+     - Not run on the whole netlist. Every routed unit netlist passes it
+       (``make gate``)
+     - The netlist of ``make gate-top`` (1,697,047 cells) runs only in
+       Verilator, whose two-state simulation starts from random values
+       (``--x-initial unique``) and cannot show an unknown output. An
+       Icarus run of that netlist was not attempted.
 
 3 Features not yet built
 ========================
