@@ -550,7 +550,9 @@ entry one cycle late, which delays the next admission by one cycle.
 
 The wait of a requester counts the cycles in which it presents a request that is
 not admitted, and is cleared when it is admitted. Cycles in which a port hides a
-head are not counted. STARVE_CAP of 0 disables step 1. The bounds on the wait of
+head are not counted. STARVE_CAP is 1 to 65,535, and a write of 0 is illegal
+(section 12.7), so step 1 always applies and no requester can wait for good,
+also not one whose tenant never holds tokens. The bounds on the wait of
 any head and of a head of the latency class are given in the Admission Arbiter
 datasheet, section 5.
 
@@ -1566,7 +1568,7 @@ Offset        Name         Access Reset      Fields
 0x760 + 4t    TENANT_QOS   SH     0x4001     [0] WORK_CONSERVING, [1] LATENCY_CLASS,
                                              [14:8] ENTRY_CAP, entries per channel (1 to 64)
 0x780         STARVE_CAP   SH     0x400      [15:0] cycles a queue head may wait before it
-                                             is served first, 0 disables
+                                             is served first (1 to 65535)
 0x784         LC_RESERVE   SH     0          [6:0] channel-queue entries kept for the
                                              latency class (0 to 32)
 0x788         AGE_CAP_LC   SH     0x40       [11:0] age cap of latency-class entries in

@@ -184,6 +184,8 @@ The state changes at the end of the cycle as follows.
    hide a write head in cycles where it shows a write to another channel.
 5. The starving flag of the next cycle is set when STARVE_CAP is not zero, the
    new wait count is at least STARVE_CAP and the requester was not granted.
+   The register block refuses a STARVE_CAP of 0 (interface specification,
+   section 12.7), so in the block every requester has a starvation cap.
 6. Every level becomes ``L[t] + TOKEN_RATE[t] - 256 n``, where n is the number of
    channels that granted tenant t in the cycle (0 to 4). The result is limited
    to at most 256 TOKEN_DEPTH[t] and at least -1,024 (one line per channel).
