@@ -533,7 +533,10 @@ holds tokens while its level is above zero. Since the four channels can each
 admit a line of the tenant in its last cycle with tokens, the level can fall to
 four lines below zero, and it is never lower. Reset fills every bucket to 256
 lines. A tenant without tokens is admitted only when WORK_CONSERVING is set, and
-then only in step 4.
+then only in step 4. A COMMIT.QOS is refused while the shadow set gives a tenant
+TOKEN_RATE 0 with WORK_CONSERVING clear (section 12.1). Such a tenant would
+never be admitted again once its bucket is empty, and its next write would then
+hold every later write of its port in AW order for good.
 
 6.3 Entry caps and reservation
 ------------------------------
@@ -551,8 +554,7 @@ entry one cycle late, which delays the next admission by one cycle.
 The wait of a requester counts the cycles in which it presents a request that is
 not admitted, and is cleared when it is admitted. Cycles in which a port hides a
 head are not counted. STARVE_CAP is 1 to 65,535, and a write of 0 is illegal
-(section 12.7), so step 1 always applies and no requester can wait for good,
-also not one whose tenant never holds tokens. The bounds on the wait of
+(section 12.7), so step 1 always applies. The bounds on the wait of
 any head and of a head of the latency class are given in the Admission Arbiter
 datasheet, section 5.
 
@@ -1329,6 +1331,8 @@ Unmapped APB address                       PSLVERR, read data 0
 Illegal register value                     PSLVERR, register unchanged
 Timing set short of the refresh rule (8.3) PSLVERR on the COMMIT or REFRESH write,
                                            active set and mode unchanged
+QoS set with a tenant never admitted (6.2) PSLVERR on the COMMIT write, active set
+                                           unchanged
 Static register written at the wrong time  PSLVERR, register unchanged
 ========================================== =================================================
 
@@ -1380,9 +1384,11 @@ field value alone, so a value whose field bits are all zero is a write of zero.
 A COMMIT write is refused whole when any channel it names has a mask of more
 than 8 lanes, when any channel it names has a mask of exactly 8 lanes while
 that channel's POISON_STATUS.RECORD_COMPLETE is clear, when it sets TIMING
-while STATUS.INIT_BUSY is set, or when it sets TIMING and the shadow timing set
+while STATUS.INIT_BUSY is set, when it sets TIMING and the shadow timing set
 breaks either condition of the refresh rule of section 8.3 in the mode held in
-REFRESH.MODE. A write of REFRESH is illegal when the committed timing set (the
+REFRESH.MODE, or when it sets QOS and the shadow QoS set gives some tenant
+TOKEN_RATE 0 with WORK_CONSERVING clear (section 6.2). A write of REFRESH is
+illegal when the committed timing set (the
 set captured at the last accepted COMMIT.TIMING, whether or not the channels
 have copied it yet) breaks the refresh rule in the written MODE. The rule does
 not depend on POSTPONE_MAX, so that field is judged on its range alone. Both

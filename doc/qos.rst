@@ -185,7 +185,10 @@ The state changes at the end of the cycle as follows.
 5. The starving flag of the next cycle is set when STARVE_CAP is not zero, the
    new wait count is at least STARVE_CAP and the requester was not granted.
    The register block refuses a STARVE_CAP of 0 (interface specification,
-   section 12.7), so in the block every requester has a starvation cap.
+   section 12.7), so in the block every requester has a starvation cap. It
+   also refuses a COMMIT.QOS that gives a tenant TOKEN_RATE 0 with
+   WORK_CONSERVING clear (section 6.2 there), so every tenant is admissible
+   again within a bounded time.
 6. Every level becomes ``L[t] + TOKEN_RATE[t] - 256 n``, where n is the number of
    channels that granted tenant t in the cycle (0 to 4). The result is limited
    to at most 256 TOKEN_DEPTH[t] and at least -1,024 (one line per channel).
