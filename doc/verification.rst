@@ -2395,6 +2395,63 @@ of bee9f94 showed came from the cell simulation. Whether the one of e8bccb3
 came from the ``ref`` fault or from the cell simulation, both removed since,
 was not traced.
 
+10.4 Reset from X of the whole netlist
+--------------------------------------
+
+``make gate-top-x`` (dv/gate/unit.mk, outside CI) runs the netlist of
+``gate-top-synth`` in Icarus from X through reset, with the cell files and
+register-file models of ``make gate`` (section 10.1), the platform's
+sequential UDPs included. Every flop and macro word starts unknown.
+dv/gate/stk_gate_top_x.py takes the sizes of the port types and the place of
+each checked field from ``stk_pkg`` through slang, and it fails unless the
+netlist top has exactly the thirteen ports of ``stk_gate_axi``, each at the
+width that its type and ``STK_CFG_GATE`` give. The testbench
+(dv/gate/stk_gate_top_x_tb.sv) holds every input at zero, which is the idle
+value of each, holds ``rst_ni`` low for 16 cycles and runs 256 cycles after
+it rises. Each cycle is checked 1 ns before its rising edge, the first one
+before any edge, so that cycle sees only the asynchronous reset.
+
+The checked fields and their values are listed below (interface
+specification, sections 2 and 11). Ready stays low after reset because init
+is never started, and no valid rises because nothing is requested. A field
+checked as known may hold any value that has no X or Z bit. Data, address,
+ID and response fields are not checked.
+
+=================================================== ============ ============
+Field                                               In reset     After reset
+=================================================== ============ ============
+``axi_rsp_o[p]`` aw_ready, w_ready, ar_ready        0            0
+``axi_rsp_o[p]`` b_valid, r_valid                   0            0
+``apb_rsp_o`` pready                                0            Known
+``apb_rsp_o`` pslverr                               0            0
+``irq_o``                                           0            0
+``phy_init_req_o``                                  0            0
+``phy_cmd_o[c]`` row.valid, col.valid               0            0
+``phy_cmd_o[c]`` row.op, row.slot, col.op, col.slot Not checked  Known
+``phy_wdata_o[c]`` valid                            0            0
+=================================================== ============ ============
+
+The compile and the run each run under a limit of 7 GB of virtual memory
+(``GTOP_X_MEM_KB``), and the target first waits for 8 GB of available memory.
+The run at revision 055ee58 is listed below. The machine was shared with
+other builds.
+
+==================== ==================================================== =====================
+Step                 Result                                               Time and memory
+==================== ==================================================== =====================
+``gate-top-synth``   Passed. 1,697,047 cells, of which 200 are            14 min, database
+                     register-file macros. 1,437 elaborated modules       step 4.04 GB
+                     shared into 315
+Port layout          Passed. Every port of the netlist top at the width   Seconds
+                     of its type
+Icarus compile       Failed. Parsed in 4 s, then out of memory in         22 s at 7.00 GB
+                     elaboration (``std::bad_alloc``)
+Icarus run           Not reached, no cycle simulated                      None
+==================== ==================================================== =====================
+
+The check of the whole netlist is therefore not made (Known Issues, section
+2). The compile was not tried with more memory.
+
 11 Continuous integration
 =========================
 

@@ -189,6 +189,45 @@ gate-top-run:
 	@TOP_KNOWN_FAIL="" TOP_COUNTER_CHECK=1 TOP_JOBS=2 TOP_TIMEOUT=$(GTOP_TIMEOUT) TOP_LABEL=$(GTOP_LABEL) \
 	  dv/top/run_top.sh $(GTOP_GATE) $(GTOP_RUNS)
 
+# ---- Reset from X in Icarus -------------------------------------------------------
+# make gate-top-x runs the netlist of gate-top-synth from X through reset in
+# Icarus with the cells and macro models of make gate, and fails if a control
+# output is unknown or off its reset value. Both steps run under a limit of
+# GTOP_X_MEM_KB of virtual memory.
+
+GTOP_X_WORK   := $(GTOP_BUILD)/x
+GTOP_X_TB     := dv/gate/stk_gate_top_x_tb.sv
+GTOP_X_PORTS  := $(GTOP_X_WORK)/stk_gate_top_x_ports.svh
+GTOP_X_MEM_KB ?= 7340032
+GTOP_X_MEM_GB ?= 8
+
+define GTOP_X_STEP
+status=0; \
+/usr/bin/time -v -o $(GTOP_X_WORK)/$(1).time bash -c 'ulimit -v $(GTOP_X_MEM_KB) && exec $(2)' \
+  > $(GTOP_X_WORK)/$(1).log 2>&1 || status=$$?; \
+peak=$$(awk '/Maximum resident/ {printf "%.2f", $$NF / 1048576}' $(GTOP_X_WORK)/$(1).time); \
+took=$$(awk '/Elapsed .wall clock/ {print $$NF}' $(GTOP_X_WORK)/$(1).time); \
+echo "gate-top-x: $(1) took $$took at $$peak GB"; \
+test $$status = 0 || { tail -20 $(GTOP_X_WORK)/$(1).log; echo "FAIL: gate-top-x ($(1), see $(GTOP_X_WORK)/$(1).log)"; exit 1; }
+endef
+
+.PHONY: gate-top-x
+
+gate-top-x:
+	@test -f $(GTOP_NETLIST) || { echo "FAIL: gate-top-x: no netlist $(GTOP_NETLIST) (run make gate-top-synth)"; exit 1; }
+	@mkdir -p $(GTOP_X_WORK)
+	@$(PYTHON) dv/gate/stk_gate_top_x.py --netlist $(GTOP_NETLIST) --out $(GTOP_X_PORTS) \
+	   rtl/common/stk_pkg.sv dv/gate/stk_gate_pkg.sv
+	@$(call GTOP_WAIT_MEMORY,$(GTOP_X_MEM_GB))
+	@$(call GTOP_X_STEP,build,$(IVERILOG) -g2012 -I$(GTOP_X_WORK) -o $(GTOP_X_WORK)/sim -s stk_gate_top_x_tb \
+	   $(GTOP_X_TB) $(GTOP_NETLIST) $(GATE_CELLS))
+	@$(call GTOP_X_STEP,sim,$(VVP) -n $(GTOP_X_WORK)/sim)
+	@grep '^gate-top-x: [0-9]* reset' $(GTOP_X_WORK)/sim.log || true
+	@grep -q '^PASS: gate-top-x$$' $(GTOP_X_WORK)/sim.log \
+	   || { grep '^gate-top-x: cycle [0-9]* (' $(GTOP_X_WORK)/sim.log | head -20; \
+	        echo "FAIL: gate-top-x (see $(GTOP_X_WORK)/sim.log)"; exit 1; }
+	@echo "PASS: gate-top-x"
+
 # ---- Elaborated design through the split and libraries ---------------------------
 # make gate-top-elab takes the design as the synthesis step reads it, after
 # module sharing and before any mapping, writes it as word-level Verilog and
