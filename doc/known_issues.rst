@@ -116,7 +116,7 @@ states.
        (Mutants README, Equivalence proofs): m03 and m44 by eqy, m37 by an
        unbounded SymbiYosys miter from reset. The proofs hold at the stk_axi
        configuration and the default parameters only. m33 is killed by the
-       exact cap phase of ``make test-port``, which checks that a burst
+       ``cap exact`` phase of ``make test-port``, which checks that a burst
        starts with exactly its line requests free under the cap and waits
        with one fewer, for INCR, WRAP and FIXED reads and writes of several
        lengths. m11 takes the highest free line of the channel response
@@ -132,8 +132,10 @@ states.
        tenant whose writes are not admitted holds every later write of its
        port once its next write is the oldest one without lines. This lasts
        only while its settings admit nothing (for example TOKEN_RATE 0 with
-       WORK_CONSERVING clear and STARVE_CAP 0), and a COMMIT.QOS that gives it
-       tokens or a starvation cap ends it. A throttled
+       WORK_CONSERVING clear), and a COMMIT.QOS that gives it tokens ends it.
+       Its starvation cap does not end it, because a starving head is served
+       only while its tenant is admissible (Admission Arbiter Datasheet,
+       section 3.2). A throttled
        tenant that offers writes faster than its tokens does the same at its
        token rate, because its next write waits at the head of the AW order
        for room under PORT_CAP.WR_LINES, or for free write buffer lines when
@@ -158,7 +160,7 @@ states.
        beat is sent. With PORT_CAP.RD_SLOTS at its reset value, a tenant
        whose lines wait for admission can take all 128 slots of a port, and
        the other tenants' reads of that port then wait for slots, and so for
-       its admission. The read isolation phase of ``make test-port``, run once
+       its admission. The ``isolation`` phase of ``make test-port``, run once
        without a slot cap on the throttled tenant, completed 728 of 3,000
        single-line reads of the other tenant in 200,000 cycles. The phase now
        sets a cap of 64 slots, and the read isolation of section 4.4 of the
@@ -181,6 +183,20 @@ states.
      - A head that waits STARVE_CAP cycles is served whether or not its
        tenant has tokens. The leak is at most one line per head per
        STARVE_CAP cycles (Admission Arbiter Datasheet, section 5).
+   * - A STARVE_CAP of 0 is accepted
+     - Open fault, bounded by software
+     - The interface specification (sections 6.4 and 12.7) makes a write of 0
+       to STARVE_CAP illegal, so that every requester has a starvation cap.
+       The register block at this revision takes the write without PSLVERR
+       and commits 0, and ``stk_qos`` then sets no starving flag, so a head
+       behind a flooding latency-class tenant can wait until software writes
+       a cap. A copy of the ``make test-regs`` testbench that writes 0 to
+       STARVE_CAP after reset, run once on seed 1 and not part of any make
+       target, saw the write taken and 0 read back. No make target checks
+       the rule. ``make
+       test-regs`` writes random values from 0 to 65,535 and expects each to
+       be taken, and the APB model of ``apb_back_to_back`` and ``apb_errors``
+       holds 0 as legal.
    * - Native tenant line counts under traffic are bounded, not exact
      - Verification gap
      - The stk_nat testbench cannot see when a line is admitted, so a

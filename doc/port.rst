@@ -588,33 +588,34 @@ hold a tenant so that none of its heads is granted. Every latency sample is
 compared with the testbench's own count from AR handshake to RLAST handshake,
 and a sample must follow every read in the next cycle.
 
-The phases added for the tenant queues and caps are listed below.
+The phases added for the tenant queues and caps are listed below by the names
+that the testbench gives them in its messages.
 
 =========================== =====================================================
 Phase                       Check
 =========================== =====================================================
-Held tenant                 Tenant 0 is never granted and holds 32 single-line
+tenant hold                 Tenant 0 is never granted and holds 32 single-line
                             reads to channel 1. 100 reads of tenant 3 to
                             channel 1 must complete, and none of tenant 0's.
-Caps, reads                 ``rd_slot_cap[0]`` is 4, R stalls 85 % of cycles.
+caps, reads                 ``rd_slot_cap[0]`` is 4, R stalls 85 % of cycles.
                             Lines admitted and not yet returned on R stay at or
                             below the cap plus 5 (the R output queue and the
                             beat in flight) and reach the cap.
-Caps, writes                ``wr_line_cap[0]`` is 3, grants 4 % of cycles.
+caps, writes                ``wr_line_cap[0]`` is 3, grants 4 % of cycles.
                             Lines with complete data that wait for admission
                             never exceed the cap.
-Caps, random                Random bursts of every shape with caps of 16 and
+caps, random                Random bursts of every shape with caps of 16 and
                             8 (tenant 0) and 2 and 1 (tenant 1), so bursts
                             larger than the cap occur.
-Cap, reads and others       Tenant 0 is never granted and holds its cap of four
+cap, reads                  Tenant 0 is never granted and holds its cap of four
                             slots, and its next read waits for room. 60 reads
                             of tenant 3 accepted after it must complete, and
                             none of tenant 0's.
-Cap, writes and others      Tenant 0 is never granted and holds its cap of two
+cap, writes                 Tenant 0 is never granted and holds its cap of two
                             lines. 40 writes of tenant 3 ahead of tenant 0's
                             next write in W order must complete, and the 10
                             after it must wait until tenant 0 is granted.
-Cap, exact count            Tenant 0 is never granted, with a read cap of 8
+cap exact                   Tenant 0 is never granted, with a read cap of 8
                             slots and a write cap of 6 lines, and R and B never
                             stall. For 10 read and 8 write shapes (INCR, FIXED
                             and WRAP, several sizes, lengths and offsets) a
@@ -623,20 +624,20 @@ Cap, exact count            Tenant 0 is never granted, with a read cap of 8
                             channel 1, or for one fewer. The probe's head must
                             reach channel 1 within 300 cycles in the first case
                             and must not reach it in the second.
-One tenant per ID           With tenant 0 held, an AR of tenant 3 on an ID
+id tenant                   With tenant 0 held, an AR of tenant 3 on an ID
                             with a read of tenant 0 outstanding is not taken
                             in 300 cycles. Eight pairs of writes of tenants 0
                             and 3 on one ID to one line, with both tenants on
                             one window, must be admitted in AW order and the
                             second AW taken only after the first B.
-Write rotation              Tenant 0 is never granted and has 8 write lines
+write rotation              Tenant 0 is never granted and has 8 write lines
                             on four channels. 100 writes of tenant 3 to the
                             same channels must complete.
-Partial split               127 reads of a held tenant hold all slots but one.
+partial split               127 reads of a held tenant hold all slots but one.
                             A two-line read of tenant 3 must not send a beat
                             while held, and every read completes once the
                             tenant is released.
-Long latency                Single reads held on R for 20,000, 65,400, 70,000
+latency long                Single reads held on R for 20,000, 65,400, 70,000
                             and 140,000 cycles. The last two saturate.
 =========================== =====================================================
 
@@ -646,42 +647,42 @@ so a granted line belongs to the oldest read of that tenant still waiting for
 that line. At the first beat of each read the scoreboard checks that each of
 its line requests has been granted or lies outside the window. For a read of
 more than 128 line requests it checks those among its first 128. The phases
-for the read start rule are listed below.
+for the read start rule are listed below, named as in the testbench.
 
 =========================== =====================================================
 Phase                       Check
 =========================== =====================================================
-Admission order             A 64-line read over four channels whose channels
+admit order                 A 64-line read over four channels whose channels
                             start granting one at a time, in the order 3, 1,
                             2, 0, 150 cycles apart, and an 8-line read over two
                             channels granted last channel first. No beat may
                             be sent before the last channel grants.
-Held line                   Tenant 0 reads two lines on channels 0 and 1, and
+admit held                  Tenant 0 reads two lines on channels 0 and 1, and
                             channel 1 never grants tenant 0. Its first line is
                             admitted and lands. 40 single-line reads of tenant
                             3 on all channels and other IDs must complete
                             within 5,000 cycles and the held read must send no
                             beat. Run with R never stalled and stalled 60 % of
                             cycles.
-DECERR lines                With no channel granting, a read of two lines below
+admit decerr                With no channel granting, a read of two lines below
                             tenant 1's window and two inside it sends no beat,
                             while a read wholly outside the window and one of
                             the disabled tenant 2 complete within 1,000
                             cycles.
-Shapes                      At 3 % grants, a WRAP of 8 beats of 32 bytes from
+admit shapes                At 3 % grants, a WRAP of 8 beats of 32 bytes from
                             the second half of its second line (5 line
                             requests, the start line twice) and a 16-line INCR
                             over a 4 KiB boundary. At 30 % grants, a 256-line
                             INCR, which starts only once it holds every slot.
-R back-pressure             200 random reads and 60 writes with R stalled 70 %
+admit backpressure          200 random reads and 60 writes with R stalled 70 %
                             of cycles and 15 % grants.
-Read isolation              Tenant 3 sends 3,000 single-line reads, one AR in
+isolation                   Tenant 3 sends 3,000 single-line reads, one AR in
                             about ten cycles. Tenant 0 keeps two 64-line INCR
                             reads waiting, with a token bucket of one line per
                             256 cycles (depth 2) and a slot cap of 64. Tenant
                             3's 99th percentile latency must be at most 1.2
                             times its value with tenant 0 idle.
-Write isolation             The same for 1,500 single-line writes of tenant 3,
+write isolation             The same for 1,500 single-line writes of tenant 3,
                             AW handshake to B handshake, beside four 4-line
                             writes of tenant 0 under a write-line cap of 8.
                             This is a known failure (section 8.1).

@@ -184,8 +184,9 @@ The state changes at the end of the cycle as follows.
    hide a write head in cycles where it shows a write to another channel.
 5. The starving flag of the next cycle is set when STARVE_CAP is not zero, the
    new wait count is at least STARVE_CAP and the requester was not granted.
-   The register block refuses a STARVE_CAP of 0 (interface specification,
-   section 12.7), so in the block every requester has a starvation cap.
+   The interface specification (section 12.7) makes a STARVE_CAP of 0
+   illegal, so that in the block every requester has a starvation cap. The
+   register block does not refuse it yet (Known Issues, section 1).
 6. Every level becomes ``L[t] + TOKEN_RATE[t] - 256 n``, where n is the number of
    channels that granted tenant t in the cycle (0 to 4). The result is limited
    to at most 256 TOKEN_DEPTH[t] and at least -1,024 (one line per channel).
@@ -263,8 +264,8 @@ every one of those cycles.
    next head needs ``S`` more cycles to starve. With ``S >= R + P - 2`` a
    latency-class head is therefore granted after at most ``R + P - 2`` cycles,
    which is 35 cycles in stk_axi and 71 in stk_nat. With a smaller ``S`` the
-   bound of item 1 applies, and with ``S = 0`` the bound of item 2 holds
-   without condition.
+   bound of item 1 applies. With ``S = 0``, which the specification makes
+   illegal, the bound of item 2 holds without condition.
 
 With more than one latency-class tenant, the deficit round robin among them adds
 to these bounds at most the deficits that the other latency-class tenants can

@@ -1259,12 +1259,12 @@ run were not recorded.
 ``formal-rmw``. ``formal-sched``
 runs the tasks ``prove``, ``cover``, ``live_k`` and ``live_cover`` of
 dv/sched/stk_sched.sby one after the other and fails on any result other than
-a pass. The bounded wait is proved there without a depth bound, by
-k-induction (section 9.3). The task ``live`` runs the same properties by abc
-pdr as a second engine. It runs only by ``make formal-sched-live``, because it
-has not ended within 45 minutes. Every property of the bounded-wait harness is
-also a concurrent assertion that Verilator checks in ``make test-sched``
-(section 9.5). ``formal-port`` proves the read release of the AXI port
+a pass. The bounded wait is proved there at two entries and one old-data
+slot without a depth bound, by k-induction (section 9.3). The task ``live``
+runs the same properties by abc pdr as a second engine. It runs only by
+``make formal-sched-live``, because it has not ended within 45 minutes.
+Every property of the bounded-wait harness is also a concurrent assertion
+that Verilator checks in ``make test-sched`` (section 9.5). ``formal-port`` proves the read release of the AXI port
 (section 9.7), ``formal-chan-rsp`` the channel response buffer and the
 response crossbar (section 9.8), and ``formal-rmw`` the old-data slots and
 poison of ``stk_rmw`` (section 9.9).

@@ -41,19 +41,19 @@ feature that no test exercises is stated in its row.
 |---|---|---|
 | stk_axi: four AXI4 slave ports of 512 bits, INCR, WRAP and FIXED bursts of every size, 128 reads and 64 writes outstanding per port, per-ID in-order read release in which a read starts on R only once all its lines are admitted, B after admission | stk_port_axi | `make test-top` (random, m1_slot_order, tracker_hold, write_trackers_full, m4_b_after_admission), `make test-port` (phases admit order, admit shapes, partial split) |
 | stk_nat: eight native ports of 512 bits with request and response credits, tagged out-of-order responses and a poison status | stk_port_nat | `make test-top-nat` (smoke, random, order, poison, decerr), `make test-port-nat` |
-| Queues per channel and tenant in every port, per-tenant response-slot and write-line caps, one tenant per AXI ID at a time | stk_port_tq, stk_port_txq | `make test-port` (phases tenant hold, write rotation, caps, cap exact, id tenant), `make test-port-nat` (caps phases), `make test-top` (tracker_hold, id_tenant_switch) |
-| Address map with bit selects, XOR hashing, tenant windows, confinement to channels and banks, per-tenant row base and a map conflict check | stk_amap, stk_regs | `make test-amap` (phases random lookups, xor hashing, confined windows, window errors, two tenants), `make test-amap-rule-rows`, `make test-regs` (map conflict), `make test-top` (map_rules, map_settle, window_straddle, apb_write_read) |
-| Admission per channel: starvation caps, latency class, token buckets shared by the channels, deficit-weighted round robin, entry caps and a latency-class reservation, all committed through shadows | stk_qos, stk_qos_tokens | `make test-qos` (phases shares, bucket rate, bucket burst, precedence, starvation, reserve, entry cap), `make test-top` (qos_commit, qos_regs, qos_entry_cap, lc_throttled) |
-| 64-entry channel queue with same-address ordering, age caps per class, column and row priorities, write batching on watermarks, an activate held for latency-class misses and a bank reservation that bounds an age-capped entry's wait | stk_sched | `make test-sched` (phases stream, collide, aging, colprio, rowprio, batch, lcact, bounded), `make test-top` (p3_pre_rowhit, lc_row_bound) |
-| Every DRAM timing a register, checked per bank, bank group and channel with the four-activate window, readiness published from registers with an exact bypass, committed through shadows at a safe point | stk_bank | `make test-bank` (stk_bank part and its checker self-test), `make test-regs` (timing shadow and commit), `make test-top` (timing_commit, commit_while_pending, apb_back_to_back) |
+| Queues per channel and tenant in every port, one tenant per AXI ID at a time, per-tenant response-slot and write-line caps, which a native port applies through its request credits | stk_port_tq, stk_port_txq, stk_port_nat_credit | `make test-port` (phases tenant hold, write rotation, caps, cap exact, id tenant), `make test-port-nat` (phases "caps, several tenants" and "caps, register tenant"), `make test-top` (tracker_hold, id_tenant_switch). No stk_nat top-level test checks the caps. A native port that takes its tenant from the request field limits its unused credits by the smallest room among the eight tenants, so one tightly capped tenant throttles the port (Known Issues, "Native per-tenant caps through credits"). |
+| Address map with bit selects, XOR hashing, tenant windows, confinement to channels and banks, per-tenant row base and a map conflict check | stk_amap, stk_regs | `make test-amap` (phases random lookups, xor hashing, confined windows, window errors, two non-conflicting tenants), `make test-amap-rule-rows`, `make test-regs` (conflict), `make test-top` (map_rules, map_settle, window_straddle, apb_write_read) |
+| Admission per channel: starvation caps, latency class, token buckets shared by the channels, deficit-weighted round robin, entry caps and a latency-class reservation, all committed through shadows | stk_qos, stk_qos_tokens | `make test-qos` (phases shares, bucket rate, bucket burst, precedence, starvation, reserve, entry cap), `make test-top` (qos_commit, qos_regs, qos_entry_cap, lc_throttled). The refusal of a STARVE_CAP of 0 is neither built nor tested (Known Issues, "A STARVE_CAP of 0 is accepted"). |
+| 64-entry channel queue with same-address ordering, age caps per class, column and row priorities, write batching on watermarks, an activate held for latency-class misses and a bank reservation that bounds an age-capped entry's wait | stk_sched | `make test-sched` (phases stream, collide, aging, colprio, rowprio, batch, lcact, bounded, and the bounded-wait harness of `make test-sched-live` at two and three entries), `make test-top` (p3_pre_rowhit, lc_row_bound). The bound is proved only at two entries and one old-data slot (`make formal`, task live_k), and its derivation does not cover a reserved RMW read that waits for an old-data slot (Known Issues, "Bounded-wait proof only at two entries"). |
+| Every DRAM timing a register, checked per bank, bank group and channel with the four-activate window, readiness published from registers with an exact bypass, committed through shadows at a safe point | stk_bank | `make test-bank` (stk_bank part and its checker self-test), `make test-regs` (timing commit), `make test-top` (timing_commit, commit_while_pending, apb_back_to_back) |
 | All-bank and per-bank refresh with postponement and pull-in and a per-bank choice that prefers idle banks, per-bank refresh of idle banks in row-lane cycles left empty, urgent refresh that blocks the affected banks | stk_ref | `make test-bank` (stk_ref part), `make test-sched` (phases flood, refspare, refidle), `make test-top` (r6_refresh_limit, r3_conflict, pullin_zero_per_bank, pullin_zero_all_bank, commit_urgent_refresh) |
 | Power-down and self-refresh, entered after programmed idle times, and self-refresh on request (POWER_CTRL.SR_REQ) | stk_power | `make test-bank` (stk_power part), `make test-top` (pwr_down, pwr_self, self_refresh_hold, self_refresh_long_xs, self_refresh_quiet_entry) |
 | Programmable mode-register sequence and PHY training handshake | stk_init | `make test-bank` (stk_init part), `make test-top` (init_fail, init_start_repeat, commit_before_init, reset_mid) |
-| Partial writes by read-modify-write, poisoned lines never re-encoded as good, a per-channel poison record that holds at eight erased lanes | stk_rmw, stk_poison_rec | `make test-chan` (rmw), `make test-scrub` (record, complete), `make test-top` (r8_partial_poison, m3_partial_uncorrectable, poison_record_clean, poison_record_overflow). The record built by a scrub pass at the shipped geometry is tested only in `make test-top-pending` (poison_record). |
+| Partial writes by read-modify-write, poisoned lines never re-encoded as good, a per-channel poison record that holds at eight erased lanes | stk_rmw, stk_poison_rec | `make test-chan` (rmw), `make test-scrub` (record, complete), `make test-top` (r8_partial_poison, m3_partial_uncorrectable, poison_record_clean, poison_record_overflow). The record built by a scrub pass at the shipped geometry is tested only in `make test-top-pending` (poison_record), and no result of that run is recorded. |
 | RS(72,64) errors-and-erasures decoder, fixed latency, reformulated inversionless Berlekamp-Massey with two iterations per stage, poison recognition | stk_ecc_enc, stk_ecc_dec | `make test-ecc` (generated vectors, exact latency), `make test-top` (erasure_errors, r9_erasure_commit, erasure8_refused), more seeds in `make test-long` |
-| Patrol scrub of every line with write-back of corrected lines, error log with four-entry queues per channel and group ahead of a four-to-one arbiter with a correction cap, and a drop counter | stk_scrub, stk_elog_queue, stk_elog_arb, stk_elog | `make test-scrub` (walk, complete, elog), `make test-top` (scrub_correct, m2_scrub_race, r5_elog, poison_record_scrub) |
+| Patrol scrub of the lines of SCRUB_RANGE with write-back of corrected lines, error log with four-entry queues per channel and group ahead of a four-to-one arbiter with a correction cap, and a drop counter | stk_scrub, stk_elog_queue, stk_elog_arb, stk_elog | `make test-scrub` (walk, complete, elog), `make test-top` (scrub_correct, m2_scrub_race, r5_elog, poison_record_scrub). A pass over every row is checked only at a reduced geometry of one bank and two columns (complete). At the shipped geometry `walk` and the top-level runs scrub part of the rows, and a whole pass runs only in `make test-top-pending` (poison_record), with no recorded result. |
 | Per-port channel response queues and a round-robin channel-to-port matching | stk_chan_rsp, stk_xbar | `make test-chan` (rsp, xbar, xbar_nat, chan), `make test-top` (r1_busy_channel, r10_stream) |
-| APB registers with PSLVERR checks, a refresh rule on every timing commit, interrupts, ECC and PHY error counters, per-tenant line counters and 16-bin read-latency histograms with snapshot and clear, C header (rtl/regs/stk_hbmc_regs.h) | stk_regs | `make test-regs` (phases header, refresh rule, events, tenant counters), `make test-top` (apb_errors, refresh_overrun, r7_read_valid, apb_counter_snapshot), `make test-top-nat` (r13_counters, counters_snap, counters_reset) |
+| APB registers with PSLVERR checks, a refresh rule on every timing commit, interrupts, ECC and PHY error counters, per-tenant line counters and 16-bin read-latency histograms with snapshot and clear, C header (rtl/regs/stk_hbmc_regs.h) | stk_regs | `make test-regs` (header, refresh rule, events, counters), `make test-top` (apb_errors, refresh_overrun, r7_read_valid, apb_counter_snapshot), `make test-top-nat` (r13_counters, counters_snap, counters_reset). At stk_nat a snapshot taken under traffic is checked only within a band of line counts (Known Issues, "Native tenant line counts under traffic are bounded, not exact"), and saturation of the counts is tested only by `make test-regs`. |
 | RAM wrappers that map arrays above 4,096 bits to the ASAP7 register-file macros in synthesis | stk_ram_1r1w, stk_ram_tiles | `make test-ram` (buffer shapes on the register-file macro models). No test checks which arrays map to the macros in synthesis. |
 
 Which units are laid out, and the top-level test of the synthesized
