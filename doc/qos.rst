@@ -266,8 +266,8 @@ every one of those cycles.
    next head needs ``S`` more cycles to starve. With ``S >= R + P - 2`` a
    latency-class head is therefore granted after at most ``R + P - 2`` cycles,
    which is 35 cycles in stk_axi and 71 in stk_nat. With a smaller ``S`` the
-   bound of item 1 applies, and with ``S = 0`` the bound of item 2 holds
-   without condition.
+   bound of item 1 applies. With ``S = 0``, which the specification makes
+   illegal, the bound of item 2 holds without condition.
 
 With more than one latency-class tenant, the deficit round robin among them adds
 to these bounds at most the deficits that the other latency-class tenants can
