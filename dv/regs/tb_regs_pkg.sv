@@ -1342,6 +1342,44 @@ package tb_regs_pkg;
     endtask
 
 
+    // ---- Starvation cap range -----------------------------------------------
+
+    localparam addr_t STARVE_CAP = 16'h780;
+    localparam data_t STARVE_CAP_RESET = 32'h400;
+
+    // A refused write of 0 must leave both the shadow and the committed cap
+    task automatic starve_commit(data_t value, string what);
+      write_ok(COMMIT, 32'h2);
+      cycles(1);
+      check(data_t'(vif.qos_cfg.starve_cap) == value, $sformatf(
+            "starve_cap %0d after COMMIT.QOS %s, expected %0d", vif.qos_cfg.starve_cap, what, value
+            ));
+    endtask
+
+    task automatic test_starve_cap();
+      write_ok(STARVE_CAP, 32'd1);
+      read_expect(STARVE_CAP, 32'd1, "STARVE_CAP after a write of 1");
+      starve_commit(32'd1, "with 1");
+
+      write_err(STARVE_CAP, 32'd0);
+      read_expect(STARVE_CAP, 32'd1, "STARVE_CAP after a write of 0 over 1");
+      starve_commit(32'd1, "after a write of 0 over 1");
+
+      write_ok(STARVE_CAP, 32'd65535);
+      read_expect(STARVE_CAP, 32'd65535, "STARVE_CAP after a write of 65535");
+      starve_commit(32'd65535, "with 65535");
+
+      write_err(STARVE_CAP, 32'h0001_0000);
+      read_expect(STARVE_CAP, 32'd65535, "STARVE_CAP after a write of 0 with bit 16 set");
+      write_err(STARVE_CAP, 32'd0);
+      read_expect(STARVE_CAP, 32'd65535, "STARVE_CAP after a write of 0 over 65535");
+      starve_commit(32'd65535, "after a write of 0 over 65535");
+
+      write_ok(STARVE_CAP, STARVE_CAP_RESET);
+      starve_commit(STARVE_CAP_RESET, "after restore");
+      read_all("after STARVE_CAP test", 0);
+    endtask
+
     // ---- Full QoS page and commit -------------------------------------------
 
     static function data_t junk(data_t field_mask);
@@ -1389,7 +1427,7 @@ package tb_regs_pkg;
           read_expect(16'h7A0 + addr_t'(4 * t), data_t'(rd_slots | wr_lines << 16), "PORT_CAP");
         end
         begin
-          int unsigned starve = $urandom_range(65535, 0);
+          int unsigned starve = $urandom_range(65535, 1);
           int unsigned reserve = $urandom_range(32, 0);
           int unsigned age_lc = $urandom_range(4095, 1);
           int unsigned age_rd = $urandom_range(4095, 1);
@@ -1423,9 +1461,11 @@ package tb_regs_pkg;
         end
 
         // Illegal writes leave the shadow as it was
+        write_err(16'h780, junk(32'hFFFF));
         write_err(16'h794, 32'h0010_1010);
         write_err(16'h7A4, 32'h0040_0000);
         write_err(16'h764, 32'h0000_4100);
+        read_expect(16'h780, expect_cfg.starve_cap, "STARVE_CAP after a write of 0");
         check(vif.qos_cfg == old_cfg, "QoS output changed by shadow writes");
 
         // The whole page is applied in the cycle after the COMMIT write
@@ -2924,6 +2964,7 @@ package tb_regs_pkg;
       test_timing_commit();
       test_refresh_rule();
       test_qos_commit();
+      test_starve_cap();
       test_qos_full();
       test_erasure();
       test_erasure_record();

@@ -311,6 +311,7 @@
 #define STK_STARVE_CAP_RESET            0x00000400u
 #define STK_STARVE_CAP_SHIFT            0u
 #define STK_STARVE_CAP_MASK             0x0000FFFFu
+#define STK_STARVE_CAP_MIN              1u
 
 #define STK_LC_RESERVE_OFFSET           0x784u
 #define STK_LC_RESERVE_RESET            0x00000000u

@@ -46,6 +46,7 @@ module stk_regs_qos (
   logic [ TOKEN_RATE_W-1:0] token_rate;
   logic [TOKEN_DEPTH_W-1:0] token_depth;
   logic [ENTRY_COUNT_W-1:0] entry_cap;
+  logic [     STARVE_W-1:0] starve_cap;
   logic [ENTRY_COUNT_W-1:0] lc_reserve;
   logic [    AGE_CAP_W-1:0] age_cap;
   logic [ENTRY_COUNT_W-1:0] wr_high;
@@ -59,6 +60,7 @@ module stk_regs_qos (
   assign token_rate   = wdata_i[TOKEN_RATE_W-1:0];
   assign token_depth  = wdata_i[TOKEN_DEPTH_W-1:0];
   assign entry_cap    = wdata_i[TENANT_QOS_CAP+:ENTRY_COUNT_W];
+  assign starve_cap   = wdata_i[STARVE_W-1:0];
   assign lc_reserve   = wdata_i[ENTRY_COUNT_W-1:0];
   assign age_cap      = wdata_i[AGE_CAP_W-1:0];
   assign wr_high      = wdata_i[WR_BATCH_HIGH+:ENTRY_COUNT_W];
@@ -82,6 +84,7 @@ module stk_regs_qos (
       end
       QOS_SCALAR: begin
         case (scalar)
+          QOS_STARVE_CAP: value_ok_o = starve_cap != '0;
           QOS_LC_RESERVE: value_ok_o = 32'(lc_reserve) <= LC_RESERVE_MAX;
           QOS_AGE_CAP_LC, QOS_AGE_CAP_RD, QOS_AGE_CAP_WR: value_ok_o = age_cap != '0;
           QOS_WR_BATCH: begin
@@ -120,7 +123,7 @@ module stk_regs_qos (
         end
         QOS_SCALAR: begin
           case (scalar)
-            QOS_STARVE_CAP: shadow_q.starve_cap <= wdata_i[STARVE_W-1:0];
+            QOS_STARVE_CAP: shadow_q.starve_cap <= starve_cap;
             QOS_LC_RESERVE: shadow_q.lc_reserve <= lc_reserve;
             QOS_AGE_CAP_LC: shadow_q.sched.age_cap_lc <= age_cap;
             QOS_AGE_CAP_RD: shadow_q.sched.age_cap_rd <= age_cap;
@@ -210,6 +213,8 @@ module stk_regs_qos (
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    active_q.sched.wr_low < active_q.sched.wr_high &&
                    active_q.sched.wr_min_batch != '0);
+  a_active_starve_legal :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) active_q.starve_cap != '0);
   for (genvar t = 0; t < NUM_TENANTS; t++) begin : g_check
     a_active_legal :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
