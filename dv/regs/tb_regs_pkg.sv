@@ -1380,11 +1380,187 @@ package tb_regs_pkg;
       read_all("after STARVE_CAP test", 0);
     endtask
 
+    // ---- Admissible tenants ---------------------------------------------------
+    // A COMMIT.QOS is refused whole while some tenant of the shadow has
+    // TOKEN_RATE 0 with WORK_CONSERVING clear.
+
+    localparam addr_t TOKEN_RATE = 16'h720;
+    localparam addr_t TENANT_QOS = 16'h760;
+    localparam data_t TENANT_QOS_RESET = 32'h4001;
+    localparam addr_t T_RC = 16'h110;
+
+    stk_qos_cfg_t admit_cfg;
+
+    function automatic bit admissible(stk_qos_cfg_t cfg);
+      for (int t = 0; t < NUM_TENANTS; t++) begin
+        if (cfg.token_rate[t] == '0 && !cfg.work_conserving[t]) return 0;
+      end
+      return 1;
+    endfunction
+
+    task automatic admit_write_rate(int tenant, int unsigned rate);
+      write_ok(TOKEN_RATE + addr_t'(4 * tenant), data_t'(rate));
+      admit_cfg.token_rate[tenant] = TOKEN_RATE_W'(rate);
+    endtask
+
+    task automatic admit_write_wc(int tenant, bit wc);
+      write_ok(TENANT_QOS + addr_t'(4 * tenant), (TENANT_QOS_RESET & ~32'h1) | data_t'(wc));
+      admit_cfg.work_conserving[tenant] = wc;
+    endtask
+
+    // A refused commit changes no active set and gives no timing pulse or
+    // erasure load
+    task automatic admit_refused(data_t commit, string what);
+      stk_qos_cfg_t   old_qos = vif.qos_cfg;
+      stk_timing_t    old_timing = vif.timing_shadow;
+      stk_lane_mask_t old_mask[4];
+      int unsigned    pulses = 0;
+      int unsigned    loads = 0;
+      for (int c = 0; c < vif.NUM_CH; c++) old_mask[c] = vif.erasure_mask[c];
+      fork
+        write_err(COMMIT, commit);
+        repeat (8) begin
+          @(negedge vif.clk_i);
+          pulses += vif.timing_commit;
+          for (int c = 0; c < vif.NUM_CH; c++) loads += vif.erasure_load[c];
+        end
+      join
+      check(vif.qos_cfg == old_qos, $sformatf("%s: QoS set changed by a refused commit", what));
+      check(vif.timing_shadow == old_timing && pulses == 0, $sformatf(
+            "%s: timing set changed by a refused commit (%0d pulses)", what, pulses));
+      check(loads == 0, $sformatf("%s: %0d erasure loads after a refused commit", what, loads));
+      for (int c = 0; c < vif.NUM_CH; c++) begin
+        check(vif.erasure_mask[c] == old_mask[c], $sformatf(
+              "%s: erasure mask %0d changed by a refused commit", what, c));
+      end
+    endtask
+
+    task automatic admit_accepted(data_t commit, string what);
+      write_ok(COMMIT, commit);
+      cycles(1);
+      check(vif.qos_cfg == admit_cfg, $sformatf("%s: QoS set after an accepted commit", what));
+    endtask
+
+    // A shadow write right before the commit, so the commit's setup phase is
+    // the cycle after the write's access phase
+    task automatic admit_pair(addr_t addr, data_t value, bit accept, string what);
+      bit           write_err;
+      bit           commit_err;
+      stk_qos_cfg_t old_qos = vif.qos_cfg;
+      apb.write_pair(addr, value, COMMIT, 32'h2, write_err, commit_err);
+      check(!write_err, $sformatf("%s: shadow write refused", what));
+      check(commit_err == !accept, $sformatf(
+            "%s: back-to-back COMMIT.QOS gave PSLVERR %0d, expected %0d", what, commit_err, !accept
+            ));
+      cycles(1);
+      check(vif.qos_cfg == (accept ? admit_cfg : old_qos), $sformatf(
+            "%s: QoS set after a back-to-back commit", what));
+    endtask
+
+    task automatic test_qos_admission();
+      stk_qos_cfg_t active;
+
+      admit_cfg = vif.qos_cfg;
+      check(admit_cfg == STK_QOS_CFG_RESET, "QoS set before the admission test");
+
+      // A timing set that meets the refresh rule and a one-lane mask per
+      // channel wait in the shadows, so a refused commit has parts to drop
+      write_ok(T_RC, 32'd70);
+      for (int c = 0; c < vif.NUM_CH; c++) write_ok(16'h800 + addr_t'(16 * c), 32'h1 << c);
+
+      for (int t = 0; t < NUM_TENANTS; t++) begin
+        int    c = t % vif.NUM_CH;
+        string what;
+
+        // TOKEN_RATE 0 with WORK_CONSERVING clear, alone and with other parts
+        admit_write_wc(t, 0);
+        admit_write_rate(t, 0);
+        check(!admissible(admit_cfg), "admission model");
+        what = $sformatf("tenant %0d, TOKEN_RATE 0, WORK_CONSERVING clear", t);
+        admit_refused(32'h2, {what, ", COMMIT.QOS"});
+        admit_refused(32'h3, {what, ", COMMIT.QOS and TIMING"});
+        admit_refused(32'h2 | (32'h10 << c), $sformatf("%s, COMMIT.QOS and ERASURE %0d", what, c));
+        admit_refused(32'hF3, {what, ", every COMMIT bit"});
+        read_expect(TOKEN_RATE + addr_t'(4 * t), 32'h0, {what, ", TOKEN_RATE shadow"});
+        read_expect(TENANT_QOS + addr_t'(4 * t), TENANT_QOS_RESET & ~32'h1, {
+                    what, ", TENANT_QOS shadow"});
+
+        // WORK_CONSERVING set makes TOKEN_RATE 0 legal
+        admit_write_wc(t, 1);
+        admit_accepted(32'h2, $sformatf("tenant %0d, TOKEN_RATE 0, WORK_CONSERVING set", t));
+
+        // Clearing it again right before a commit is seen by that commit
+        admit_pair(TENANT_QOS + addr_t'(4 * t), TENANT_QOS_RESET & ~32'h1, 0, $sformatf(
+                   "tenant %0d, WORK_CONSERVING cleared before the commit", t));
+        admit_cfg.work_conserving[t] = 0;
+
+        // TOKEN_RATE 1 with WORK_CONSERVING clear is legal
+        admit_cfg.token_rate[t] = TOKEN_RATE_W'(1);
+        admit_pair(TOKEN_RATE + addr_t'(4 * t), 32'd1, 1, $sformatf(
+                   "tenant %0d, TOKEN_RATE 1 written before the commit", t));
+
+        // Back to TOKEN_RATE 0, then WORK_CONSERVING set right before the commit
+        admit_write_rate(t, 0);
+        admit_refused(32'h2, $sformatf("tenant %0d, TOKEN_RATE 0 again", t));
+        admit_cfg.work_conserving[t] = 1;
+        admit_pair(TENANT_QOS + addr_t'(4 * t), TENANT_QOS_RESET, 1, $sformatf(
+                   "tenant %0d, WORK_CONSERVING set before the commit", t));
+
+        // Restore the tenant
+        admit_write_rate(t, 32'h400);
+        admit_accepted(32'h2, $sformatf("tenant %0d restored", t));
+      end
+
+      // Two tenants never admitted: the commit waits for both to be fixed
+      admit_write_wc(2, 0);
+      admit_write_rate(2, 0);
+      admit_write_wc(6, 0);
+      admit_write_rate(6, 0);
+      admit_refused(32'h2, "tenants 2 and 6 never admitted");
+      admit_write_rate(2, 32'd7);
+      admit_refused(32'h2, "tenant 6 never admitted");
+      admit_write_wc(6, 1);
+      admit_accepted(32'h2, "tenants 2 and 6 fixed");
+
+      // Commits that do not name QOS are not judged on the QoS shadow
+      active = vif.qos_cfg;
+      admit_write_wc(6, 0);
+      write_ok(COMMIT, 32'h1);
+      cycles(2);
+      check(vif.timing_shadow.t_rc == 8'd70, "COMMIT.TIMING with a QoS shadow never admitting");
+      check(vif.qos_cfg == active, "COMMIT.TIMING applied the QoS shadow");
+      write_ok(COMMIT, 32'hF0);
+      cycles(4);
+      for (int c = 0; c < vif.NUM_CH; c++) begin
+        check(vif.erasure_mask[c] == stk_lane_mask_t'(1 << c), $sformatf(
+              "COMMIT.ERASURE with a QoS shadow never admitting, channel %0d", c));
+      end
+
+      // Restore
+      admit_write_wc(2, 1);
+      admit_write_wc(6, 1);
+      admit_write_rate(2, 32'h400);
+      admit_write_rate(6, 32'h400);
+      admit_accepted(32'h2, "restore");
+      check(vif.qos_cfg == STK_QOS_CFG_RESET, "QoS set after the admission test");
+      write_ok(T_RC, 32'd65);
+      for (int c = 0; c < vif.NUM_CH; c++) write_ok(16'h800 + addr_t'(16 * c), 32'h0);
+      write_ok(COMMIT, 32'hF1);
+      cycles(4);
+      check(vif.timing_shadow == stk_pkg::STK_TIMING_REF, "timing set after the admission test");
+      for (int c = 0; c < vif.NUM_CH; c++) begin
+        check(vif.erasure_mask[c] == '0, $sformatf("erasure mask %0d after the admission test", c));
+      end
+      read_all("after admission test", 0);
+    endtask
+
     // ---- Full QoS page and commit -------------------------------------------
 
     static function data_t junk(data_t field_mask);
       return data_t'($urandom) & ~field_mask;
     endfunction
+
+    int unsigned qos_full_refusals;
 
     task automatic test_qos_full();
       stk_qos_cfg_t expect_cfg;
@@ -1399,7 +1575,7 @@ package tb_regs_pkg;
         expect_cfg = old_cfg;
         for (int t = 0; t < NUM_TENANTS; t++) begin
           int unsigned quantum = $urandom_range(255, 1);
-          int unsigned rate = $urandom_range(4095, 0);
+          int unsigned rate = ($urandom_range(3, 0) == 0) ? 0 : $urandom_range(4095, 0);
           int unsigned depth = $urandom_range(4095, 1);
           bit          wc = $urandom_range(1, 0);
           bit          lc = $urandom_range(1, 0);
@@ -1468,6 +1644,29 @@ package tb_regs_pkg;
         read_expect(16'h780, expect_cfg.starve_cap, "STARVE_CAP after a write of 0");
         check(vif.qos_cfg == old_cfg, "QoS output changed by shadow writes");
 
+        // A tenant never admitted is refused, then given tokens or
+        // WORK_CONSERVING at random
+        if (!admissible(expect_cfg)) begin
+          write_err(COMMIT, 32'h2);
+          cycles(1);
+          check(vif.qos_cfg == old_cfg, "QoS output changed by a refused commit");
+          qos_full_refusals++;
+          for (int t = 0; t < NUM_TENANTS; t++) begin
+            if (expect_cfg.token_rate[t] != '0 || expect_cfg.work_conserving[t]) continue;
+            if ($urandom_range(1, 0) == 0) begin
+              int unsigned rate = $urandom_range(4095, 1);
+              write_ok(16'h720 + addr_t'(4 * t), data_t'(rate) | junk(32'hFFF));
+              expect_cfg.token_rate[t] = rate;
+            end else begin
+              data_t qos = data_t'(1 | expect_cfg.latency_class[t] << 1 |
+                                   expect_cfg.entry_cap[t] << 8);
+              write_ok(16'h760 + addr_t'(4 * t), qos | junk(32'h7F03));
+              expect_cfg.work_conserving[t] = 1;
+            end
+          end
+        end
+        check(admissible(expect_cfg), "random QoS set left a tenant never admitted");
+
         // The whole page is applied in the cycle after the COMMIT write
         access_cycle = 0;
         switch_cycle = 0;
@@ -1488,6 +1687,9 @@ package tb_regs_pkg;
               "COMMIT.QOS in cycle %0d applied in cycle %0d", access_cycle, switch_cycle));
         check(vif.qos_cfg == expect_cfg, "QoS output after COMMIT.QOS");
       end
+
+      $display("test-regs: random QoS sets, %0d commits refused for a tenant never admitted",
+               qos_full_refusals);
 
       // Restore the reset values
       for (int t = 0; t < NUM_TENANTS; t++) begin
@@ -2965,6 +3167,7 @@ package tb_regs_pkg;
       test_refresh_rule();
       test_qos_commit();
       test_starve_cap();
+      test_qos_admission();
       test_qos_full();
       test_erasure();
       test_erasure_record();

@@ -149,6 +149,7 @@ module stk_regs #(
   logic              timing_refresh_ok;
   logic              map_value_ok;
   logic              qos_value_ok;
+  logic              qos_commit_ok;
   logic              power_value_ok;
   logic [NUM_CH-1:0] erasure_over;
   logic [NUM_CH-1:0] erasure_eight;
@@ -198,6 +199,7 @@ module stk_regs #(
   logic                       refresh_reg_q;
   logic          [NUM_CH-1:0] commit_erasure_q;
   logic                       commit_timing_q;
+  logic                       commit_qos_q;
   stk_ref_mode_e              refresh_mode_q;
 
   always_ff @(posedge clk_i) begin
@@ -209,6 +211,7 @@ module stk_regs #(
     refresh_reg_q    <= refresh_reg;
     commit_erasure_q <= wdata[COMMIT_ERASURE+:NUM_CH];
     commit_timing_q  <= wdata[COMMIT_TIMING];
+    commit_qos_q     <= wdata[COMMIT_QOS];
     refresh_mode_q   <= stk_ref_mode_e'(wdata[0]);
   end
 
@@ -227,7 +230,8 @@ module stk_regs #(
   // A timing commit during init is refused, because the drain cannot hold
   // the mode-register sequence.
   assign commit_refused = ((commit_erasure_q & erasure_refused) != '0) ||
-      (commit_timing_q && (init_busy_i || !timing_commit_ok));
+      (commit_timing_q && (init_busy_i || !timing_commit_ok)) ||
+      (commit_qos_q && !qos_commit_ok);
 
   assign write_error = field_error_q || (static_reg_q && (init_busy_i || init_done_i)) ||
       (map_reg_q && !idle_i) || (commit_reg_q && commit_refused) ||
@@ -367,16 +371,17 @@ module stk_regs #(
   logic [APB_DATA_W-1:0] qos_rdata;
 
   stk_regs_qos u_qos (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .write_i   (write_en && sel_qos),
-      .word_i    (word),
-      .wdata_i   (wdata),
-      .commit_i  (commit_write && wdata[COMMIT_QOS]),
-      .hit_o     (qos_hit),
-      .value_ok_o(qos_value_ok),
-      .rdata_o   (qos_rdata),
-      .qos_cfg_o (qos_cfg_o)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .write_i    (write_en && sel_qos),
+      .word_i     (word),
+      .wdata_i    (wdata),
+      .commit_i   (commit_write && wdata[COMMIT_QOS]),
+      .hit_o      (qos_hit),
+      .value_ok_o (qos_value_ok),
+      .commit_ok_o(qos_commit_ok),
+      .rdata_o    (qos_rdata),
+      .qos_cfg_o  (qos_cfg_o)
   );
 
   // ---- Power, scrub, error log and poison record --------------------------------

@@ -12,6 +12,7 @@ module stk_regs_qos (
     input  logic                                                 commit_i,
     output logic                                                 hit_o,
     output logic                                                 value_ok_o,
+    output logic                                                 commit_ok_o,
     output logic                  [     stk_pkg::APB_DATA_W-1:0] rdata_o,
     output stk_pkg::stk_qos_cfg_t                                qos_cfg_o
 );
@@ -145,6 +146,40 @@ module stk_regs_qos (
     end
   end
 
+  // ---- Admission rule --------------------------------------------------------
+  // A tenant with TOKEN_RATE 0 and WORK_CONSERVING clear is never admitted
+  // once its bucket is empty, so such a shadow set cannot be committed. The
+  // flag is judged one cycle after the shadow changes, like the other commit
+  // rules, and has caught up by the access phase of the next transfer.
+
+  typedef logic [NUM_TENANTS-1:0][TOKEN_RATE_W-1:0] rate_vec_t;
+
+  function automatic logic every_tenant_admissible(input rate_vec_t rates,
+                                                   input logic [NUM_TENANTS-1:0] conserving);
+    logic admissible;
+    admissible = 1'b1;
+    for (int unsigned t = 0; t < NUM_TENANTS; t++) begin
+      admissible = admissible && ((rates[t] != '0) || conserving[t]);
+    end
+    return admissible;
+  endfunction
+
+  localparam logic ADMISSIBLE_RESET = every_tenant_admissible(
+      STK_QOS_CFG_RESET.token_rate, STK_QOS_CFG_RESET.work_conserving
+  );
+
+  logic admissible_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      admissible_q <= ADMISSIBLE_RESET;
+    end else begin
+      admissible_q <= every_tenant_admissible(shadow_q.token_rate, shadow_q.work_conserving);
+    end
+  end
+
+  assign commit_ok_o = admissible_q;
+
   // ---- Commit ----------------------------------------------------------------
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -215,12 +250,26 @@ module stk_regs_qos (
                    active_q.sched.wr_min_batch != '0);
   a_active_starve_legal :
   assert property (@(posedge clk_i) disable iff (!rst_ni) active_q.starve_cap != '0);
+  a_commit_admissible :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) commit_i |-> every_tenant_admissible(
+      shadow_q.token_rate, shadow_q.work_conserving
+  ));
+  a_admissible_flag_current :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   commit_i |-> admissible_q == every_tenant_admissible(
+      shadow_q.token_rate, shadow_q.work_conserving
+  ));
+  a_reference_admissible :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ADMISSIBLE_RESET);
   for (genvar t = 0; t < NUM_TENANTS; t++) begin : g_check
     a_active_legal :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      active_q.quantum[t] != '0 && active_q.token_depth[t] != '0 &&
                      active_q.entry_cap[t] != '0 && 32'(active_q.entry_cap[t]) <= QUEUE_ENTRIES &&
                      active_q.rd_slot_cap[t] != '0 && active_q.wr_line_cap[t] != '0);
+    a_active_admissible :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     active_q.token_rate[t] != '0 || active_q.work_conserving[t]);
   end
 `endif
 
