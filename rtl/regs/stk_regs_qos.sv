@@ -12,6 +12,7 @@ module stk_regs_qos (
     input  logic                                                 commit_i,
     output logic                                                 hit_o,
     output logic                                                 value_ok_o,
+    output logic                                                 commit_ok_o,
     output logic                  [     stk_pkg::APB_DATA_W-1:0] rdata_o,
     output stk_pkg::stk_qos_cfg_t                                qos_cfg_o
 );
@@ -46,6 +47,7 @@ module stk_regs_qos (
   logic [ TOKEN_RATE_W-1:0] token_rate;
   logic [TOKEN_DEPTH_W-1:0] token_depth;
   logic [ENTRY_COUNT_W-1:0] entry_cap;
+  logic [     STARVE_W-1:0] starve_cap;
   logic [ENTRY_COUNT_W-1:0] lc_reserve;
   logic [    AGE_CAP_W-1:0] age_cap;
   logic [ENTRY_COUNT_W-1:0] wr_high;
@@ -59,6 +61,7 @@ module stk_regs_qos (
   assign token_rate   = wdata_i[TOKEN_RATE_W-1:0];
   assign token_depth  = wdata_i[TOKEN_DEPTH_W-1:0];
   assign entry_cap    = wdata_i[TENANT_QOS_CAP+:ENTRY_COUNT_W];
+  assign starve_cap   = wdata_i[STARVE_W-1:0];
   assign lc_reserve   = wdata_i[ENTRY_COUNT_W-1:0];
   assign age_cap      = wdata_i[AGE_CAP_W-1:0];
   assign wr_high      = wdata_i[WR_BATCH_HIGH+:ENTRY_COUNT_W];
@@ -82,6 +85,7 @@ module stk_regs_qos (
       end
       QOS_SCALAR: begin
         case (scalar)
+          QOS_STARVE_CAP: value_ok_o = starve_cap != '0;
           QOS_LC_RESERVE: value_ok_o = 32'(lc_reserve) <= LC_RESERVE_MAX;
           QOS_AGE_CAP_LC, QOS_AGE_CAP_RD, QOS_AGE_CAP_WR: value_ok_o = age_cap != '0;
           QOS_WR_BATCH: begin
@@ -120,7 +124,7 @@ module stk_regs_qos (
         end
         QOS_SCALAR: begin
           case (scalar)
-            QOS_STARVE_CAP: shadow_q.starve_cap <= wdata_i[STARVE_W-1:0];
+            QOS_STARVE_CAP: shadow_q.starve_cap <= starve_cap;
             QOS_LC_RESERVE: shadow_q.lc_reserve <= lc_reserve;
             QOS_AGE_CAP_LC: shadow_q.sched.age_cap_lc <= age_cap;
             QOS_AGE_CAP_RD: shadow_q.sched.age_cap_rd <= age_cap;
@@ -141,6 +145,40 @@ module stk_regs_qos (
       endcase
     end
   end
+
+  // ---- Admission rule --------------------------------------------------------
+  // A tenant with TOKEN_RATE 0 and WORK_CONSERVING clear is never admitted
+  // once its bucket is empty, so such a shadow set cannot be committed. The
+  // flag is judged one cycle after the shadow changes, like the other commit
+  // rules, and has caught up by the access phase of the next transfer.
+
+  typedef logic [NUM_TENANTS-1:0][TOKEN_RATE_W-1:0] rate_vec_t;
+
+  function automatic logic every_tenant_admissible(input rate_vec_t rates,
+                                                   input logic [NUM_TENANTS-1:0] conserving);
+    logic admissible;
+    admissible = 1'b1;
+    for (int unsigned t = 0; t < NUM_TENANTS; t++) begin
+      admissible = admissible && ((rates[t] != '0) || conserving[t]);
+    end
+    return admissible;
+  endfunction
+
+  localparam logic ADMISSIBLE_RESET = every_tenant_admissible(
+      STK_QOS_CFG_RESET.token_rate, STK_QOS_CFG_RESET.work_conserving
+  );
+
+  logic admissible_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      admissible_q <= ADMISSIBLE_RESET;
+    end else begin
+      admissible_q <= every_tenant_admissible(shadow_q.token_rate, shadow_q.work_conserving);
+    end
+  end
+
+  assign commit_ok_o = admissible_q;
 
   // ---- Commit ----------------------------------------------------------------
 
@@ -210,12 +248,28 @@ module stk_regs_qos (
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    active_q.sched.wr_low < active_q.sched.wr_high &&
                    active_q.sched.wr_min_batch != '0);
+  a_active_starve_legal :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) active_q.starve_cap != '0);
+  a_commit_admissible :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) commit_i |-> every_tenant_admissible(
+      shadow_q.token_rate, shadow_q.work_conserving
+  ));
+  a_admissible_flag_current :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   commit_i |-> admissible_q == every_tenant_admissible(
+      shadow_q.token_rate, shadow_q.work_conserving
+  ));
+  a_reference_admissible :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ADMISSIBLE_RESET);
   for (genvar t = 0; t < NUM_TENANTS; t++) begin : g_check
     a_active_legal :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      active_q.quantum[t] != '0 && active_q.token_depth[t] != '0 &&
                      active_q.entry_cap[t] != '0 && 32'(active_q.entry_cap[t]) <= QUEUE_ENTRIES &&
                      active_q.rd_slot_cap[t] != '0 && active_q.wr_line_cap[t] != '0);
+    a_active_admissible :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     active_q.token_rate[t] != '0 || active_q.work_conserving[t]);
   end
 `endif
 
