@@ -143,6 +143,18 @@ states.
        99th percentile of 9 cycles from AW to B alone and 2,044 cycles beside
        tenant 0 at one line per 256 cycles, against at most 1.2 times the
        first. Reads are split per tenant and are not affected.
+   * - A COMMIT.QOS that leaves a tenant never admissible is taken
+     - Failing check (``starve_cap_progress``), register block behind the specification
+     - A COMMIT.QOS is refused while the shadow set gives a tenant TOKEN_RATE
+       0 with WORK_CONSERVING clear (interface specification, sections 6.2
+       and 12.1), but the register block of 15c03c0 takes it without
+       PSLVERR. ``starve_cap_progress`` writes such a set for tenant 1 and
+       expects the COMMIT write refused, so both of its runs are known
+       failures of ``make test-top``. Its other checks pass on seeds 1 and
+       2. Before that rule, the same set with STARVE_CAP 64 in force (RTL of
+       055ee58) held the first 4-line write of tenant 1 open for 15,791
+       cycles and the port's later writes with it, so a starvation cap does
+       not end the stall of the entry above. Only the refused commit does.
    * - A read longer than the response slots waits on R for admission
      - Weakness, bounded by the token rate, only for bursts that AXI4 forbids
      - A read starts on R only once every one of its lines is admitted

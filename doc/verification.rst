@@ -499,6 +499,19 @@ Test                       Stimulus and checks                                  
                            each read within its idle worst latency plus 35 cycles (the
                            admission bound R + P - 2 of a latency-class head) plus one
                            per-bank refresh (58 cycles).
+``starve_cap_progress``    A write of 0 to STARVE_CAP, and one of reserved bits only, must  None
+                           get PSLVERR with the register unchanged, and a COMMIT.QOS
+                           follows. A COMMIT.QOS that gives tenant 1 TOKEN_RATE 0 with
+                           WORK_CONSERVING clear must get PSLVERR. Tenant 1 on port 0 then
+                           runs at TOKEN_RATE 0 and TOKEN_DEPTH 1, work-conserving,
+                           WR_LINES 4, STARVE_CAP 64, and sends 4-line writes, each ahead
+                           of a single-line write of tenant 2 in AW order, 12 rounds, with
+                           two reads of tenant 2 per round. Every write must end within L =
+                           32 (S + R) = 3,104 cycles for each line it waits for (the
+                           Admission Arbiter bound of S + R - 1 shown cycles, a write head
+                           shown once in 32 cycles) plus 256 cycles, that is 5 L for tenant
+                           2 and 8 L for tenant 1. Every line is read back once tenant 1
+                           has its reset settings.
 ``lc_row_bound``           Tenant 0 latency-critical opens a new row of bank 0 of channel   S5
                            0 every 16 cycles. Each read of tenant 1 to that bank returns
                            within the scheduler's bound W = C_max + 3 + Q S, plus

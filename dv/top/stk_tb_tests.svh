@@ -197,6 +197,7 @@ class stk_tb_tests;
       "qos_entry_cap":            qos_entry_cap();
       "lc_throttled":             lc_throttled();
       "lc_row_bound":             lc_row_bound();
+      "starve_cap_progress":      starve_cap_progress();
       "r13_counters":             r13_counters();
       "refresh_overrun":          refresh_overrun();
       "reset_apb_mid":            reset_apb_mid();

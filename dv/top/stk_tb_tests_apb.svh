@@ -158,7 +158,7 @@ function void model_init();
     model_add(REG_TOKEN_RATE + 4 * t, 'hFFF, 0, 'hFFF, 'h400);
     model_add(REG_TOKEN_DEPTH + 4 * t, 'hFFF, 1, 'hFFF, 'h100);
   end
-  model_add(REG_STARVE_CAP, 'hFFFF, 0, 'hFFFF, 'h400);
+  model_add(REG_STARVE_CAP, 'hFFFF, 1, 'hFFFF, 'h400);
   model_add(REG_LC_RESERVE, 'h7F, 0, 32, 0);
   model_add(REG_AGE_CAP_LC, 'hFFF, 1, 'hFFF, 'h40);
   model_add(REG_AGE_CAP_RD, 'hFFF, 1, 'hFFF, 'h200);

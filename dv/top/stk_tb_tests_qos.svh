@@ -1,6 +1,6 @@
 // ============================================================================
 // stk_tb_tests_qos.svh
-// QoS commit, entry caps, latency class and counters
+// QoS commit, caps, latency class, starvation and counters
 // ============================================================================
 
 // Included in the body of stk_tb_tests.
@@ -400,5 +400,194 @@ task r13_counters();
   env.clock.wait_cycles(3000);
   env.read_counters(1, env.prev_rd_lines, env.prev_wr_lines, env.prev_hist);
   env.drain("r13");
+  env.quiesce();
+endtask
+
+// ---- Starvation cap and a tenant without tokens ---------------------------------------
+// A COMMIT.QOS that gives tenant 1 TOKEN_RATE 0 with WORK_CONSERVING clear
+// must be refused, since that tenant would never be admitted again. Writes of
+// 0 to STARVE_CAP must be refused too and leave 64 in force across a
+// COMMIT.QOS.
+// Tenant 1 on port 0 then runs at TOKEN_RATE 0 and TOKEN_DEPTH 1 with
+// WORK_CONSERVING set, so after its first line it holds no tokens and is
+// admitted only as a starving head or when no tenant with tokens is ready.
+// Its write-line cap of 4 equals its burst length, so each of its 4-line
+// writes waits at the head of the AW order until the one before it is
+// admitted, and the single-line write of tenant 2 queued behind it waits too.
+//
+// A line of tenant 1 is granted within S + R - 1 shown cycles and its grant,
+// and a write head is shown at least once in 32 cycles, so it waits at most
+// L = 32 (S + R) = 3,104 cycles. A write of tenant 2 waits for the four lines
+// of the tenant 1 write before the one ahead of it and then for its own line
+// (5 L), a write of tenant 1 for eight lines (8 L). 256 cycles are added as
+// margin for the map pipeline, the W beats and the B queue.
+
+task starve_cap_progress();
+  int unsigned   cap;
+  int unsigned   requesters;
+  int unsigned   shown_every;
+  int unsigned   margin;
+  int unsigned   rounds;
+  int unsigned   per_line;
+  int unsigned   throttled_bound;
+  int unsigned   behind_bound;
+  int unsigned   rows;
+  longint        worst_throttled;
+  longint        worst_behind;
+  longint        worst_read;
+  bit            stuck;
+  bit     [31:0] value;
+  longint        pushed       [$];
+  stk_tb_axi_txn throttled    [$];
+  stk_tb_axi_txn behind       [$];
+  stk_tb_axi_txn reads        [$];
+  stk_tb_axi_txn checks       [$];
+
+  cap             = 64;
+  requesters      = 8 * 4 + 1;
+  shown_every     = 4 * NUM_TENANTS;
+  margin          = 256;
+  per_line        = shown_every * (cap + requesters);
+  behind_bound    = 5 * per_line + margin;
+  throttled_bound = 8 * per_line + margin;
+  if (!$value$plusargs("rounds=%d", rounds)) rounds = 12;
+  env.bring_up();
+  set_backpressure(100, 0);
+  rows = env.setup.rows_of(1);
+  if (env.setup.rows_of(2) < rows) rows = env.setup.rows_of(2);
+
+  // tenant 1 never admissible refused, then work-conserving, STARVE_CAP 64
+  env.apb.expect_read(REG_STARVE_CAP, 'h400, '1, "starve_cap_progress: STARVE_CAP reset");
+  env.apb.write(REG_STARVE_CAP, cap);
+  env.apb.write(REG_TOKEN_RATE + 4, 0);
+  env.apb.write(REG_TOKEN_DEPTH + 4, 1);
+  write_tenant_qos(1, 0, 0, 64);
+  env.apb.write(REG_PORT_CAP + 4, 32'h0004_0080);
+  env.apb.write(REG_COMMIT, 32'h2, 1);
+  write_tenant_qos(1, 1, 0, 64);
+  env.apb.write(REG_COMMIT, 32'h2);
+
+  // writes of 0, then COMMIT.QOS
+  env.apb.write(REG_STARVE_CAP, 0, 1);
+  env.apb.expect_read(REG_STARVE_CAP, cap, '1, "starve_cap_progress: STARVE_CAP after a write of 0");
+  env.apb.write(REG_STARVE_CAP, 32'hFFFF_0000, 1);
+  env.apb.read(REG_STARVE_CAP, value);
+  if (value != cap) begin
+    stk_tb_log::error($sformatf(
+                      "starve_cap_progress: STARVE_CAP reads 0x%08h after a write of reserved bits only, expected %0d",
+                      value,
+                      cap
+                      ));
+    // The traffic below checks the arbiter, so it runs with the cap put back.
+    env.apb.write(REG_STARVE_CAP, cap);
+    env.apb.expect_read(REG_STARVE_CAP, cap, '1, "starve_cap_progress: STARVE_CAP put back");
+  end
+  env.apb.write(REG_COMMIT, 32'h2);
+
+  // interleaved writes, tenant 1 ahead of tenant 2 in AW order
+  stuck = 0;
+  for (int k = 0; k < int'(rounds) && !stuck; k++) begin
+    throttled.push_back(make(0, 1, 1, line_at(1, k % 4, rng.below(4), rng.below(4), k % rows,
+                                              4 * rng.below(4)), 3, 0, 8'h10));
+    behind.push_back(make(0, 1, 2, line_at(2, rng.below(4), rng.below(4), rng.below(4), k % rows,
+                                           rng.below(16)), 0, 0, 8'h20));
+    env.axi[0].push(throttled[$]);
+    env.axi[0].push(behind[$]);
+    pushed.push_back(env.clock.cycle);
+    if (k > 0) begin
+      reads.push_back(make(0, 0, 2, behind[k-1].lines[0].line, 0, 0, 8'h30));
+      env.axi[0].push(reads[$]);
+    end
+    reads.push_back(single_read(0, 2, rng.below(4), 8'h30));
+    env.axi[0].push(reads[$]);
+    while (!behind[k].done && env.clock.cycle - pushed[k] <= behind_bound) @(env.clock.tick);
+    if (!behind[k].done) stuck = 1;
+  end
+  if (!stuck) begin
+    foreach (throttled[k])
+      while (!throttled[k].done && env.clock.cycle - pushed[k] <= throttled_bound)
+        @(env.clock.tick);
+  end
+  foreach (reads[i]) wait_done(reads[i]);
+
+  // waits against the bounds
+  worst_throttled = 0;
+  worst_behind    = 0;
+  worst_read      = 0;
+  foreach (behind[k]) begin
+    if (!behind[k].done) begin
+      stk_tb_log::error($sformatf(
+                        "starve_cap_progress: write %0d of tenant 2 not complete %0d cycles after its AW, bound %0d",
+                        k,
+                        env.clock.cycle - pushed[k],
+                        behind_bound
+                        ));
+      continue;
+    end
+    if (behind[k].t_b - pushed[k] > worst_behind) worst_behind = behind[k].t_b - pushed[k];
+    if (behind[k].t_b - pushed[k] > behind_bound)
+      stk_tb_log::error($sformatf(
+                        "starve_cap_progress: write %0d of tenant 2 took %0d cycles, bound %0d",
+                        k,
+                        behind[k].t_b - pushed[k],
+                        behind_bound
+                        ));
+    if (behind[k].bresp != RESP_OKAY)
+      stk_tb_log::error($sformatf("starve_cap_progress: write %0d of tenant 2 BRESP %s", k,
+                                  behind[k].bresp.name()));
+  end
+  foreach (throttled[k]) begin
+    if (!throttled[k].done) begin
+      stk_tb_log::error($sformatf(
+                        "starve_cap_progress: write %0d of tenant 1 not complete %0d cycles after its AW, bound %0d",
+                        k,
+                        env.clock.cycle - pushed[k],
+                        throttled_bound
+                        ));
+      continue;
+    end
+    if (throttled[k].t_b - pushed[k] > worst_throttled)
+      worst_throttled = throttled[k].t_b - pushed[k];
+    if (throttled[k].t_b - pushed[k] > throttled_bound)
+      stk_tb_log::error($sformatf(
+                        "starve_cap_progress: write %0d of tenant 1 took %0d cycles, bound %0d",
+                        k,
+                        throttled[k].t_b - pushed[k],
+                        throttled_bound
+                        ));
+    if (throttled[k].bresp != RESP_OKAY)
+      stk_tb_log::error($sformatf("starve_cap_progress: write %0d of tenant 1 BRESP %s", k,
+                                  throttled[k].bresp.name()));
+  end
+  foreach (reads[i]) begin
+    expect_rresp(reads[i], RESP_OKAY, "starve_cap_progress read of tenant 2");
+    if (reads[i].done && reads[i].t_first_r - reads[i].t_addr > worst_read)
+      worst_read = reads[i].t_first_r - reads[i].t_addr;
+  end
+  stk_tb_log::info($sformatf(
+                   "starve_cap_progress: %0d rounds, tenant 2 write worst %0d cycles (bound %0d), tenant 1 write worst %0d (bound %0d), tenant 2 read worst %0d to the first beat",
+                   throttled.size(),
+                   worst_behind,
+                   behind_bound,
+                   worst_throttled,
+                   throttled_bound,
+                   worst_read
+                   ));
+
+  // tenant 1 at its reset settings, every line read back
+  env.apb.write(REG_TOKEN_RATE + 4, 'h400);
+  env.apb.write(REG_TOKEN_DEPTH + 4, 'h100);
+  write_tenant_qos(1, 1, 0, 64);
+  env.apb.write(REG_PORT_CAP + 4, 32'h0040_0080);
+  env.apb.write(REG_COMMIT, 32'h2);
+  foreach (throttled[k]) wait_done(throttled[k]);
+  foreach (behind[k]) wait_done(behind[k]);
+  foreach (throttled[k]) checks.push_back(make(0, 0, 1, throttled[k].lines[0].line, 3, 0, 8'h11));
+  foreach (behind[k]) checks.push_back(make(0, 0, 2, behind[k].lines[0].line, 0, 0, 8'h21));
+  foreach (checks[i]) env.axi[0].push(checks[i]);
+  foreach (checks[i]) begin
+    wait_done(checks[i]);
+    expect_rresp(checks[i], RESP_OKAY, "starve_cap_progress read-back");
+  end
   env.quiesce();
 endtask

@@ -45,13 +45,13 @@ TOP_CI_RUNS := \
   commit_urgent_copy_window:1 map_settle:1 map_settle:2 init_start_repeat:1 init_start_repeat:2 \
   id_tenant_switch:1 id_tenant_switch:2 erasure_commit_held:1 erasure_commit_held:2 \
   window_straddle:1 window_straddle:2 \
-  write_trackers_full:1 \
+  write_trackers_full:1 starve_cap_progress:1 starve_cap_progress:2 \
   apb_write_read:1 apb_write_read:2 apb_back_to_back:1 apb_back_to_back:2 \
   apb_counter_snapshot:1 apb_counter_snapshot:2 apb_errors:1 apb_errors:2 \
   apb_setup_value:1 apb_setup_value:2
 
 # Runs that fail at this revision, each listed in doc/known_issues.rst
-TOP_KNOWN_FAIL := random_util:1
+TOP_KNOWN_FAIL := random_util:1 starve_cap_progress:1 starve_cap_progress:2
 
 # Runs that wait on a listed issue and run only by test-top-pending.
 # poison_record needs a scrub pass over all 2^15 rows, about 8.4 million
