@@ -556,3 +556,64 @@ of the interface specification.
        after the PDX (section 8.5).
      - ``stk_power`` test of ``make test-bank`` (hold checked every cycle
        against the model's own idle count)
+
+7 Review of the admission settings and the staged row hit
+=========================================================
+
+The QoS register ranges were read against the admission rule of the Admission
+Arbiter datasheet (section 3.2) for settings under which a requester is never
+served, and one such case was run at the top level (A1). The staged row hit of
+the channel scheduler, registered at enqueue to take the bank state off the
+column command output, was worked through for every command that can change
+the staged entry's bank in its enqueue cycle or while it is staged (A3). Section
+numbers are those of the interface specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 10 30 22
+
+   * - Ref
+     - Failing case
+     - Severity
+     - Fix
+     - Cover
+   * - A1
+     - Tenant 1 at TOKEN_RATE 0 with WORK_CONSERVING clear is never
+       admissible once its bucket is empty, whatever STARVE_CAP says. Its
+       next write waits at the head of the port's AW order, and every later
+       write of the port waits behind it for good. A run with STARVE_CAP 64
+       held the port's writes for 15,791 cycles until the settings were
+       restored.
+     - hang
+     - A COMMIT.QOS is refused whole while the shadow set gives a tenant
+       TOKEN_RATE 0 with WORK_CONSERVING clear (sections 6.2 and 12.1).
+     - ``make test-regs`` (``test_qos_admission``, every tenant, also with
+       TIMING and ERASURE in the same COMMIT), ``make test-top``
+       (``starve_cap_progress``)
+   * - A2
+     - With STARVE_CAP 0, step 1 of admission is off. A work-conserving
+       tenant without tokens, or the scrubber, behind tenants with tokens
+       that keep a channel busy waits as long as they do, and a write of that
+       tenant at the head of its port's AW order holds the port's later
+       writes with it.
+     - hang, bounded by the other tenants' traffic
+     - STARVE_CAP is 1 to 65,535, and a write of 0 is illegal (sections 6.4
+       and 12.7).
+     - ``make test-regs`` (``test_starve_cap``, random QoS writes),
+       ``make test-top`` (``starve_cap_progress``, ``apb_errors``)
+   * - A3
+     - The staged entry's hit must count every command of its enqueue cycle
+       and of the cycle it is staged in: an ACT to its bank and row or
+       another row, a PRE, a refresh PREA, a power-entry PREA, a column
+       command with auto-precharge, a row command dropped by a commit hold,
+       and reset while staged. A hit counted wrongly changes the
+       auto-precharge bit of a column command to the same row.
+     - data bus loss or extra activate
+     - The hit is formed at enqueue from the request and the bank state,
+       takes that cycle's commands by the rule of the entry hit bits and is
+       registered with the stage. The assertion ``a_stage_hit_exact`` of
+       ``stk_sched_entry`` compares it with the bank state in every cycle
+       the stage is valid.
+     - ``make test-sched`` (the 20 staged-hit cases, with the bank model's
+       power-entry close), ``a_stage_hit_exact`` in ``make test-chan``,
+       ``make test-top`` and ``make test-top-nat``

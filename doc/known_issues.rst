@@ -126,37 +126,28 @@ states.
        of its model (Data Path, section 4). By reasoning, m11 changes no
        output of ``stk_chan_rsp`` while pushes respect the read credits. No
        proof of that was run.
-   * - Writes of a throttled or unadmitted tenant stall the port's later writes
-     - Failing check (``write_isolation``), bounded by the tenant's token rate or settings
+   * - Writes of a throttled tenant stall the port's later writes
+     - Failing check (``write_isolation``), bounded by the tenant's token rate
      - W beats follow AW order, so write bursts are split in AW order. A
-       tenant whose writes are not admitted holds every later write of its
-       port once its next write is the oldest one without lines. This lasts
-       only while its settings admit nothing (for example TOKEN_RATE 0 with
-       WORK_CONSERVING clear), and a COMMIT.QOS that gives it tokens ends it.
-       Its starvation cap does not end it, because a starving head is served
-       only while its tenant is admissible (Admission Arbiter Datasheet,
-       section 3.2). A throttled
-       tenant that offers writes faster than its tokens does the same at its
-       token rate, because its next write waits at the head of the AW order
-       for room under PORT_CAP.WR_LINES, or for free write buffer lines when
-       no cap is set (AXI Host Port datasheet, section 8.1). The
-       ``write_isolation`` check of ``make test-port`` measures it and is a
-       known failure of that target. Single-line writes of tenant 3 had a
-       99th percentile of 9 cycles from AW to B alone and 2,044 cycles beside
-       tenant 0 at one line per 256 cycles, against at most 1.2 times the
-       first. Reads are split per tenant and are not affected.
-   * - A COMMIT.QOS that leaves a tenant never admissible is taken
-     - Failing check (``starve_cap_progress``), register block behind the specification
-     - A COMMIT.QOS is refused while the shadow set gives a tenant TOKEN_RATE
-       0 with WORK_CONSERVING clear (interface specification, sections 6.2
-       and 12.1), but the register block of 15c03c0 takes it without
-       PSLVERR. ``starve_cap_progress`` writes such a set for tenant 1 and
-       expects the COMMIT write refused, so both of its runs are known
-       failures of ``make test-top``. Its other checks pass on seeds 1 and
-       2. Before that rule, the same set with STARVE_CAP 64 in force (RTL of
-       055ee58) held the first 4-line write of tenant 1 open for 15,791
-       cycles and the port's later writes with it, so a starvation cap does
-       not end the stall of the entry above. Only the refused commit does.
+       throttled tenant that offers writes faster than its tokens holds every
+       later write of its port at its token rate, because its next write
+       waits at the head of the AW order for room under PORT_CAP.WR_LINES, or
+       for free write buffer lines when no cap is set (AXI Host Port
+       datasheet, section 8.1). The ``write_isolation`` check of ``make
+       test-port`` measures it and is a known failure of that target.
+       Single-line writes of tenant 3 had a 99th percentile of 9 cycles from
+       AW to B alone and 2,044 cycles beside tenant 0 at one line per 256
+       cycles, against at most 1.2 times the first. Reads are split per
+       tenant and are not affected. A tenant that is never admitted would
+       hold the port's later writes for good. The register block therefore
+       refuses a COMMIT.QOS that gives a tenant TOKEN_RATE 0 with
+       WORK_CONSERVING clear (interface specification, section 6.2), which
+       ``starve_cap_progress`` (``make test-top``) and ``make test-regs``
+       check. With STARVE_CAP 64 and such a set in force, the RTL before that
+       rule held the first 4-line write of tenant 1 open for 15,791 cycles in
+       a copy of ``starve_cap_progress``, and the port's later writes with
+       it, because a starving head is served only while its tenant is
+       admissible (Admission Arbiter Datasheet, section 3.2).
    * - A read longer than the response slots waits on R for admission
      - Weakness, bounded by the token rate, only for bursts that AXI4 forbids
      - A read starts on R only once every one of its lines is admitted
@@ -192,23 +183,10 @@ states.
        reduced geometry by the ``complete`` run of ``make test-scrub``.
    * - Starvation caps serve throttled heads
      - Weakness, bounded leak
-     - A head that waits STARVE_CAP cycles is served whether or not its
-       tenant has tokens. The leak is at most one line per head per
+     - A head of a tenant with WORK_CONSERVING set that waits STARVE_CAP
+       cycles is served ahead of the tenants with tokens, whether or not its
+       own tenant holds tokens. The leak is at most one line per head per
        STARVE_CAP cycles (Admission Arbiter Datasheet, section 5).
-   * - A STARVE_CAP of 0 is accepted
-     - Open fault, bounded by software
-     - The interface specification (sections 6.4 and 12.7) makes a write of 0
-       to STARVE_CAP illegal, so that every requester has a starvation cap.
-       The register block at this revision takes the write without PSLVERR
-       and commits 0, and ``stk_qos`` then sets no starving flag, so a head
-       behind a flooding latency-class tenant can wait until software writes
-       a cap. A copy of the ``make test-regs`` testbench that writes 0 to
-       STARVE_CAP after reset, run once on seed 1 and not part of any make
-       target, saw the write taken and 0 read back. No make target checks
-       the rule. ``make
-       test-regs`` writes random values from 0 to 65,535 and expects each to
-       be taken, and the APB model of ``apb_back_to_back`` and ``apb_errors``
-       holds 0 as legal.
    * - Native tenant line counts under traffic are bounded, not exact
      - Verification gap
      - The stk_nat testbench cannot see when a line is admitted, so a

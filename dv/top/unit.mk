@@ -51,7 +51,7 @@ TOP_CI_RUNS := \
   apb_setup_value:1 apb_setup_value:2
 
 # Runs that fail at this revision, each listed in doc/known_issues.rst
-TOP_KNOWN_FAIL := random_util:1 starve_cap_progress:1 starve_cap_progress:2
+TOP_KNOWN_FAIL := random_util:1
 
 # Runs that wait on a listed issue and run only by test-top-pending.
 # poison_record needs a scrub pass over all 2^15 rows, about 8.4 million

@@ -43,7 +43,7 @@ feature that no test exercises is stated in its row.
 | stk_nat: eight native ports of 512 bits with request and response credits, tagged out-of-order responses and a poison status | stk_port_nat | `make test-top-nat` (smoke, random, order, poison, decerr), `make test-port-nat` |
 | Queues per channel and tenant in every port, one tenant per AXI ID at a time, per-tenant response-slot and write-line caps, which a native port applies through its request credits | stk_port_tq, stk_port_txq, stk_port_nat_credit | `make test-port` (phases tenant hold, write rotation, caps, cap exact, id tenant), `make test-port-nat` (phases "caps, several tenants" and "caps, register tenant"), `make test-top` (tracker_hold, id_tenant_switch). No stk_nat top-level test checks the caps. A native port that takes its tenant from the request field limits its unused credits by the smallest room among the eight tenants, so one tightly capped tenant throttles the port (Known Issues, "Native per-tenant caps through credits"). |
 | Address map with bit selects, XOR hashing, tenant windows, confinement to channels and banks, per-tenant row base and a map conflict check | stk_amap, stk_regs | `make test-amap` (phases random lookups, xor hashing, confined windows, window errors, two non-conflicting tenants), `make test-amap-rule-rows`, `make test-regs` (conflict), `make test-top` (map_rules, map_settle, window_straddle, apb_write_read) |
-| Admission per channel: starvation caps, latency class, token buckets shared by the channels, deficit-weighted round robin, entry caps and a latency-class reservation, all committed through shadows | stk_qos, stk_qos_tokens | `make test-qos` (phases shares, bucket rate, bucket burst, precedence, starvation, reserve, entry cap), `make test-top` (qos_commit, qos_regs, qos_entry_cap, lc_throttled). The refusal of a STARVE_CAP of 0 is neither built nor tested (Known Issues, "A STARVE_CAP of 0 is accepted"). |
+| Admission per channel: starvation caps, latency class, token buckets shared by the channels, deficit-weighted round robin, entry caps and a latency-class reservation, all committed through shadows | stk_qos, stk_qos_tokens | `make test-qos` (phases shares, bucket rate, bucket burst, precedence, starvation, reserve, entry cap), `make test-top` (qos_commit, qos_regs, qos_entry_cap, lc_throttled). The refusal of a STARVE_CAP of 0 and of a QoS commit that leaves a tenant without tokens and not work-conserving is checked by `make test-regs` (starve cap, qos admission) and `make test-top` (starve_cap_progress, apb_errors). |
 | 64-entry channel queue with same-address ordering, age caps per class, column and row priorities, write batching on watermarks, an activate held for latency-class misses and a bank reservation that bounds an age-capped entry's wait | stk_sched | `make test-sched` (phases stream, collide, aging, colprio, rowprio, batch, lcact, bounded, and the bounded-wait harness of `make test-sched-live` at two and three entries), `make test-top` (p3_pre_rowhit, lc_row_bound). The bound is proved only at two entries and one old-data slot (`make formal`, task live_k), and its derivation does not cover a reserved RMW read that waits for an old-data slot (Known Issues, "Bounded-wait proof only at two entries"). |
 | Every DRAM timing a register, checked per bank, bank group and channel with the four-activate window, readiness published from registers with an exact bypass, committed through shadows at a safe point | stk_bank | `make test-bank` (stk_bank part and its checker self-test), `make test-regs` (timing commit), `make test-top` (timing_commit, commit_while_pending, apb_back_to_back) |
 | All-bank and per-bank refresh with postponement and pull-in and a per-bank choice that prefers idle banks, per-bank refresh of idle banks in row-lane cycles left empty, urgent refresh that blocks the affected banks | stk_ref | `make test-bank` (stk_ref part), `make test-sched` (phases flood, refspare, refidle), `make test-top` (r6_refresh_limit, r3_conflict, pullin_zero_per_bank, pullin_zero_all_bank, commit_urgent_refresh) |
