@@ -212,10 +212,13 @@ scheduler asserts that every settled entry's hit bit matches it.
 
 An ACT issued in a cycle sets the hit bit of every entry of that bank whose row
 matches and clears the rest. A PRE, PREA or an auto-precharge clears the hit bit
-of every entry of the bank. An entry in the enqueue stage takes its hit bit from
-``bank_state_i`` and then applies the commands of the same cycle, so a request
-enqueued in the cycle of an ACT, PRE or auto-precharge to its bank sees the bank
-state after that command.
+of every entry of the bank. The same rule forms the hit bit of a request in
+its enqueue cycle N, from ``bank_state_i`` of cycle N and the commands of that
+cycle, so a request enqueued in the cycle of an ACT, PRE, PREA or
+auto-precharge to its bank sees the bank state after that command. The bit is
+registered with the enqueue stage (``stage_hit_q``). In cycle N + 1 it equals
+the compare of the staged request with ``bank_state_i``, which is asserted,
+and it is the staged entry's hit bit before the commands of cycle N + 1 apply.
 
 6 Column picker
 ===============
@@ -270,11 +273,12 @@ command can still go to a bank in the first cycle its refresh is urgent.
 
 A column command carries auto-precharge when no other pending entry hits the
 same bank and row, counting the entry in the enqueue stage when the bank is
-open on its row. An RMW read never carries auto-precharge, because its own
-write needs the row. In terms of the ports, a command issued in cycle N is RDA
-or WRA exactly when no other request enqueued before cycle N, and still waiting
-for its final command, has the same bank and row, and the command is not the
-read of an RMW.
+open on its row. The staged entry is counted by its registered hit bit
+(section 5.2), so ``bank_state_i`` does not reach ``col_cmd_o``. An RMW read
+never carries auto-precharge, because its own write needs the row. In terms of
+the ports, a command issued in cycle N is RDA or WRA exactly when no other
+request enqueued before cycle N, and still waiting for its final command, has
+the same bank and row, and the command is not the read of an RMW.
 
 6.4 Credits
 -----------
@@ -646,6 +650,9 @@ Rank matrices                  One ``stk_sched_pick`` per picker ranks every
                                the select after the request vector is one
                                AND-OR level as deep as a plain oldest-first
                                select
+Registered stage hit           The row-hit bit of the staged entry ends in a
+                               flop (section 5.2), which keeps ``bank_state_i``
+                               off the auto-precharge choice
 Registered pass limit          The LC_PASS_MAX compare of the reservation ends
                                in a flop
 Registered window count        The activate window counts the registered row

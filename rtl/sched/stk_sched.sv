@@ -91,8 +91,8 @@ module stk_sched
   logic        [RSP_SLOT_W-1:0]            slot_q          [DEPTH];
   logic        [RMW_SLOT_W-1:0]            rmw_slot_q      [DEPTH];
   stk_tenant_t                             tenant_q        [DEPTH];
-  logic                                    stage_valid_q;
   stage_t                                  stage_q;
+  logic                                    stage_hit_q;
 
   // Views and bank summaries
   entry_vec_t                              entry_is_read;
@@ -114,7 +114,6 @@ module stk_sched
   logic        [ NUM_BANKS-1:0]            bank_hit;
   logic        [ NUM_BANKS-1:0]            bank_keep;
   logic        [ NUM_BANKS-1:0]            bank_two_hits;
-  logic                                    stage_state_hit;
 
   // Picked entry and row command
   logic                                    act_fire;
@@ -171,47 +170,47 @@ module stk_sched
       .RMW_DEPTH(RMW_DEPTH),
       .req_t    (req_t)
   ) u_entry (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .enq_valid_i    (enq_valid_i),
-      .enq_req_i      (enq_req_i),
-      .enq_ready_o    (enq_ready_o),
-      .enq_entry_o    (enq_entry_o),
-      .enq_fire       (enq_fire),
-      .enq_onehot     (enq_onehot),
-      .enq_index_q    (enq_index_q),
-      .alloc_q        (alloc_q),
-      .pend_q         (pend_q),
-      .settled_q      (settled_q),
-      .hit_q          (hit_q),
-      .lc_q           (lc_q),
-      .scrub_q        (scrub_q),
-      .dep_q          (dep_q),
-      .kind_q         (kind_q),
-      .phase_q        (phase_q),
-      .bank_q         (bank_q),
-      .row_q          (row_q),
-      .column_q       (column_q),
-      .port_q         (port_q),
-      .slot_q         (slot_q),
-      .rmw_slot_q     (rmw_slot_q),
-      .tenant_q       (tenant_q),
-      .stage_valid_q  (stage_valid_q),
-      .stage_q        (stage_q),
-      .stage_state_hit(stage_state_hit),
-      .act_fire       (act_fire),
-      .act_bank       (act_bank),
-      .act_row        (act_row),
-      .row_close      (bank_close),
-      .col_fire       (col_fire),
-      .col_ap         (col_ap),
-      .col_bank       (col_bank),
-      .release_vec    (release_vec),
-      .read_done_vec  (read_done_vec),
-      .rmw_read_vec   (rmw_read_vec),
-      .rmw_free_index (rmw_free_index),
-      .rmw_done_i     (rmw_done_i),
-      .wbuf_free_i    (wbuf_free_i)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .enq_valid_i   (enq_valid_i),
+      .enq_req_i     (enq_req_i),
+      .bank_state_i  (bank_state_i),
+      .enq_ready_o   (enq_ready_o),
+      .enq_entry_o   (enq_entry_o),
+      .enq_fire      (enq_fire),
+      .enq_onehot    (enq_onehot),
+      .enq_index_q   (enq_index_q),
+      .alloc_q       (alloc_q),
+      .pend_q        (pend_q),
+      .settled_q     (settled_q),
+      .hit_q         (hit_q),
+      .lc_q          (lc_q),
+      .scrub_q       (scrub_q),
+      .dep_q         (dep_q),
+      .kind_q        (kind_q),
+      .phase_q       (phase_q),
+      .bank_q        (bank_q),
+      .row_q         (row_q),
+      .column_q      (column_q),
+      .port_q        (port_q),
+      .slot_q        (slot_q),
+      .rmw_slot_q    (rmw_slot_q),
+      .tenant_q      (tenant_q),
+      .stage_q       (stage_q),
+      .stage_hit_q   (stage_hit_q),
+      .act_fire      (act_fire),
+      .act_bank      (act_bank),
+      .act_row       (act_row),
+      .row_close     (bank_close),
+      .col_fire      (col_fire),
+      .col_ap        (col_ap),
+      .col_bank      (col_bank),
+      .release_vec   (release_vec),
+      .read_done_vec (read_done_vec),
+      .rmw_read_vec  (rmw_read_vec),
+      .rmw_free_index(rmw_free_index),
+      .rmw_done_i    (rmw_done_i),
+      .wbuf_free_i   (wbuf_free_i)
   );
 
   // ==========================================================================
@@ -232,8 +231,8 @@ module stk_sched
       .kind_q         (kind_q),
       .phase_q        (phase_q),
       .bank_q         (bank_q),
-      .stage_valid_q  (stage_valid_q),
       .stage_q        (stage_q),
+      .stage_hit_q    (stage_hit_q),
       .rmw_busy_q     (rmw_busy_q),
       .resv_col_block (resv_col_block),
       .entry_is_read  (entry_is_read),
@@ -254,8 +253,7 @@ module stk_sched
       .bank_pending   (bank_pending),
       .bank_hit       (bank_hit),
       .bank_keep      (bank_keep),
-      .bank_two_hits  (bank_two_hits),
-      .stage_state_hit(stage_state_hit)
+      .bank_two_hits  (bank_two_hits)
   );
 
   // ==========================================================================

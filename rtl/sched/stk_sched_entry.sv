@@ -13,53 +13,54 @@ module stk_sched_entry
     localparam int unsigned IDX_W     = stk_clog2(DEPTH),
     localparam int unsigned RMW_IDX_W = stk_clog2(RMW_DEPTH)
 ) (
-    input  logic                                     clk_i,
-    input  logic                                     rst_ni,
+    input  logic                                      clk_i,
+    input  logic                                      rst_ni,
     // enqueue
-    input  logic                                     enq_valid_i,
-    input  req_t                                     enq_req_i,
-    output logic                                     enq_ready_o,
-    output logic                    [   ENTRY_W-1:0] enq_entry_o,
-    output logic                                     enq_fire,
-    output logic                    [     DEPTH-1:0] enq_onehot,
-    output logic                    [     IDX_W-1:0] enq_index_q,
+    input  logic                                      enq_valid_i,
+    input  req_t                                      enq_req_i,
+    // bank state
+    input  stk_pkg::stk_bank_state_t                  bank_state_i  [NUM_BANKS],
+    output logic                                      enq_ready_o,
+    output logic                     [   ENTRY_W-1:0] enq_entry_o,
+    output logic                                      enq_fire,
+    output logic                     [     DEPTH-1:0] enq_onehot,
+    output logic                     [     IDX_W-1:0] enq_index_q,
     // entry state
-    output logic                    [     DEPTH-1:0] alloc_q,
-    output logic                    [     DEPTH-1:0] pend_q,
-    output logic                    [     DEPTH-1:0] settled_q,
-    output logic                    [     DEPTH-1:0] hit_q,
-    output logic                    [     DEPTH-1:0] lc_q,
-    output logic                    [     DEPTH-1:0] scrub_q,
-    output logic                    [     DEPTH-1:0] dep_q          [DEPTH],
-    output kind_e                                    kind_q         [DEPTH],
-    output phase_e                                   phase_q        [DEPTH],
-    output bank_id_t                                 bank_q         [DEPTH],
-    output logic                    [     ROW_W-1:0] row_q          [DEPTH],
-    output logic                    [     COL_W-1:0] column_q       [DEPTH],
-    output logic                    [    PORT_W-1:0] port_q         [DEPTH],
-    output logic                    [RSP_SLOT_W-1:0] slot_q         [DEPTH],
-    output logic                    [RMW_SLOT_W-1:0] rmw_slot_q     [DEPTH],
-    output stk_tenant_t                              tenant_q       [DEPTH],
+    output logic                     [     DEPTH-1:0] alloc_q,
+    output logic                     [     DEPTH-1:0] pend_q,
+    output logic                     [     DEPTH-1:0] settled_q,
+    output logic                     [     DEPTH-1:0] hit_q,
+    output logic                     [     DEPTH-1:0] lc_q,
+    output logic                     [     DEPTH-1:0] scrub_q,
+    output logic                     [     DEPTH-1:0] dep_q         [    DEPTH],
+    output kind_e                                     kind_q        [    DEPTH],
+    output phase_e                                    phase_q       [    DEPTH],
+    output bank_id_t                                  bank_q        [    DEPTH],
+    output logic                     [     ROW_W-1:0] row_q         [    DEPTH],
+    output logic                     [     COL_W-1:0] column_q      [    DEPTH],
+    output logic                     [    PORT_W-1:0] port_q        [    DEPTH],
+    output logic                     [RSP_SLOT_W-1:0] slot_q        [    DEPTH],
+    output logic                     [RMW_SLOT_W-1:0] rmw_slot_q    [    DEPTH],
+    output stk_tenant_t                               tenant_q      [    DEPTH],
     // enqueue stage
-    output logic                                     stage_valid_q,
-    output stage_t                                   stage_q,
-    input  logic                                     stage_state_hit,
+    output stage_t                                    stage_q,
+    output logic                                      stage_hit_q,
     // issued commands
-    input  logic                                     act_fire,
-    input  bank_id_t                                 act_bank,
-    input  logic                    [     ROW_W-1:0] act_row,
-    input  logic                    [ NUM_BANKS-1:0] row_close,
-    input  logic                                     col_fire,
-    input  logic                                     col_ap,
-    input  bank_id_t                                 col_bank,
+    input  logic                                      act_fire,
+    input  bank_id_t                                  act_bank,
+    input  logic                     [     ROW_W-1:0] act_row,
+    input  logic                     [ NUM_BANKS-1:0] row_close,
+    input  logic                                      col_fire,
+    input  logic                                      col_ap,
+    input  bank_id_t                                  col_bank,
     // issue effects
-    input  logic                    [     DEPTH-1:0] release_vec,
-    input  logic                    [     DEPTH-1:0] read_done_vec,
-    input  logic                    [     DEPTH-1:0] rmw_read_vec,
-    input  logic                    [ RMW_IDX_W-1:0] rmw_free_index,
+    input  logic                     [     DEPTH-1:0] release_vec,
+    input  logic                     [     DEPTH-1:0] read_done_vec,
+    input  logic                     [     DEPTH-1:0] rmw_read_vec,
+    input  logic                     [ RMW_IDX_W-1:0] rmw_free_index,
     // merge results and write-buffer frees
-    input  stk_pkg::stk_rmw_done_t                   rmw_done_i,
-    input  stk_pkg::stk_entry_evt_t                  wbuf_free_i
+    input  stk_pkg::stk_rmw_done_t                    rmw_done_i,
+    input  stk_pkg::stk_entry_evt_t                   wbuf_free_i
 );
 
   typedef logic [DEPTH-1:0] entry_vec_t;
@@ -73,6 +74,7 @@ module stk_sched_entry
   // and row-hit bit have been computed.
 
   logic              enq_ready_q;
+  logic              stage_valid_q;
   logic  [IDX_W-1:0] stage_index_q;
 
   // ==========================================================================
@@ -182,8 +184,8 @@ module stk_sched_entry
   assign stage_dep = stage_match & ~release_vec;
 
   // ---- Row-hit update --------------------------------------------------------
-  // The staged entry starts from the bank state, which holds every command
-  // before this cycle, and takes this cycle's commands like every other entry.
+  // The staged entry starts from stage_hit_q and takes this cycle's commands
+  // like every other entry.
 
   logic       [NUM_BANKS-1:0] bank_close;
   entry_vec_t                 hit_next;
@@ -198,7 +200,7 @@ module stk_sched_entry
   always_comb begin
     for (int unsigned i = 0; i < DEPTH; i++) begin
       logic hit_base;
-      hit_base = (stage_valid_q && (32'(stage_index_q) == i)) ? stage_state_hit : hit_q[i];
+      hit_base = (stage_valid_q && (32'(stage_index_q) == i)) ? stage_hit_q : hit_q[i];
       if (act_fire && (bank_q[i] == act_bank)) begin
         hit_next[i] = (row_q[i] == act_row);
       end else if (bank_close[bank_q[i]]) begin
@@ -209,16 +211,42 @@ module stk_sched_entry
     end
   end
 
+  // ---- Staged row hit --------------------------------------------------------
+  // The request is compared with the bank state, which holds every command
+  // before the enqueue cycle, and then takes that cycle's commands by the rule
+  // above. The registered bit equals the bank state compare of the staged
+  // entry in the following cycle, and it keeps the bank state off the
+  // auto-precharge choice of the column command.
+
+  bank_id_t enq_bank;
+  logic     enq_state_hit;
+  logic     enq_hit_next;
+
+  assign enq_bank = {enq_req_i.bank_group, enq_req_i.bank};
+  assign enq_state_hit = bank_state_i[enq_bank].open &&
+      (bank_state_i[enq_bank].row == enq_req_i.row);
+
+  always_comb begin
+    if (act_fire && (enq_bank == act_bank)) begin
+      enq_hit_next = (enq_req_i.row == act_row);
+    end else if (bank_close[enq_bank]) begin
+      enq_hit_next = 1'b0;
+    end else begin
+      enq_hit_next = enq_state_hit;
+    end
+  end
+
   // ---- Control state ---------------------------------------------------------
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      alloc_q   <= '0;
-      pend_q    <= '0;
-      settled_q <= '0;
-      hit_q     <= '0;
-      lc_q      <= '0;
-      scrub_q   <= '0;
+      alloc_q     <= '0;
+      pend_q      <= '0;
+      settled_q   <= '0;
+      hit_q       <= '0;
+      stage_hit_q <= 1'b0;
+      lc_q        <= '0;
+      scrub_q     <= '0;
       for (int unsigned i = 0; i < DEPTH; i++) begin
         dep_q[i]   <= '0;
         kind_q[i]  <= KIND_READ;
@@ -230,7 +258,8 @@ module stk_sched_entry
         alloc_q[wbuf_free_i.entry[IDX_W-1:0]] <= 1'b0;
       end
       pend_q <= (pend_q & ~release_vec) | enq_onehot;
-      hit_q  <= hit_next & ~enq_onehot;
+      hit_q <= hit_next & ~enq_onehot;
+      stage_hit_q <= enq_fire && enq_hit_next;
       if (enq_fire) begin
         lc_q[enq_index_q]    <= enq_req_i.lc;
         scrub_q[enq_index_q] <= enq_req_i.scrub;
@@ -303,6 +332,18 @@ module stk_sched_entry
   // ---- Entry state -----------------------------------------------------------
   a_pend_alloc :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (pend_q & ~alloc_q) == '0);
+
+  // ---- Staged row hit --------------------------------------------------------
+  logic stage_state_hit;
+
+  assign stage_state_hit = bank_state_i[stage_q.bank].open &&
+      (bank_state_i[stage_q.bank].row == stage_q.row);
+
+  a_stage_hit_exact :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      stage_valid_q |-> (stage_hit_q == stage_state_hit));
+  a_stage_hit_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) stage_hit_q |-> stage_valid_q);
 `endif
 
 endmodule

@@ -23,8 +23,8 @@ module stk_sched_view
     input  kind_e                                    kind_q         [    DEPTH],
     input  phase_e                                   phase_q        [    DEPTH],
     input  bank_id_t                                 bank_q         [    DEPTH],
-    input  logic                                     stage_valid_q,
     input  stage_t                                   stage_q,
+    input  logic                                     stage_hit_q,
     input  logic                     [RMW_DEPTH-1:0] rmw_busy_q,
     input  logic                     [    DEPTH-1:0] resv_col_block,
     // per-entry views
@@ -48,15 +48,14 @@ module stk_sched_view
     output logic                     [NUM_BANKS-1:0] bank_pending,
     output logic                     [NUM_BANKS-1:0] bank_hit,
     output logic                     [NUM_BANKS-1:0] bank_keep,
-    output logic                     [NUM_BANKS-1:0] bank_two_hits,
-    output logic                                     stage_state_hit
+    output logic                     [NUM_BANKS-1:0] bank_two_hits
 );
 
   typedef logic [DEPTH-1:0] entry_vec_t;
 
   logic unused_stage_fields;
 
-  assign unused_stage_fields = ^{stage_q.kind, stage_q.column};
+  assign unused_stage_fields = ^{stage_q.kind, stage_q.row, stage_q.column};
 
   // ==========================================================================
   // Per-entry views
@@ -115,12 +114,11 @@ module stk_sched_view
 
   // ---- Bank summaries --------------------------------------------------------
   // bank_two_hits counts the entry in the enqueue stage as a hit when the
-  // bank is open on its row, so a stream to one row keeps the row open.
+  // bank is open on its row, so a stream to one row keeps the row open. The
+  // stage's hit is the registered stage_hit_q, because the bank state compare
+  // would put the bank state input on the column command path.
 
   entry_vec_t hit_can_issue;
-
-  assign stage_state_hit = stage_valid_q && bank_state_i[stage_q.bank].open &&
-      (bank_state_i[stage_q.bank].row == stage_q.row);
 
   // A row hit holds its row against older entries only while it can issue.
   // A hit with a dependency, or an RMW read with no free old-data slot, may be
@@ -153,7 +151,7 @@ module stk_sched_view
         seen_one[bank_q[i]] = 1'b1;
       end
     end
-    if (stage_state_hit) begin
+    if (stage_hit_q) begin
       bank_two_hits[stage_q.bank] = bank_two_hits[stage_q.bank] || seen_one[stage_q.bank];
     end
   end

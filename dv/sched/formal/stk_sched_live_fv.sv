@@ -586,11 +586,15 @@ module stk_sched_live_fv
   assert property (@(posedge clk_i) !rst_ni || !resv_active ||
       (dut.u_policies.u_resv.bank_q == entry_bank[resv_index]));
   h_stage :
-  assert property (@(posedge clk_i) !rst_ni || !dut.stage_valid_q ||
+  assert property (@(posedge clk_i) !rst_ni || !dut.u_entry.stage_valid_q ||
       (sh_pend_q[dut.u_entry.stage_index_q] && (entry_wait[dut.u_entry.stage_index_q] == '0) &&
        (dut.stage_q.bank == stage_bank) && (dut.stage_q.row == stage_row) &&
        (dut.stage_q.column == stage_column) &&
        (32'(dut.stage_q.kind) == 32'(sh_kind_q[dut.u_entry.stage_index_q]))));
+  h_stage_hit :
+  assert property (@(posedge clk_i) !rst_ni ||
+      (dut.u_entry.stage_hit_q == (dut.u_entry.stage_valid_q && open_q[stage_bank[0]] &&
+       (row_q[stage_bank[0]] == stage_row[0]))));
   h_enq_free :
   assert property (@(posedge clk_i) !rst_ni || !dut.u_entry.enq_ready_q ||
       !sh_held_q[dut.enq_index_q]);
@@ -636,10 +640,10 @@ module stk_sched_live_fv
         (dut.u_policies.u_policy.aged_q[e] == aged_expect[e]));
     h_settled :
     assert property (@(posedge clk_i) !rst_ni || !sh_pend_q[e] ||
-        (dut.settled_q[e] == !(dut.stage_valid_q && (32'(dut.u_entry.stage_index_q) == e))));
+        (dut.settled_q[e] == !(dut.u_entry.stage_valid_q && (32'(dut.u_entry.stage_index_q) == e))));
     h_new_staged :
     assert property (@(posedge clk_i) !rst_ni || !sh_pend_q[e] || (entry_wait[e] != '0) ||
-        (dut.stage_valid_q && (32'(dut.u_entry.stage_index_q) == e)));
+        (dut.u_entry.stage_valid_q && (32'(dut.u_entry.stage_index_q) == e)));
     h_read_wait :
     assert property (@(posedge clk_i) !rst_ni || !sh_pend_q[e] ||
         ((!sh_rmw_read_q[e] || (entry_wait[e] >= 2)) && (!sh_merged_q[e] || (entry_wait[e] >= 3))));
