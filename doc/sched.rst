@@ -100,6 +100,9 @@ Port                      Dir  Meaning
 ``chan_now_i``            in   PREA and REFAB readiness and slot.
 ``chan_next_i``           in   PREA and REFAB readiness in the next cycle.
 ``ref_req_i``             in   Refresh request from ``stk_ref``.
+``close_i[b]``            in   Bank b is closed in this cycle by a PREA that the
+                               power unit issues while ``hold_i`` is high
+                               (section 5.2).
 ``row_cmd_o``             out  Issued row command, with its slot.
 ``col_cmd_o``             out  Issued column command, with its slot.
 ``idle_close_i``          in   IDLE_CLOSE register, 0 disables the timeout.
@@ -212,7 +215,7 @@ scheduler asserts that every settled entry's hit bit matches it.
 
 An ACT issued in a cycle sets the hit bit of every entry of that bank whose row
 matches and clears the rest. A PRE, PREA or an auto-precharge clears the hit bit
-of every entry of the bank. An entry in the enqueue stage takes its hit bit from
+of every entry of the bank, and so does ``close_i[b]`` for bank b. An entry in the enqueue stage takes its hit bit from
 ``bank_state_i`` and then applies the commands of the same cycle, so a request
 enqueued in the cycle of an ACT, PRE or auto-precharge to its bank sees the bank
 state after that command.
@@ -877,7 +880,42 @@ lcwait      Random traffic at WR_BATCH 4, 1, 16 and LC_WAIT 10 with 5 percent la
             class. The latency-class turnaround must occur.
 aging       Random traffic to two banks with caps of 16, 40 and 60 cycles, LC_PASS_MAX 1
             and a PRE gap of 3 cycles, so reservations are frequent
+``hitact*`` A read Y of row 3 to a closed bank and a read X enqueued in the cycle of
+            Y's ACT (``hitacte``) or one cycle earlier, so that the ACT falls in X's
+            staging cycle (``hitacts``). Y must issue RD and X RDA. With X on row 10
+            (``hitactoe``, ``hitactos``) Y issues RDA and X takes its own ACT.
+``hitpre*`` A miss to row 10 precharges open row 3, and a read of row 3 is enqueued
+            (``hitpree``) or staged (``hitpres``) in the cycle of the PRE. Both must take
+            their ACT and RDA in age order. In ``hitpreos`` the PRE goes to another
+            bank, and the staged read keeps its hit.
+``hitref*`` An urgent all-bank refresh with row 3 open, and a read of row 3 enqueued
+            (``hitrefe``) or staged (``hitrefs``) in the cycle of the PREA. PREA,
+            REFAB, the read's ACT and its RDA must follow.
+``hitpwr*`` A read settled on open row 3 while the scheduler is held, and a second read
+            enqueued (``hitpwre``) or staged (``hitpwrs``) in the cycle of a
+            power-entry PREA on ``close_i``. After the hold one ACT must open the row,
+            and RD and RDA follow.
+``hitcol*`` A read Y issues RDA in the enqueue cycle of a read of its row
+            (``hitcole``), which takes its own ACT, or of another bank's open row
+            (``hitcolo``), which keeps its hit. In ``hitcolrd``, ``hitcolwr`` and
+            ``hitcolrm`` the column command of a read, a write or an RMW Y of row 3 is
+            held back until the staging cycle of a read of the row (of Y's line for
+            the write). Y must issue without auto-precharge and the read with it,
+            except that behind the RMW the read issues RD and the RMW's WRA comes last.
+hitdrain    The hold of a timing commit drops the registered ACT of a read, and a read of
+            its row is enqueued in that cycle. A drain PREA on ``close_i`` meets a read
+            staged and a read enqueued on the open row of another bank. After the hold
+            both banks take their ACT, and each pair issues RD and then RDA.
+hitreset    Reset falls in the staging cycle of a second hit on open row 3. After it, a
+            read in the first cycle and a read staged in the cycle of its ACT must
+            issue ACT, RD and RDA.
 =========== =================================================================================
+
+In the staged-hit phases (the last seven rows) the row-hit state of an entry
+changes in its enqueue cycle or in its staging cycle. Every command of the case,
+its cycle and its auto-precharge bit must equal the testbench's timeline of
+sections 4.1, 5.2, 6.3 and 7.1, in which every command is ready unless the case
+holds it back.
 
 Mutants m14 (idle-close count) and m30 (bank mask of the registered row
 command) were applied to copies of ``stk_sched_row.sv``. ``idlescrb`` fails on

@@ -21,6 +21,7 @@ interface stk_sched_tb_if (
   stk_chan_ready_t                     chan_now_i;
   stk_chan_ready_t                     chan_next_i;
   stk_ref_req_t                        ref_req_i;
+  logic            [    NUM_BANKS-1:0] close_i;
   stk_row_cmd_t                        row_cmd_o;
   stk_col_cmd_t                        col_cmd_o;
   logic            [              7:0] idle_close_i;

@@ -131,6 +131,7 @@ package stk_sched_tb_pkg;
     longint          col_at    [NUM_BANKS];
     bit              act_block [NUM_BANKS];
     bit              act_refuse;
+    bit              col_block [NUM_BANKS];
 
     function new(tb_log log);
       this.log  = log;
@@ -208,6 +209,13 @@ package stk_sched_tb_pkg;
         if (act_refuse) begin
           now[b].act.ok = 1'b0;
           vif.ready_now_i[b].act.ok = 1'b0;
+        end
+        // Column commands of the bank held back by the staged-hit cases
+        if (col_block[b]) begin
+          now[b].rd.ok = 1'b0;
+          now[b].wr.ok = 1'b0;
+          vif.ready_now_i[b].rd.ok = 1'b0;
+          vif.ready_now_i[b].wr.ok = 1'b0;
         end
       end
       chan_now        = random_chan();
@@ -948,6 +956,20 @@ package stk_sched_tb_pkg;
     int                     prio_checked;
     longint                 skip_cycle;
     bit                     force_skip;
+    // power-entry PREA, commit hold and the enqueue tied to a command
+    bit     [NUM_BANKS-1:0] close_now;
+    bit                     hold_force;
+    sched_req               trigger_req;
+    bit                     trigger_row;
+    stk_row_op_e            trigger_op;
+    int                     trigger_bank;
+    // command trace of the staged-hit cases
+    bit                     trace_on;
+    bit                     trace_print;
+    string                  trace_text        [        $];
+    longint                 trace_cycle       [        $];
+    string                  expect_text       [        $];
+    longint                 expect_cycle      [        $];
 
     function new(virtual stk_sched_tb_if vif, int unsigned seed, int depth, int rsp_depth,
                  int rmw_depth);
@@ -963,6 +985,7 @@ package stk_sched_tb_pkg;
       order     = new(log, depth, rsp_depth, rmw_depth);
       policy    = new(log, depth);
       age_bound = 5000;
+      trace_print = $test$plusargs("trace");
     endfunction
 
     // ---- Stimulus ----------------------------------------------------------
@@ -1016,7 +1039,7 @@ package stk_sched_tb_pkg;
       if (disable_left > 0) begin
         disable_left--;
       end
-      vif.hold_i   = (hold_left > 0);
+      vif.hold_i   = (hold_left > 0) || hold_force;
       vif.enable_i = (disable_left == 0);
     endfunction
 
@@ -1043,6 +1066,7 @@ package stk_sched_tb_pkg;
       banks.drive(vif);
       refresh.drive(vif);
       buffers.drive(vif, log.cycle);
+      vif.close_i = close_now;
       if (directed != null) begin
         drive_enqueue(vif.enq_ready_o ? directed : null);
       end else if (enqueue_on && vif.enq_ready_o && (first_after_reset || ($urandom_range(
@@ -1053,7 +1077,30 @@ package stk_sched_tb_pkg;
         drive_enqueue(null);
       end
       #1;
+      if (trigger_req != null) fire_trigger();
       check();
+    endtask
+
+    // An enqueue can change no command of its own cycle, so it is driven
+    // once this cycle's commands are seen.
+    task automatic fire_trigger();
+      stk_row_cmd_t row = vif.row_cmd_o;
+      stk_col_cmd_t col = vif.col_cmd_o;
+      bit           seen;
+      if (trigger_row) begin
+        seen = row.valid && (row.op == trigger_op) &&
+            ((row.op == ROW_PREA) || (int'({row.bank_group, row.bank}) == trigger_bank));
+      end else begin
+        seen = col.valid && (col.op == COL_RDA || col.op == COL_WRA) &&
+            (int'({col.bank_group, col.bank}) == trigger_bank);
+      end
+      if (!seen || !vif.enq_ready_o || enq_now) return;
+      drive_enqueue(trigger_req);
+      trigger_req = null;
+      #1;
+      if (vif.row_cmd_o !== row || vif.col_cmd_o !== col) begin
+        log.fail($sformatf("%s: an enqueue changed the commands of its own cycle", cfg.name));
+      end
     endtask
 
     function void check();
@@ -1153,6 +1200,8 @@ package stk_sched_tb_pkg;
                           ((row.op == ROW_PRE || row.op == ROW_REFPB) && row_bank == col_bank))) begin
           log.fail($sformatf("column command meets %s on bank %0d", row.op.name(), col_bank));
         end
+        trace_add($sformatf("%s b%0d e%0d", col.op.name(), col_bank,
+                            col_rd ? int'(vif.probe_col_entry) : int'(vif.wr_issue_o.entry)));
         if (col_rd) begin
           order.on_read(col_bank, banks.row[col_bank], int'(col.column), col_ap,
                         log.cycle + longint'(cfg.rl));
@@ -1170,6 +1219,11 @@ package stk_sched_tb_pkg;
       // ---- Row command ------------------------------------------------------
       if (row.valid) begin
         last_progress = log.cycle;
+        case (row.op)
+          ROW_ACT: trace_add($sformatf("ROW_ACT b%0d r%0d", row_bank, int'(row.addr[ROW_W-1:0])));
+          ROW_PRE, ROW_REFPB: trace_add($sformatf("%s b%0d", row.op.name(), row_bank));
+          default: trace_add(row.op.name());
+        endcase
         if (row.op == ROW_ACT) begin
           act_log_bank.push_back(row_bank);
           act_log_cycle.push_back(log.cycle);
@@ -1221,6 +1275,12 @@ package stk_sched_tb_pkg;
       if (row.valid && row.op == ROW_PRE) banks.open[row_bank] = 1'b0;
       if (row.valid && row.op == ROW_PREA) banks.reset();
       if (col.valid && col_ap) banks.open[col_bank] = 1'b0;
+      if (close_now != '0) begin
+        if (issue_ok) log.fail("power-entry PREA while the scheduler is not held");
+        for (int b = 0; b < NUM_BANKS; b++) begin
+          if (close_now[b]) banks.open[b] = 1'b0;
+        end
+      end
 
       // ---- Events applied at this edge --------------------------------------
       if (buffers.free_now != null) begin
@@ -1270,6 +1330,13 @@ package stk_sched_tb_pkg;
           break;
         end
       end
+    endfunction
+
+    function void trace_add(string text);
+      if (trace_print) $display("cycle %0d: %s", log.cycle, text);
+      if (!trace_on) return;
+      trace_text.push_back(text);
+      trace_cycle.push_back(log.cycle);
     endfunction
 
     // ---- Reset -------------------------------------------------------------
@@ -1982,6 +2049,353 @@ package stk_sched_tb_pkg;
                pre_log_cycle.size() > 0 ? pre_log_cycle[0] - skip_cycle : -1);
     endtask
 
+    // ==========================================================================
+    // Row hit of the staged entry
+    // ==========================================================================
+    // Each case changes the row-hit state of an entry in its enqueue cycle or
+    // in its staging cycle, by an ACT, PRE, PREA, power-entry PREA or
+    // auto-precharge to its bank, and checks every command of the case, its
+    // cycle and its auto-precharge bit against the timeline of the datasheet.
+    // Every command is ready in every cycle unless a case holds it back, so
+    // an entry enqueued in cycle N is picked from N + 2, a row command chosen
+    // in cycle N issues in N + 1, and the bank state follows one cycle after
+    // each command.
+
+    task automatic stage_setup(string name);
+      directed_setup(name, quiet_policy());
+      enqueue_on  = 1'b0;
+      close_now   = '0;
+      hold_force  = 1'b0;
+      trigger_req = null;
+      foreach (banks.col_block[b]) banks.col_block[b] = 1'b0;
+      trace_on = 1'b0;
+    endtask
+
+    // A skipped scrub leaves its row open with no entry queued
+    task automatic open_row(int bank, int row);
+      sched_req r = directed_req(K_RMW, bank, row, 15, 1'b0);
+      r.scrub    = 1'b1;
+      force_skip = 1'b1;
+      cycle(r);
+      drain(400);
+      force_skip = 1'b0;
+      if (!banks.open[bank] || banks.row[bank] != row) begin
+        log.fail($sformatf("%s: bank %0d not open on row %0d after the scrub", cfg.name, bank, row));
+      end
+    endtask
+
+    function void trace_start();
+      trace_text.delete();
+      trace_cycle.delete();
+      expect_text.delete();
+      expect_cycle.delete();
+      trace_on = 1'b1;
+    endfunction
+
+    function void expect_cmd(longint at, string text);
+      expect_cycle.push_back(at);
+      expect_text.push_back(text);
+    endfunction
+
+    function string col_cmd(string op, sched_req r);
+      return $sformatf("%s b%0d e%0d", op, r.bank, r.entry);
+    endfunction
+
+    function string act_cmd(int bank, int row);
+      return $sformatf("ROW_ACT b%0d r%0d", bank, row);
+    endfunction
+
+    // Enqueue r in the first cycle that carries the command, within bound
+    task automatic enqueue_at(sched_req r, bit row_cmd, stk_row_op_e op, int bank, int bound);
+      trigger_req  = r;
+      trigger_row  = row_cmd;
+      trigger_op   = op;
+      trigger_bank = bank;
+      for (int n = 0; n < bound && trigger_req != null; n++) cycle();
+      if (trigger_req != null) begin
+        log.fail($sformatf("%s: the command to enqueue beside did not issue within %0d cycles",
+                           cfg.name, bound));
+        trigger_req = null;
+      end
+    endtask
+
+    // An expected cycle below zero checks the order only
+    task automatic trace_finish();
+      bit same;
+      drain(600);
+      trace_on = 1'b0;
+      same = (trace_text.size() == expect_text.size());
+      foreach (expect_text[i]) begin
+        if (!same) break;
+        if (trace_text[i] != expect_text[i] ||
+            (expect_cycle[i] >= 0 && trace_cycle[i] != expect_cycle[i])) begin
+          same = 1'b0;
+        end
+      end
+      if (!same) begin
+        log.fail($sformatf("%s: commands differ from the model", cfg.name));
+        foreach (expect_text[i]) $display("  expected cycle %0d: %s", expect_cycle[i], expect_text[i]);
+        foreach (trace_text[i]) $display("  seen     cycle %0d: %s", trace_cycle[i], trace_text[i]);
+      end
+      $display("phase %-8s %0d commands as the model predicts", cfg.name,
+               same ? trace_text.size() : 0);
+    endtask
+
+    // ---- ACT to the bank -----------------------------------------------------
+    // An enqueue in the cycle of an ACT to its row hits from then on, so the
+    // older read of the row is not the last one and issues without
+    // auto-precharge. A later ACT to another row leaves the entry a miss.
+    task automatic hit_act_case(bit same_row, bit staged);
+      sched_req y = directed_req(K_READ, 0, 3, 0, 1'b0);
+      sched_req x = directed_req(K_READ, 0, same_row ? 3 : 10, 1, 1'b0);
+      longint   t;
+      string    variant = same_row ? "" : "o";
+      stage_setup({"hitact", variant, staged ? "s" : "e"});
+      trace_start();
+      cycle(y);
+      if (staged) begin
+        cycle();
+        cycle(x);
+        t = x.enq_cycle + 1;
+      end else begin
+        enqueue_at(x, 1'b1, ROW_ACT, 0, 10);
+        t = x.enq_cycle;
+      end
+      expect_cmd(y.enq_cycle + 3, act_cmd(0, 3));
+      if (same_row) begin
+        expect_cmd(t + 1, col_cmd("COL_RD", y));
+        expect_cmd(t + 2, col_cmd("COL_RDA", x));
+      end else begin
+        // Y keeps its row while it can issue, so X is activated after the RDA
+        expect_cmd(t + 1, col_cmd("COL_RDA", y));
+        expect_cmd(t + 3, act_cmd(0, 10));
+        expect_cmd(t + 4, col_cmd("COL_RDA", x));
+      end
+      trace_finish();
+    endtask
+
+    // ---- PRE of the bank -----------------------------------------------------
+    // A miss to row 10 precharges row 3. An entry of row 3 enqueued or staged
+    // in the cycle of that PRE is a miss and waits for its own ACT. With the
+    // PRE to another bank its hit is kept.
+    task automatic hit_pre_case(bit staged, bit other_bank);
+      int       pre_bank = other_bank ? 1 : 0;
+      sched_req z = directed_req(K_READ, pre_bank, 10, 0, 1'b0);
+      sched_req x = directed_req(K_READ, 0, 3, 1, 1'b0);
+      longint   t;
+      string    variant = other_bank ? "o" : "";
+      stage_setup({"hitpre", variant, staged ? "s" : "e"});
+      open_row(0, 3);
+      if (other_bank) open_row(1, 3);
+      trace_start();
+      cycle(z);
+      if (staged) begin
+        cycle();
+        cycle(x);
+        t = x.enq_cycle + 1;
+      end else begin
+        enqueue_at(x, 1'b1, ROW_PRE, pre_bank, 10);
+        t = x.enq_cycle;
+      end
+      expect_cmd(z.enq_cycle + 3, $sformatf("ROW_PRE b%0d", pre_bank));
+      if (other_bank) begin
+        expect_cmd(x.enq_cycle + 2, col_cmd("COL_RDA", x));
+        expect_cmd(t + 2, act_cmd(1, 10));
+        expect_cmd(t + 3, col_cmd("COL_RDA", z));
+      end else begin
+        expect_cmd(t + 2, act_cmd(0, 10));
+        expect_cmd(t + 3, col_cmd("COL_RDA", z));
+        expect_cmd(t + 5, act_cmd(0, 3));
+        expect_cmd(t + 6, col_cmd("COL_RDA", x));
+      end
+      trace_finish();
+    endtask
+
+    // ---- PREA of an urgent all-bank refresh -----------------------------------
+    // The refresh is urgent from cycle S, so PREA issues in S + 1 and REFAB,
+    // which may not be chosen while PREA is registered, in S + 3. The ACT of
+    // the entry is chosen once the REFAB has left the register.
+    task automatic hit_prea_case(bit staged);
+      sched_req x = directed_req(K_READ, 0, 3, 0, 1'b0);
+      longint   s;
+      stage_setup(staged ? "hitrefs" : "hitrefe");
+      open_row(0, 3);
+      trace_start();
+      refresh.per_bank = 1'b0;
+      refresh.active   = 1'b1;
+      refresh.urgent   = 1'b1;
+      refresh.age      = 0;
+      s = log.cycle + 1;
+      if (staged) cycle(x);
+      else enqueue_at(x, 1'b1, ROW_PREA, 0, 10);
+      expect_cmd(s + 1, "ROW_PREA");
+      expect_cmd(s + 3, "ROW_REFAB");
+      expect_cmd(s + 5, act_cmd(0, 3));
+      expect_cmd(s + 6, col_cmd("COL_RDA", x));
+      trace_finish();
+    endtask
+
+    // ---- PREA of power entry ---------------------------------------------------
+    // The power unit issues PREA on close_i while it holds the scheduler. W is
+    // settled on the open row, X is enqueued or staged in the cycle of the
+    // PREA. Both are misses after it, take one ACT once the hold ends, and W
+    // is not the last entry of the row.
+    task automatic hit_power_case(bit staged);
+      sched_req w = directed_req(K_READ, 0, 3, 0, 1'b0);
+      sched_req x = directed_req(K_READ, 0, 3, 1, 1'b0);
+      longint   h;
+      stage_setup(staged ? "hitpwrs" : "hitpwre");
+      open_row(0, 3);
+      trace_start();
+      hold_force = 1'b1;
+      cycle(w);
+      cycle();
+      if (staged) begin
+        cycle(x);
+        close_now = '1;
+        cycle();
+      end else begin
+        close_now = '1;
+        cycle(x);
+      end
+      close_now = '0;
+      repeat (3) cycle();
+      hold_force = 1'b0;
+      h = log.cycle + 1;
+      expect_cmd(h + 1, act_cmd(0, 3));
+      expect_cmd(h + 2, col_cmd("COL_RD", w));
+      expect_cmd(h + 3, col_cmd("COL_RDA", x));
+      trace_finish();
+    endtask
+
+    // ---- Column command of the bank ---------------------------------------------
+    // Enqueued in the cycle of an RDA to its row, X is not counted and is a
+    // miss after it. Staged in the cycle of a column command to its row, X is
+    // counted, so that command carries no auto-precharge. The older entry's
+    // column command is held back until the cycle after X's enqueue.
+    task automatic hit_col_case(string name, kind_e older_kind, int column, bit staged,
+                                bit other_bank);
+      int       y_bank = other_bank ? 1 : 0;
+      sched_req y = directed_req(older_kind, y_bank, 3, 0, 1'b0);
+      sched_req x = directed_req(K_READ, 0, 3, column, 1'b0);
+      longint   t;
+      stage_setup(name);
+      if (other_bank) open_row(0, 3);
+      trace_start();
+      cycle(y);
+      expect_cmd(y.enq_cycle + 3, act_cmd(y_bank, 3));
+      if (!staged) begin
+        enqueue_at(x, 1'b0, ROW_NOP, y_bank, 10);
+        t = x.enq_cycle;
+        expect_cmd(y.enq_cycle + 4, col_cmd("COL_RDA", y));
+        if (other_bank) begin
+          expect_cmd(t + 2, col_cmd("COL_RDA", x));
+        end else begin
+          expect_cmd(t + 3, act_cmd(0, 3));
+          expect_cmd(t + 4, col_cmd("COL_RDA", x));
+        end
+      end else begin
+        banks.col_block[0] = 1'b1;
+        repeat (5) cycle();
+        cycle(x);
+        banks.col_block[0] = 1'b0;
+        t = x.enq_cycle + 1;
+        case (older_kind)
+          K_READ:  expect_cmd(t, col_cmd("COL_RD", y));
+          K_WRITE: expect_cmd(t, col_cmd("COL_WR", y));
+          default: expect_cmd(t, col_cmd("COL_RD", y));
+        endcase
+        // The RMW still waits for its write, so X is not the last of the row
+        expect_cmd(t + 1, col_cmd((older_kind == K_RMW) ? "COL_RD" : "COL_RDA", x));
+        if (older_kind == K_RMW) expect_cmd(-1, col_cmd("COL_WRA", y));
+      end
+      trace_finish();
+    endtask
+
+    // ---- Timing commit drain ---------------------------------------------------
+    // The hold rises in the cycle of the ACT registered for Y, which is
+    // dropped, and X is enqueued beside it. V is enqueued on open row 3 of
+    // bank 1 and U in the cycle of the drain PREA. After the hold both banks
+    // are activated oldest first and every pair issues with one
+    // auto-precharge.
+    task automatic hit_drain_case();
+      sched_req y = directed_req(K_READ, 0, 3, 0, 1'b0);
+      sched_req x = directed_req(K_READ, 0, 3, 1, 1'b0);
+      sched_req v = directed_req(K_READ, 1, 3, 0, 1'b0);
+      sched_req u = directed_req(K_READ, 1, 3, 1, 1'b0);
+      longint   h;
+      stage_setup("hitdrain");
+      open_row(1, 3);
+      trace_start();
+      cycle(y);
+      cycle();
+      cycle();
+      hold_force = 1'b1;
+      cycle(x);
+      cycle(v);
+      close_now = '1;
+      cycle(u);
+      close_now = '0;
+      repeat (2) cycle();
+      hold_force = 1'b0;
+      h = log.cycle + 1;
+      expect_cmd(h + 1, act_cmd(0, 3));
+      expect_cmd(h + 2, col_cmd("COL_RD", y));
+      expect_cmd(h + 2, act_cmd(1, 3));
+      expect_cmd(h + 3, col_cmd("COL_RDA", x));
+      expect_cmd(h + 4, col_cmd("COL_RD", v));
+      expect_cmd(h + 5, col_cmd("COL_RDA", u));
+      trace_finish();
+    endtask
+
+    // ---- Reset in the staging cycle ---------------------------------------------
+    // Two hits wait on open row 3 while issue is disabled, and reset falls in
+    // the staging cycle of the younger one. After it every bank is closed,
+    // and a read in the first cycle and one staged in the cycle of its ACT
+    // take one ACT and one auto-precharge.
+    task automatic hit_reset_case();
+      sched_req w = directed_req(K_READ, 0, 3, 0, 1'b0);
+      sched_req x = directed_req(K_READ, 0, 3, 1, 1'b0);
+      sched_req y = directed_req(K_READ, 0, 3, 2, 1'b0);
+      sched_req z = directed_req(K_READ, 0, 3, 3, 1'b0);
+      stage_setup("hitreset");
+      open_row(0, 3);
+      disable_left = 100000;
+      cycle(w);
+      cycle(x);
+      apply_reset(2);
+      disable_left = 0;
+      trace_start();
+      cycle(y);
+      cycle();
+      cycle(z);
+      expect_cmd(y.enq_cycle + 3, act_cmd(0, 3));
+      expect_cmd(y.enq_cycle + 4, col_cmd("COL_RD", y));
+      expect_cmd(y.enq_cycle + 5, col_cmd("COL_RDA", z));
+      trace_finish();
+    endtask
+
+    task automatic staged_hit_phases();
+      hit_act_case(1'b1, 1'b0);
+      hit_act_case(1'b1, 1'b1);
+      hit_act_case(1'b0, 1'b0);
+      hit_act_case(1'b0, 1'b1);
+      hit_pre_case(1'b0, 1'b0);
+      hit_pre_case(1'b1, 1'b0);
+      hit_pre_case(1'b1, 1'b1);
+      hit_prea_case(1'b0);
+      hit_prea_case(1'b1);
+      hit_power_case(1'b0);
+      hit_power_case(1'b1);
+      hit_col_case("hitcole", K_READ, 1, 1'b0, 1'b0);
+      hit_col_case("hitcolo", K_READ, 1, 1'b0, 1'b1);
+      hit_col_case("hitcolrd", K_READ, 1, 1'b1, 1'b0);
+      hit_col_case("hitcolwr", K_WRITE, 0, 1'b1, 1'b0);
+      hit_col_case("hitcolrm", K_RMW, 1, 1'b1, 1'b0);
+      hit_drain_case();
+      hit_reset_case();
+    endtask
+
     // ---- Random traffic with policy settings ---------------------------------
     task automatic policy_phases();
       phase_cfg c;
@@ -2059,6 +2473,7 @@ package stk_sched_tb_pkg;
       vif.rst_ni   = 1'b0;
       vif.enable_i = 1'b0;
       vif.hold_i   = 1'b0;
+      vif.close_i  = '0;
       drive_enqueue(null);
       first_col = -1;
 
@@ -2100,6 +2515,7 @@ package stk_sched_tb_pkg;
       lc_act_phase();
       bounded_phase();
       idle_scrub_phase();
+      staged_hit_phases();
       policy_phases();
 
       // An urgent-refresh PRE must have met a settled row hit of its bank.

@@ -35,7 +35,7 @@ module tb_sched;
       .chan_now_i         (vif.chan_now_i),
       .chan_next_i        (vif.chan_next_i),
       .ref_req_i          (vif.ref_req_i),
-      .close_i            ('0),
+      .close_i            (vif.close_i),
       .row_cmd_o          (vif.row_cmd_o),
       .col_cmd_o          (vif.col_cmd_o),
       .idle_close_i       (vif.idle_close_i),
