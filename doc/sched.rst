@@ -883,7 +883,9 @@ aging       Random traffic to two banks with caps of 16, 40 and 60 cycles, LC_PA
 ``hitact*`` A read Y of row 3 to a closed bank and a read X enqueued in the cycle of
             Y's ACT (``hitacte``) or one cycle earlier, so that the ACT falls in X's
             staging cycle (``hitacts``). Y must issue RD and X RDA. With X on row 10
-            (``hitactoe``, ``hitactos``) Y issues RDA and X takes its own ACT.
+            (``hitactoe``, ``hitactos``) Y issues RDA and X takes its own ACT. In
+            ``hitactd`` readiness refuses Y's registered ACT in X's enqueue cycle, and
+            the ACT issues two cycles later.
 ``hitpre*`` A miss to row 10 precharges open row 3, and a read of row 3 is enqueued
             (``hitpree``) or staged (``hitpres``) in the cycle of the PRE. Both must take
             their ACT and RDA in age order. In ``hitpreos`` the PRE goes to another
@@ -902,6 +904,8 @@ aging       Random traffic to two banks with caps of 16, 40 and 60 cycles, LC_PA
             held back until the staging cycle of a read of the row (of Y's line for
             the write). Y must issue without auto-precharge and the read with it,
             except that behind the RMW the read issues RD and the RMW's WRA comes last.
+            In ``hitcoln`` two reads wait on row 3 and a third is enqueued in the cycle
+            of the first RD, so the three issue RD, RD and RDA.
 hitdrain    The hold of a timing commit drops the registered ACT of a read, and a read of
             its row is enqueued in that cycle. A drain PREA on ``close_i`` meets a read
             staged and a read enqueued on the open row of another bank. After the hold
@@ -911,7 +915,7 @@ hitreset    Reset falls in the staging cycle of a second hit on open row 3. Afte
             issue ACT, RD and RDA.
 =========== =================================================================================
 
-In the staged-hit phases (the last seven rows) the row-hit state of an entry
+In the staged-hit phases (the last seven rows, 20 cases) the row-hit state of an entry
 changes in its enqueue cycle or in its staging cycle. Every command of the case,
 its cycle and its auto-precharge bit must equal the testbench's timeline of
 sections 4.1, 5.2, 6.3 and 7.1, in which every command is ready unless the case

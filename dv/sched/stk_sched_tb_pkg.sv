@@ -2312,6 +2312,46 @@ package stk_sched_tb_pkg;
       trace_finish();
     endtask
 
+    // ---- Column command without auto-precharge ---------------------------------
+    // Y and Z wait on row 3 and X is enqueued in the cycle of Y's RD, so Y, Z
+    // and X must issue RD, RD and RDA in consecutive cycles.
+    task automatic hit_col_open_case();
+      sched_req y = directed_req(K_READ, 0, 3, 0, 1'b0);
+      sched_req z = directed_req(K_READ, 0, 3, 2, 1'b0);
+      sched_req x = directed_req(K_READ, 0, 3, 1, 1'b0);
+      stage_setup("hitcoln");
+      trace_start();
+      cycle(y);
+      cycle(z);
+      repeat (2) cycle();
+      cycle(x);
+      expect_cmd(y.enq_cycle + 3, act_cmd(0, 3));
+      expect_cmd(x.enq_cycle, col_cmd("COL_RD", y));
+      expect_cmd(x.enq_cycle + 1, col_cmd("COL_RD", z));
+      expect_cmd(x.enq_cycle + 2, col_cmd("COL_RDA", x));
+      trace_finish();
+    endtask
+
+    // ---- ACT dropped at issue ---------------------------------------------------
+    // Readiness refuses the registered ACT of Y in the cycle of X's enqueue.
+    // The ACT is chosen again one cycle after the drop, so X is a miss until
+    // that ACT and then the last hit of the row.
+    task automatic hit_act_drop_case();
+      sched_req y = directed_req(K_READ, 0, 3, 0, 1'b0);
+      sched_req x = directed_req(K_READ, 0, 3, 1, 1'b0);
+      stage_setup("hitactd");
+      trace_start();
+      cycle(y);
+      repeat (2) cycle();
+      banks.act_refuse = 1'b1;
+      cycle(x);
+      banks.act_refuse = 1'b0;
+      expect_cmd(x.enq_cycle + 2, act_cmd(0, 3));
+      expect_cmd(x.enq_cycle + 3, col_cmd("COL_RD", y));
+      expect_cmd(x.enq_cycle + 4, col_cmd("COL_RDA", x));
+      trace_finish();
+    endtask
+
     // ---- Timing commit drain ---------------------------------------------------
     // The hold rises in the cycle of the ACT registered for Y, which is
     // dropped, and X is enqueued beside it. V is enqueued on open row 3 of
@@ -2392,6 +2432,8 @@ package stk_sched_tb_pkg;
       hit_col_case("hitcolrd", K_READ, 1, 1'b1, 1'b0);
       hit_col_case("hitcolwr", K_WRITE, 0, 1'b1, 1'b0);
       hit_col_case("hitcolrm", K_RMW, 1, 1'b1, 1'b0);
+      hit_col_open_case();
+      hit_act_drop_case();
       hit_drain_case();
       hit_reset_case();
     endtask
