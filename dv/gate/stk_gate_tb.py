@@ -415,6 +415,7 @@ UNITS = {
             "qos_cfg_o.sched.wr_min_batch": 8,
             "qos_cfg_o.sched.lc_wait": 32,
             "qos_cfg_o.sched.lc_pass_max": 4,
+            "commit_ok_o": 1,
         },
     },
     "stk_regs_ecc": {
