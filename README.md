@@ -231,7 +231,7 @@ floorplan to finish, with two threads on the shared machine.
 | stk_regs_map (register group of stk_regs) | 4,829 | 555.5 | +253.0 ps | +47.1 ps | 0 | 25 min wall | `make pnr SYN_TOP=stk_regs_map` |
 | stk_core_wsel (write-data steering of one channel, core utilization 5 %, pin-limited) | 7,095 | 565.8 | +790.5 ps | +92.7 ps | 0 | 50 min wall | `make pnr SYN_TOP=stk_core_wsel` |
 | stk_poison_rec | 4,308 | 608.2 | +928.8 ps | +47.7 ps | 0 | 24 min wall | `make pnr SYN_TOP=stk_poison_rec` |
-| stk_regs_qos (register group of stk_regs) | 6,375 | 845.4 | +406.3 ps | +40.8 ps | 0 | 28 min wall | `make pnr SYN_TOP=stk_regs_qos` |
+| stk_regs_qos (register group of stk_regs, revision 522257e) | 6,441 | 851.6 | +370.0 ps | +41.4 ps | 0 | 15 min wall (beside the stk_sched layout) | `make pnr SYN_TOP=stk_regs_qos` |
 | stk_regs_conflict (register group of stk_regs) | 5,340 | 652.6 | +587.0 ps | +31.7 ps | 0 | 35 min wall (two layouts at once) | `make pnr SYN_TOP=stk_regs_conflict` |
 | stk_ecc_init (decoder stage of stk_ecc_dec) | 5,887 | 737.3 | +931.4 ps | +87.9 ps | 0 | 30 min wall (two layouts at once) | `make pnr SYN_TOP=stk_ecc_init` |
 | stk_ecc_erasure (decoder stage of stk_ecc_dec) | 7,204 | 928.5 | +1,191.1 ps | +37.3 ps | 0 | 35 min wall | `make pnr SYN_TOP=stk_ecc_erasure` |
