@@ -451,8 +451,8 @@ below with its best figure and the make target that measured it.
        from an ideal launch clock, against a macro write clock about 250 ps
        late at BC and a macro hold time of 50 ps. It passed on its second
        attempt with the hold-buffer limit of that repair raised to 80 % for
-       stk_rmw alone (9,726 buffers, README, Layout), and its detailed route
-       then peaked at 9.9 GB. stk_ecc_chien was
+       stk_rmw alone (9,726 buffers, verification plan, section 12.6), and its
+       detailed route then peaked at 9.9 GB. stk_ecc_chien was
        stopped in detailed route on its first attempt to leave memory for
        the netlist build of ``make gate-top`` and passed on its second.
        stk_port_tq, stk_port_txq and stk_port_release are laid out at the
@@ -489,7 +489,7 @@ below with its best figure and the make target that measured it.
        the lanes (365 cells) is not laid out, and the lane's select input
        is timed from the shared input delay of 834 ps, whereas it reaches
        the lanes about 2.0 ns after the clock in a synthesis of that logic
-       alone (README, Layout).
+       alone (verification plan, section 12.1).
        stk_regs_cnt (69,369 cells) is laid out by one of its eight identical
        tenant banks, stk_regs_cnt_tenant. The logic it keeps beside the
        banks passes ``make pnr`` and ``make gate`` as the layout top
@@ -497,7 +497,7 @@ below with its best figure and the make target that measured it.
        stk_chan beside its units passes them as the layout top stk_chan_rest
        (16,323 cells, revision 9445326), after it missed hold in clock-tree
        synthesis on its pin-limited die at 1 % and passed without its
-       feedthroughs at 12 % (README, Layout). The removed units of both leave their pins as ports,
+       feedthroughs at 12 % (verification plan, section 12.6). The removed units of both leave their pins as ports,
        so paths through those units are not timed there. The ports are
        synthesized at two channels and eight read and eight write trackers.
        stk_port_nat synthesizes at 37,110 cells, within the 40,000 cells of
@@ -509,7 +509,7 @@ below with its best figure and the make target that measured it.
        stk_port_tq, stk_port_txq, stk_port_release and the layout top
        stk_port_axi_rest (17,690 cells with the 25 register-file macros of
        the write and response buffers), so paths through the four units
-       are not timed in stk_port_axi_rest (README, Layout). At eight
+       are not timed in stk_port_axi_rest (verification plan, section 12.4). At eight
        trackers the RAMs of the tenant queues, the AR tracker queue and the
        AW queue fall below the wrapper's macro limit of 4,096 bits and are
        built from flops. stk_port_axi_rest

@@ -2088,10 +2088,10 @@ tenant, or a line held back for want of a slot.
 testbench of section 1 on a netlist of the synthesis flow. The netlist of the
 shipped configuration holds about 2.7 million cells, which does not build in
 Verilator in the memory and time of the team's machine, so the test uses a
-reduced configuration, ``stk_gate_pkg::STK_CFG_GATE``. Its ports, channels,
-tenants, widths and bank geometry are those of ``STK_CFG_AXI``, because the
-testbench is written for them, and only depths that the configuration struct
-lets vary are smaller. The fields that differ are listed below.
+reduced configuration, ``stk_gate_pkg::STK_CFG_GATE``
+(dv/gate/stk_gate_pkg.sv). Its ports, channels, tenants, widths and bank
+geometry are those of ``STK_CFG_AXI``, because the testbench is written for
+them, and only depths that the configuration struct lets vary are smaller. The fields that differ are listed below.
 
 ==================== ============= ============= ====================================
 Field                STK_CFG_AXI   STK_CFG_GATE  Effect in the testbench
@@ -2137,11 +2137,12 @@ a session of its own and stops it when less than 2 GB of the machine's
 memory remains available (``GTOP_MIN_AVAIL_GB``), and it reports the peak
 resident memory of the build.
 
-The steps of ``make gate-top`` are listed below. Each one fails the target if
-it fails. The synthesis first waits for 8 GB of available memory
-(``GTOP_MEM_GB``), and every Verilator build of the netlist for 9 GB
-(``GTOP_BUILD_MEM_GB``), which is the channel library's peak and 3 GB to
-spare.
+The steps of ``make gate-top`` are listed below. Each step is a make target
+of its own (``make gate-top-build``, for example), and each one fails
+``make gate-top`` if it fails. The synthesis first waits for 8 GB of
+available memory (``GTOP_MEM_GB``), and every Verilator build of the netlist
+for 9 GB (``GTOP_BUILD_MEM_GB``), which is the channel library's peak and
+3 GB to spare.
 
 ======================== ================================================================
 Step                     Action
@@ -2395,8 +2396,8 @@ Step                    Result                                                 T
                         testbench build                                        3.2 GB, testbench
                                                                                5 min at 4.3 GB,
                                                                                24 min in all
-``gate-top-run``        ``smoke:1`` passed (5 read and 3 write lines, 1,371    4 s and 28 s, below
-                        cycles). ``random:1`` passed (4,495 read and 4,373     0.1 GB each
+``gate-top-run``        ``smoke:1`` passed (5 read and 3 write lines, 1,371    4 s and 28 s, at
+                        cycles). ``random:1`` passed (4,495 read and 4,373     49 MB and 65 MB
                         write lines, 277,950 bytes compared, 98 DECERR beats
                         expected by the scoreboard, 8,306 cycles)
 ======================= ====================================================== =====================
@@ -2686,3 +2687,438 @@ Over the 37 rows the lint alone accounted for about 2,000 s, so the
 processor time of ``.ci/run`` should fall from 9,810 s to about 7,750 s, or
 about 65 minutes on two cores with both kept busy. This is an estimate from
 the figures above. The whole of ``.ci/run`` was not run at these revisions.
+
+12 Layout
+=========
+
+The block is laid out unit by unit by ``make pnr``, and the units that pass
+are listed with their cells, slack, router violations and run times in the
+layout table of the README (Measured results, Layout). Units past about
+50,000 cells are laid out by their own submodules, by layout tops that hold
+the logic beside those submodules, or from the same RTL at the reduced
+depths of syn/stk_pnr_pkg.sv (queue_depth 16, rd_outstanding 32,
+wr_outstanding 16). syn/pnr.mk sets the file lists and parameters of these
+units, so their make targets need no further arguments.
+
+12.1 Units laid out by their submodules
+---------------------------------------
+
+The decoder stk_ecc_dec is laid out by its stages and by the lane units of
+its correction stage, stk_regs by its register groups, stk_regs_cnt by its
+tenant banks and the AXI port by its queues and read release (section 12.3).
+The four Berlekamp-Massey stages of the decoder are represented by the last
+of them (FIRST_SLOT 6), which holds the most multipliers.
+
+The correction stage stk_ecc_correct (49,453 cells and +798.7 ps at WC
+before placement, ``make synth SYN_TOP=stk_ecc_correct``, revision 36106aa)
+holds one ``stk_ecc_forney`` for each of the 64 data lanes. Each lane unit
+contains the inverse table, the multiplier, the correction and the data
+register of its lane, so one lane stands for all 64 (``make pnr
+SYN_TOP=stk_ecc_forney``). The lane synthesizes to 862 cells with
++1,305.0 ps setup slack at WC before placement (``make synth
+SYN_TOP=stk_ecc_forney``, revision d05b5a2).
+
+The logic beside the lanes (root count, checks, class and the 11-bit status
+register) comes to 365 cells and is not laid out as a top of its own. With
+the lanes removed by syn/stk_rest.tcl the stage synthesizes to 2,540 cells,
+of which 2,175 are buffers on the lane pins. That synthesis was run at
+revision d05b5a2 as ``make synth SYN_TOP=stk_ecc_correct BUILD=build/rest``,
+with ``PNR_REST_UNITS=stk_ecc_forney`` and ``SYNTH_CANONICALIZE_TCL`` set in
+the environment to the full path of syn/stk_rest.tcl. It misses by 53.2 ps
+from ``root_i`` to the lanes' ``correct_i``, because both ends of a path
+inside the stage then take 30 % of the period as port delay. In that
+synthesis the select reaches the lane pins 2.0 ns after the clock, ahead of
+a single multiplexer into the data register, whereas the lane layout times
+``correct_i`` from the shared input delay of 834 ps. The margin of the
+select in the stage rests on that figure and was not measured in a layout.
+
+The counter group stk_regs_cnt holds eight identical banks
+(``stk_regs_cnt_tenant``). Each bank holds the line counters and the 16
+histogram bins of one tenant with their snapshot copies, so one bank stands
+for all eight (``make pnr SYN_TOP=stk_regs_cnt_tenant``). A bank synthesizes
+to 7,498 cells with +706.9 ps setup slack at WC before placement (``make
+synth SYN_TOP=stk_regs_cnt_tenant``, revision 7217655). The logic that
+stk_regs_cnt keeps beside its banks is laid out as the layout top
+stk_regs_cnt_rest (section 12.4).
+
+The logic that stk_core holds beside its units is laid out as
+``stk_core_wsel``, the write-data steering and bandwidth event register of
+one channel. The core has one instance per channel, and the unit is laid out
+once from its default parameters, the stk_axi configuration of four ports.
+Its 2,961 pins set the die size, so it takes a core utilization of 5 %, as
+stk_xbar does. The stk_nat configuration of eight ports was not laid out,
+nor the idle reduction that stays in stk_core (an AND of the port and
+channel idle flags).
+
+12.2 Host ports
+---------------
+
+The host ports are laid out from the same RTL at two channels and eight read
+and eight write trackers (``STK_CFG_AXI_PORT_PNR`` and
+``STK_CFG_NAT_PORT_PNR`` in syn/stk_pnr_pkg.sv). Widths, tenants and every
+feature are those of the shipped configurations, and every submodule and
+every RAM wrapper of the full port is present.
+
+Only num_channels, rd_outstanding and wr_outstanding size the port. Two
+channels halve the tenant queues and their RAMs, and still leave a queue per
+channel and tenant, a channel field in the map and a channel index in every
+queue push. One channel does not elaborate, because the write choice of the
+tenant queues takes the channel from the bits above the tenant. num_tenants
+sizes only the per-tenant map registers of stk_amap, while the queues,
+admission ports, caps and held counts are sized by the package constant
+NUM_TENANTS. A smaller num_tenants would therefore map tenants 4 to 7 with
+the windows of tenants 0 to 3 while keeping their queues. id_width sizes
+nothing in the port, which uses the package constant ID_W.
+
+Eight trackers are kept because they are the smallest depth at which the
+write buffer (8 x 576 bits) and the response buffer (8 x 514 bits) stay
+above the 4,096 bits from which the RAM wrapper maps to macros (13 and 12 of
+fakeregfile_32x46). At four trackers both are built from flops, and the
+native port grows from 37,110 to 55,777 cells (``make synth-netlist`` at
+revision bee9f94 with the configuration in a scratch package). At eight
+trackers the RAMs of the tenant queues (16 x 40 bits per channel), of the AR
+tracker queue and of the AW queue (8 x 72 bits) are built from flops,
+whereas they sit on macros at full size.
+
+Both ports elaborate in the Yosys run of ``make synth``. Verilator
+``--lint-only -Wall`` with the project's waivers was run through a wrapper
+outside the tree that sets the configuration. For both ports it reports the
+configurations of syn/stk_pnr_pkg.sv that the wrapper does not use
+(UNUSEDPARAM). For the AXI port it also reports bits 5:3 of ``wfill_index``
+in stk_port_axi as unused, because the write-buffer index is three bits wide
+at eight lines. That warning comes from the tracker depth and was also given
+at four channels. Neither warning is waived.
+
+The native port comes to 37,110 cells, under the 40,000 of a layout, and is
+to be laid out whole at ``STK_CFG_NAT_PORT_PNR`` with its front end, line
+split, address map, tenant queues, reorder and response buffers and their
+register-file macros (``make pnr SYN_TOP=stk_port_nat``). Both attempts at
+revision 91617ff missed, first in the hold repair and then in the detailed
+placement after it, because of the minimum input delay of the shared SDC
+(Known Issues, sections 1 and 2).
+
+The AXI port comes to 70,156 cells and stays above the limit at every
+configuration that keeps its structure. A hierarchical synthesis at the
+layout configuration (``make synth-netlist SYN_TOP=stk_port_axi
+SYNTH_HIERARCHICAL=1`` into its own work folder, revision bee9f94 with the
+same configuration) gives 76,949 cells, shared out as listed below. Only the
+tenant queues scale with a configuration field, and the other parts hold
+56,677 of the hierarchical cells.
+
+========================================= ======
+Part of stk_port_axi                      Cells
+========================================= ======
+Tenant queues                             20,272
+Address map                               13,405
+Four-beat R FIFO of the read release      10,865
+AR tracker queue                          8,738
+Write merge                               6,312
+Rest of the read release                  5,018
+AW queue                                  4,576
+Logic of the port itself                  4,375
+========================================= ======
+
+Because it stays above the limit, stk_port_axi is laid out by its units
+(section 12.3). Before the layout configurations were reduced to two
+channels, the ports had four channels and synthesized to 86,491 (AXI) and
+53,726 (native) cells.
+
+The unit testbenches of the ports are written for the full depths. The AXI
+testbench assumes 128 response slots, the native one 128 read and 64 write
+credits, and both spread addresses over four channels. Both take the shipped
+configuration without a parameter, so neither was run at the layout
+configuration. Copies of both testbenches at four channels and eight
+trackers, with those counts set to eight, were built outside the tree and
+run on seed 1, and both failed. These runs are not part of any make target.
+The AXI run failed 18 checks of throughput, caps, isolation and channel or
+tenant holds, whose figures assume the full depths, and no assertion of the
+RTL fired. The native run found that the port granted no credit at the reset
+caps, because the caps were cut to the width of its credit counters. The
+front end now saturates each cap at the port's own depth (revision 123c23b),
+and ``make test-port-nat`` passes at the shipped depths. The copy at eight
+credits was not run again.
+
+12.3 Units of the AXI port
+--------------------------
+
+Four submodules of stk_port_axi are laid out as units of their own, and the
+logic around them is laid out as the layout top stk_port_axi_rest
+(syn/stk_port_axi_rest.sv, section 12.4). The units are listed below.
+
+==================== ======================= ========================== ============================ ===================================================
+Unit                 Instance in             Configuration              Layout state                 Make target
+                     stk_port_axi
+==================== ======================= ========================== ============================ ===================================================
+stk_amap             ``u_map.u_amap``        stk_axi configuration,     Passes (README, Layout)      ``make pnr SYN_TOP=stk_amap``
+                                             four channels, one-bit
+                                             side
+stk_port_tq          ``u_tq``                ``STK_CFG_AXI_PORT_PNR``   Passes (README, Layout)      ``make pnr SYN_TOP=stk_port_tq``
+stk_port_txq         ``u_ar_queue``          N 8                        Passes (README, Layout)      ``make pnr SYN_TOP=stk_port_txq``
+stk_port_release     ``u_release``           ``STK_CFG_AXI_PORT_PNR``   Passes (README, Layout)      ``make pnr SYN_TOP=stk_port_release``
+stk_port_axi_rest    Every other instance    ``STK_CFG_AXI_PORT_PNR``   Fails hold repair after      ``make pnr SYN_TOP=stk_port_axi_rest SYN_CORES=2``
+                     and the port's own                                 clock-tree synthesis
+                     logic                                              (section 12.6)
+==================== ======================= ========================== ============================ ===================================================
+
+Each unit is the RTL of its instance with the same submodules. stk_amap
+carries the 19-bit side of the port through its two stages, whereas the
+laid-out unit carries one bit, and the port's map selects one of two
+channels. The three port units take the parameters of their instances in the
+port at ``STK_CFG_AXI_PORT_PNR``, as syn/pnr.mk sets them. stk_port_tq and
+stk_port_release take that configuration as CFG, and stk_port_txq takes N 8,
+one entry per read tracker. Like their instances they hold no RAM macro,
+because every RAM of the three is below 4,096 bits at this configuration and
+is built from flops. Their synthesis at the slow corner before placement
+(``make synth SYN_TOP=<unit>``, revision c249c1f) is listed below.
+
+================ ============================ ====== ================= ============================ ==========
+Unit             Parameters                   Cells  Cell area (um^2)  Setup slack, WC              Hold slack,
+                                                                                                    BC
+================ ============================ ====== ================= ============================ ==========
+stk_port_tq      CFG ``STK_CFG_AXI_PORT_PNR`` 20,575 2,826.6           +887.7 ps (register to       +38.2 ps
+                                                                       register +1,835.1 ps)
+stk_port_txq     N 8                          8,520  1,143.0           +466.9 ps (register to       +43.1 ps
+                                                                       register +1,787.0 ps)
+stk_port_release CFG ``STK_CFG_AXI_PORT_PNR`` 16,187 2,264.0           +701.7 ps (register to       +38.1 ps
+                                                                       register +2,080.6 ps)
+================ ============================ ====== ================= ============================ ==========
+
+The earlier layouts of stk_port_txq at N 32 and of stk_port_release at
+``STK_CFG_PNR`` used configurations that are not those of the port, and both
+were stopped unfinished in detailed route. At the port's parameters all
+three passed ``make pnr`` at the flow's core utilization of 40 %. The
+detailed route of each is listed below, with the router's violations after
+its first iteration and the iteration after which none were left.
+
+================= ===================== ==================================== =====================
+Unit              Detailed route peak   Violations after the first iteration Clean after iteration
+================= ===================== ==================================== =====================
+stk_port_tq       7.1 GB                3,940                                5
+stk_port_release  5.8 GB                2,963                                6
+stk_port_txq      3.7 GB                1,479                                6
+================= ===================== ==================================== =====================
+
+The detailed route of stk_port_tq took 33 of its 45 minutes.
+stk_port_release completed pin access, where the earlier attempt had
+stopped, and its layout was paused for about 25 minutes while the machine
+was held for other work, which its run time includes. The first layout of
+stk_port_txq at N 8 stopped when its floorplan could not be written to a
+full disk, and the second passed.
+
+12.4 Layout tops
+----------------
+
+The logic beside the units of stk_regs_cnt, stk_chan and stk_port_axi is
+laid out from wrappers of the three parents (syn/stk_regs_cnt_rest.sv,
+syn/stk_chan_rest.sv and syn/stk_port_axi_rest.sv). After elaboration,
+syn/stk_rest.tcl removes every instance of the units that syn/pnr.mk names
+for the top and makes their pins into ports. It then drops every output that
+is only a wire from input ports, together with the inputs that are left
+unread, because such a wire joins two removed units and holds no logic of
+the top. Paths through the removed units are not timed in these layouts, and
+their pins carry the input and output delays of the shared SDC. stk_regs_cnt
+cannot be reduced by num_tenants instead, because it sizes its banks by the
+package constant NUM_TENANTS.
+
+stk_regs_cnt_rest keeps the event adders, latency binning, histogram edges,
+snapshot command and read select beside the eight banks. It has no wire
+between removed units and takes a core utilization of 20 % for its 1,683
+port bits.
+
+stk_chan_rest keeps the channel's boundary registers (committed timing set,
+control, power and policy fields, PHY command, write data and read data),
+the row-command steering, the line location of the poison record and the
+read path of stk_chan_rd around the decoder. It leaves out stk_bank,
+stk_sched, stk_rmw, stk_ref, stk_power, stk_poison_rec, stk_chan_rsp and
+stk_ecc_dec. Of its 10,390 port bits, 4,942 are wires between removed units
+(among them the bank state and readiness passed from stk_bank to stk_sched
+and stk_power, the write data to stk_rmw and the response of stk_chan_rsp),
+and 5,448 remain. They set the die, so its pins are placed one track apart
+instead of two and it takes a core utilization of 12 %.
+
+stk_port_axi_rest wraps the port at ``STK_CFG_AXI_PORT_PNR``. It keeps the
+acceptance and room logic, both line splits, the AW queue, the write merge,
+the write and response buffers on their 25 register-file macros
+(fakeregfile_32x46), the write responses and the map arbitration. The flow
+places its macros with the halo of syn/config.mk, as for the other units
+with macros. Its 7,515 port bits set the die, so it takes a core utilization
+of 6 %.
+
+The port configurations and the layout tops are synthesized as listed below
+(``make synth SYN_TOP=<unit>``, slow corner before placement). The
+stk_port_axi row gives the size of the whole port, which is laid out by its
+units instead.
+
+================== ========================================= ====== ========== ====== ============================ ===================
+Unit               Configuration                             Cells  Cell area  Macros Setup slack, WC              Revision
+                                                                    (um^2)
+================== ========================================= ====== ========== ====== ============================ ===================
+stk_port_axi       ``STK_CFG_AXI_PORT_PNR``, two channels    70,156 11,502.5   25     +420.6 ps (register to       1f3bbfa
+                                                                                      register +880.1 ps)
+stk_port_nat       ``STK_CFG_NAT_PORT_PNR``, two channels    37,110 7,086.0    25     +702.0 ps (register to       1f3bbfa
+                                                                                      register +1,379.4 ps)
+stk_regs_cnt_rest  Tenant banks removed                      9,186  1,044.8    0      +654.5 ps (register to       bee9f94, laid out
+                                                                                      register +2,186.0 ps)        since (README,
+                                                                                                                   Layout)
+stk_port_axi_rest  ``STK_CFG_AXI_PORT_PNR``, address map,    17,690 4,364.0    25     +383.9 ps (register to       472b62a
+                   tenant queues, AR tracker queue and read                           register +1,627.5 ps)
+                   release removed
+stk_chan_rest      Units, decoder and feedthroughs removed   6,430  1,125.2    0      +844.5 ps (register to       9445326
+                                                                                      register +2,456.5 ps)
+================== ========================================= ====== ========== ====== ============================ ===================
+
+12.5 Gate checks of the ports and layout tops
+---------------------------------------------
+
+The gate-check entries of the two ports were run on their synthesized
+netlists (``make gate SYN_TOP=<port>
+GATE_NETLIST=build/syn/<port>/results/asap7/<port>/base/1_2_yosys.v``,
+revision 1f3bbfa) and pass on seeds 1 and 2. In the random phase each
+channel grants one presented head, every granted read line returns once and
+every tenant window spans the whole address range, so that requests reach
+the queues. The rest of the inputs are random. The log counts the random
+cycles with a head presented and with a write presented, whose line is then
+checked on ``wdata_o``. The counts are listed below, in cycles of the 500
+random cycles.
+
+=============== ===== ============== ===============
+Port            Seed  Head presented Write presented
+=============== ===== ============== ===============
+stk_port_axi    1     276            107
+stk_port_axi    2     17             0
+stk_port_nat    1     193            94
+stk_port_nat    2     241            139
+=============== ===== ============== ===============
+
+The gate check of stk_port_axi_rest drives the pins of the removed units as
+those units would. The address map returns each lookup two cycles later with
+its own side fields, and the tenant queues present a write only for a buffer
+line that has gone to the map. The read release reads only a response slot
+that a line has landed in and frees only a slot that a line was linked to.
+With every input zero the idle pin of the release is low, so ``idle_o`` is
+expected low after reset. On the synthesized netlist at revision 472b62a the
+check passes on seeds 1, 2 and 3, with a write line checked on ``wdata_o``
+in 236, 242 and 251 of 500 random cycles and a read line on the release's
+data pins in 264, 232 and 241. A copy of the generated testbench that let
+the release read slots that no line had landed in, and moved each presented
+write to another buffer line, failed with unknown read data on both buffers,
+so the check can fail. That copy was run outside the tree.
+
+stk_regs_cnt_rest has its own expected values and its row in the layout
+table of the README. Its gate check expects no snapshot, no clear, zero
+increments and bin 0 at the pins of every removed bank, and no hit and zero
+read data at offset 0.
+
+12.6 Layout runs
+----------------
+
+Some layout runs needed more than one attempt or a raised limit, or their
+figures need more than their row of the layout table (README, Layout) can
+hold. They are described below.
+
+The first layout of stk_chan_rest (``make pnr SYN_TOP=stk_chan_rest``,
+revision bee9f94, all 10,390 port bits at 1 %) stopped in clock-tree
+synthesis. On its die of 370 um the clock reached the registers 540 to
+790 ps late at WC. 2,994 endpoints, the registers loaded straight from
+inputs and the reset removal checks, missed hold by up to 640 ps, because
+the minimum input delay of 139 ps counts from an ideal launch clock. The
+repair reached the flow's limit of 20 % of the instances (5,432 buffers)
+with -485 ps left. The feedthroughs were then dropped and the pins placed
+one track apart (syn/pnr.mk gives the figures behind both), which shrinks
+the die to 100.8 um. At revision 9445326 the clock-tree step inserted 5,670
+hold buffers at 1,608 endpoints under a limit of 60 %, and after global
+route no setup or hold violation was left. The routed unit passed every
+check of ``make pnr`` and ``make gate`` (die 10,166.9 um^2, hold slack
++18.8 ps at WC). Its detailed route cleared the last two spacing violations
+on M4 in the stubborn-tile iterations. It was started a second time after
+the first run was stopped when the shared disk filled, and the run time
+counts only the second.
+
+``make pnr SYN_TOP=stk_port_axi_rest SYN_CORES=2`` at revision 472b62a
+placed the 25 macros with their halo and the 7,515 pins on a die of 288.5 um
+by 288.5 um, and global placement took 17 minutes. That step then failed
+only because the flow's copy of its log stopped being written while the step
+went on, and the cause of that write failure was not found. The run was
+resumed from the database that global placement had written, and it stopped
+in the hold repair after clock-tree synthesis (RSZ-0060). After the clock
+tree was built, 3,221 endpoints missed hold at up to -329.6 ps (-588.2 ns in
+total). They are the write-data pins of the response-buffer macros, fed from
+``rsp_i``, and registers loaded straight from unit inputs, such as the read
+split's address (from the pins of the AR tracker queue) and the write
+merge's data (from W). The repair reached the flow's limit at 6,197 buffers
+with -270.8 ps left. Each of these inputs has a minimum input delay of
+139 ps counted from an ideal clock, against a clock tree of six buffer
+levels across the die. The die is set by the pins, not the cells. At the
+delay per buffer that the repair of stk_rmw gave, the -224.1 ns left would
+take about 15,000 more buffers, against 9,726 in all for stk_rmw, whose
+detailed route peaked at 9.9 GB. That estimate was not run, and raising the
+limit as for stk_rmw was not tried, because the layout would be expected to
+pass the 8 GB that a job may take. The unit has no row in the layout table,
+and ``make gate`` has not run on a routed netlist.
+
+stk_rmw synthesizes to 14,281 cells with 21 register-file macros. The write
+ports of its write buffer and RMW buffer take 1,089 data bits straight from
+unit inputs. The minimum input delay of 139 ps is counted from an ideal
+launch clock, while the propagated clock reaches the write clock pins of the
+macros about 250 ps after the clock port at BC, and the macros hold their
+data for 50 ps. Each write-data pin therefore needs about 135 ps of added
+delay, about 10,000 buffers in all. The first attempt stopped in clock-tree
+synthesis when hold repair reached the flow's limit of 20 % of the instances
+(3,833 buffers) with -95.8 ps left. For stk_rmw alone, syn/pnr.mk raises
+that limit to 80 % through a clock-tree hook (syn/pnr_cts.tcl), and the
+repair then inserted 9,726 hold buffers and met hold. The clock, the SDC and
+the hold requirement are unchanged. Detailed route took 69 of the 85 minutes
+and peaked at 9.9 GB. In the block these inputs are launched by the core and
+the channel's read path on the same clock tree, so their hold margin would
+depend on clock skew, not on the whole clock latency, and most of these
+buffers would not be needed there. This rests on reasoning and was not
+measured. A write-port register in stk_rmw would do the same inside the
+unit, but it adds a cycle to the buffer write, which the earliest WR of the
+Data Path datasheet (section 2.1) does not allow without a bypass, and it
+was not built.
+
+The worst setup path of stk_regs_cnt_rest runs from ``addr_i`` through the
+read select to ``rdata_o``, both with the port delays of the shared SDC.
+Since revision ffa15b3 the read data is registered in stk_regs instead of
+stk_regs_cnt, so that path holds no register. Its detailed route peaked at
+4.5 GB. At revision 011f5ad, before that change, it had passed every layout
+check (10,528 cells, +754.6 ps setup slack at WC) and failed only in ``make
+gate``, for lack of expected values.
+
+The stk_regs_timing row of the layout table replaces one of 3,498 cells and
+447.6 um^2, whose layout was recorded at d7b8376 without its own revision.
+The growth came with the refresh rule check of revision 4700f4d, not with
+the setup-phase read data of ffa15b3. ``make synth-netlist
+SYN_TOP=stk_regs_timing SYN_F=rtl/regs/stk_regs.f`` gives 2,112 cells
+(314.4 um^2) at 29b07e5, just before that check, 5,109 cells (647.9 um^2) at
+36106aa, just before ffa15b3, and 5,058 cells (645.0 um^2) at bee9f94. The
+worst setup path of the layout runs from the committed timing set into the
+flag of the refresh rule, register to register. Its detailed route peaked at
+3.5 GB.
+
+The stk_core_wsel row was measured at revision c6bfd2b beside two block
+syntheses and other layouts on the shared machine, and its detailed route
+took 37 of the 50 minutes and peaked at 6.6 GB. stk_ecc_enc ran while the
+machine held a load average of 10 to 40, and its detailed route (55 of its
+94 minutes) was restarted once after the run was stopped.
+
+The rows of the layout table from stk_poison_rec down were laid out from
+revision 0ce73cd while two syntheses, the CI measurement and other tests
+shared the machine. The gate check of stk_poison_rec passed when run again
+after the expected values of dv/gate/stk_gate_tb.py were corrected, because
+its read hit is the head of a FIFO without reset and is checked only at a
+pop with a hit held.
+
+The rows of the layout table from stk_ecc_syndrome to stk_regs_cnt_tenant
+were laid out from revision e8bccb3, whose RTL of these units is unchanged
+at this revision, with three layouts, the netlist build of ``make gate-top``
+and CI sharing the machine. stk_ecc_chien was stopped in detailed route at
+that time to leave memory for the netlist build, and passed on its second
+attempt at revision 51e49da, whose RTL of the decoder is that of e8bccb3.
+Its detailed route took 27 minutes and peaked at 7.0 GB.
+
+stk_ecc_forney was laid out from revision d05b5a2 with two threads beside
+the stk_bank layout and other jobs. Its detailed route took 2 minutes and
+peaked at 1.3 GB. The lane has no reset, so its row includes no reset
+recovery or removal, and ``make gate`` checks that the data register loads
+the zero input unchanged while reset holds the inputs at zero.
