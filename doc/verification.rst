@@ -3037,8 +3037,8 @@ counts only the second.
 ``make pnr SYN_TOP=stk_port_axi_rest SYN_CORES=2`` at revision 472b62a
 placed the 25 macros with their halo and the 7,515 pins on a die of 288.5 um
 by 288.5 um, and global placement took 17 minutes. That step then failed
-only because the flow's copy of its log stopped being written while the step
-went on, and the cause of that write failure was not found. The run was
+only because the flow's copy of its log could not be written while the
+shared disk was full. The run was
 resumed from the database that global placement had written, and it stopped
 in the hold repair after clock-tree synthesis (RSZ-0060). After the clock
 tree was built, 3,221 endpoints missed hold at up to -329.6 ps (-588.2 ns in
