@@ -470,17 +470,29 @@ below with its best figure and the make target that measured it.
        whereas the port passes a line side of 19 bits through its two
        stages, so its row does not describe the port's instance exactly.
        stk_bank passed on its first attempt (38,522 cells, revision
-       bee9f94). stk_sched at ``STK_CFG_PNR`` missed on its first attempt
-       (``make pnr SYN_TOP=stk_sched``, revision bee9f94, 36,622 cells, 104
-       minutes): every net routed with no DRC violation and hold met
-       (+25.4 ps at BC), but setup missed by 83.3 ps at WC on a path from
-       ``bank_state_i`` through the column picker to ``col_cmd_o``, with no
-       register on it. Each end carries the shared port delay of 834 ps, so
-       the logic has 1.1 ns of the 2.78 ns period, whereas in the channel the
-       bank state comes from the registers of stk_bank and the command goes
-       to the channel's PHY command register. That path therefore does not
-       exist in the block as the unit budget states it, but the two port
-       budgets are the layout's rule and no second attempt was made.
+       bee9f94). stk_sched at ``STK_CFG_PNR`` missed on both of its attempts
+       (``make pnr SYN_TOP=stk_sched``), each time on a port-to-port path
+       through the column picker to ``col_cmd_o`` with no register on it.
+       Both ends of such a path carry the shared port delay of 834 ps, so
+       the logic has 1.1 ns of the 2.78 ns period. The first attempt
+       (revision bee9f94, 36,622 cells, 104 minutes) routed every net with
+       no DRC violation and met hold (+25.4 ps at BC), and missed setup by
+       83.3 ps at WC from ``bank_state_i`` through the auto-precharge choice.
+       The staged entry's row hit is now registered at enqueue
+       (``stage_hit_q``, channel scheduler datasheet, section 5.2), which
+       takes ``bank_state_i`` off every path to ``col_cmd_o`` and leaves the
+       commands unchanged cycle for cycle. The second attempt (revision
+       8a9baf8, 35,148 cells, 94 minutes, detailed route peak about 11.6 GB)
+       again routed every net with no DRC violation and met hold (+27.2 ps
+       at BC), and missed setup by 11.7 ps at WC from ``ready_now_i`` to
+       ``col_cmd_o``, the path that was already the worst before placement
+       (+107.8 ps, ``make synth SYN_TOP=stk_sched`` at 8a9baf8). In the
+       channel, ``ready_now_i`` is driven by stk_bank, and ``col_cmd_o``
+       feeds the PHY command register and, in the same cycle, stk_bank,
+       stk_bank_ready, stk_power and stk_poison_rec. A register on
+       ``col_cmd_o`` would therefore change the command timing, and the path
+       is timed as a whole only by the block synthesis (stk_axi +50.4 ps at
+       revision a702cb5, before placement). No third attempt was made.
        stk_ecc_correct synthesizes to 49,453 cells, 5,200.6 um^2 and
        +798.7 ps at WC before placement (``make synth
        SYN_TOP=stk_ecc_correct SYN_F=rtl/ecc/stk_ecc.f``, revision 36106aa),
