@@ -565,20 +565,6 @@ below with its best figure and the make target that measured it.
        the outputs are known. ``make gate``
        has expected reset values for the units listed in
        dv/gate/stk_gate_tb.py and fails for any other.
-   * - The synthesized netlist of the whole block started from X in Icarus
-       leaves reset with every control output known
-     - Not measured on the whole netlist. Its Icarus compile ran out of
-       memory at the 7 GB limit (``make gate-top-x``, revision 055ee58).
-       Every routed unit netlist passes the check (``make gate``)
-     - ``make gate-top-x`` compiles the netlist of ``make gate-top``
-       (1,697,047 cells, of which 200 are register-file macros) in Icarus
-       13.0 with the platform's cell files and the register-file models of
-       dv/ram. The parse took 4 s, and elaboration then stopped on a failed
-       allocation 22 s into the compile at 7.00 GB, the limit set for a job
-       beside the layout, so no cycle was simulated. The compile
-       therefore needs more than 4.3 kB a cell. The Verilator run of the
-       same netlist (``make gate-top``) starts from random values
-       (``--x-initial unique``) and cannot show an unknown output.
 
 3 Features not yet built
 ========================

@@ -2445,10 +2445,14 @@ Field                                               In reset     After reset
 ``phy_wdata_o[c]`` valid                            0            0
 =================================================== ============ ============
 
-The compile and the run each run under a limit of 7 GB of virtual memory
-(``GTOP_X_MEM_KB``), and the target first waits for 8 GB of available memory.
-The run at revision 055ee58 is listed below. The machine was shared with
-other builds.
+The compile and the run each run under a limit of GTOP_X_MEM_KB of virtual
+memory, 20 GiB by default, and the target first waits for GTOP_X_MEM_GB
+(17 GB) of available memory, so it runs alone on this machine, outside CI.
+Two runs were made on the netlist of revision 055ee58, on a machine shared
+with other builds. The first, at a limit of 7 GB, stopped in elaboration
+(``std::bad_alloc`` 22 s into the compile at 7.00 GB), so no cycle was
+simulated. The second, at a limit of 16 GiB, passed. Its steps are listed
+below.
 
 ==================== ==================================================== =====================
 Step                 Result                                               Time and memory
@@ -2458,13 +2462,17 @@ Step                 Result                                               Time a
                      shared into 315
 Port layout          Passed. Every port of the netlist top at the width   Seconds
                      of its type
-Icarus compile       Failed. Parsed in 4 s, then out of memory in         22 s at 7.00 GB
-                     elaboration (``std::bad_alloc``)
-Icarus run           Not reached, no cycle simulated                      None
+Icarus compile       Passed. Icarus reports that it does not support      3 min 44 s at
+                     ``ifnone`` with an edge-sensitive path in the        15.95 GB
+                     specify blocks of the sequential cells, and the
+                     cells are simulated without their timing
+Icarus run           Passed. 16 cycles in reset and 256 after, 576 field  5 min 56 s at
+                     checks in reset and 13,312 after, no X, Z or wrong   6.65 GB
+                     value
 ==================== ==================================================== =====================
 
-The check of the whole netlist is therefore not made (Known Issues, section
-2). The compile was not tried with more memory.
+The netlist of 055ee58 predates the registered row hit of stk_sched and the
+QoS commit rule of stk_regs. The check was not run again on a later netlist.
 
 11 Continuous integration
 =========================

@@ -193,13 +193,14 @@ gate-top-run:
 # make gate-top-x runs the netlist of gate-top-synth from X through reset in
 # Icarus with the cells and macro models of make gate, and fails if a control
 # output is unknown or off its reset value. Both steps run under a limit of
-# GTOP_X_MEM_KB of virtual memory.
+# GTOP_X_MEM_KB of virtual memory. The compile of the 1.7-million-cell netlist
+# peaks near 16 GB, so the target waits for GTOP_X_MEM_GB and runs alone.
 
 GTOP_X_WORK   := $(GTOP_BUILD)/x
 GTOP_X_TB     := dv/gate/stk_gate_top_x_tb.sv
 GTOP_X_PORTS  := $(GTOP_X_WORK)/stk_gate_top_x_ports.svh
-GTOP_X_MEM_KB ?= 7340032
-GTOP_X_MEM_GB ?= 8
+GTOP_X_MEM_KB ?= 20971520
+GTOP_X_MEM_GB ?= 17
 
 define GTOP_X_STEP
 status=0; \
