@@ -2641,6 +2641,10 @@ Cores     Revision   Elapsed    Result
 2         e0fca22    50.7 min   Passed, under ``taskset -c 0,1``, with no other build,
 (taskset)                       test or layout on the machine. 6,064 s of processor
                                 time, 3.9 GB peak, lowest available memory 18.8 GB
+8         8beba5b    19.6 min   Passed, beside the synthesis of ``make gate-top``, one
+                                top-level run of ``make test-top-pending`` and, in
+                                its first minutes, an Icarus netlist run. 7,794 s of
+                                processor time, 3.8 GB peak
 ========= ========== ========== =======================================================
 
 The eight-core runs of eef869d and e0fca22 had the machine to themselves and
@@ -2649,8 +2653,10 @@ the aim of about 70 minutes, within the limit of 120. The one of e0fca22 had
 the machine to itself and took 7.6 minutes less than the one of eef869d,
 which shared the machine with layouts. Between eef869d and e0fca22 only the
 documents and the recipe of ``make gate-top`` with its cell models (dv/gate)
-changed, which ``make ci`` does not run, and later revisions change only the
-documents. In the two-core run of 0ce73cd the mutant rows, two at a time, ran on
+changed, which ``make ci`` does not run. 8beba5b changes the RTL of stk_sched
+and stk_regs and adds two top-level runs and 20 scheduler cases. Its run
+shared the machine, so its time is not comparable, and no two-core run was
+made at that revision. In the two-core run of 0ce73cd the mutant rows, two at a time, ran on
 for 105 minutes after ``test-top`` had ended.
 
 11.4 Processor time on one core

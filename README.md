@@ -123,14 +123,14 @@ which it was recorded. Simulation figures use the reference timing set
 (interface specification, section 12.3) and seed 1. Synthesis figures are at
 the slow ASAP7 corner before placement, with a clock of 2.78 ns. The runs of
 `make test-ecc`, `make test-top` and `make test-top-nat` fail when their figure
-misses its target, and those targets passed in `.ci/run` at revision eef869d,
+misses its target, and those targets passed in `.ci/run` at revision 8beba5b,
 whose RTL is that of this revision.
 A figure recorded earlier was not printed again by that run. The runs of `make test-top-long` and
 `make test-top-nat-long` are not part of CI.
 
 | Figure | Target | Measured | Make target | Revision and conditions |
 |---|---|---|---|---|
-| ECC decoder latency | at most 12 cycles | 8 cycles | `make test-ecc` | 94cb77c, 8,700 decoder vectors. rtl/ecc has changed since only by the split of stk_ecc_correct into 64 lane units (d05b5a2), proved equivalent by Yosys, and `make test-ecc` passed at eef869d. |
+| ECC decoder latency | at most 12 cycles | 8 cycles | `make test-ecc` | 94cb77c, 8,700 decoder vectors. rtl/ecc has changed since only by the split of stk_ecc_correct into 64 lane units (d05b5a2), proved equivalent by Yosys, and `make test-ecc` passed at 8beba5b. |
 | Streaming-read data-bus utilization, lowest channel | 85 % | 91.1 % | `make test-top` (r10_stream) | 25c0323, 6,000 cycles |
 | Shares of four saturating tenants at quanta 4:3:2:1 over 200,000 cycles, at the data bus | within 5 % | 40.00 / 30.00 / 20.00 / 10.00 % | `make test-top-long` (fair_share) | be71e33, passed. Tenants confined to channel 0, one third writes, per-bank refresh, 193,329 data-bus cycles in the window (channel 0 busy 96.7 %). The run was started alone by dv/top/run_top.sh on the model of `make test-top-long`. |
 | Latency-class p99 read latency, idle against three row-thrashing writers | rise of at most 20 % | 82 to 89 cycles, 8.5 % | `make test-top` (lc_isolation) | 57928f9, 3,000 reads per phase, per-bank refresh |
@@ -140,11 +140,11 @@ A figure recorded earlier was not printed again by that run. The runs of `make t
 | stk_nat shares at quanta 4:3:2:1, reads only, 20,000 cycles | within 5 % | 39.82 / 29.85 / 20.06 / 10.27 % | `make test-top-nat` (fair_share_read_short) | fff227b |
 | stk_nat shares at quanta 4:3:2:1, half writes, over 200,000 cycles | within 5 % | 40.03 / 29.85 / 19.97 / 10.15 % | `make test-top-nat-long` (fair_share) | be71e33, passed, 558,890 data-bus cycles over four channels in the window. The figures equal those recorded at 7e3ca29. The run was started alone by dv/top/run_top.sh on the model of `make test-top-nat-long`. |
 | stk_nat shares at quanta 4:3:2:1, half writes, 20,000 cycles | within 5 % | 39.66 / 29.96 / 20.25 / 10.13 % | `make test-top-nat` (fair_share_short) | fff227b |
-| Line coverage of rtl/, both top-level testbenches | 90 % | 99.3 % (2,359 of 2,376) | `make coverage` | eef869d inside `.ci/run`, 85 stk_axi and 15 stk_nat runs, no exclusion besides assertions |
-| Branch coverage of rtl/, both top-level testbenches | 90 % | 97.8 % (1,296 of 1,325) | `make coverage` | As above |
+| Line coverage of rtl/, both top-level testbenches | 90 % | 99.3 % (2,375 of 2,392) | `make coverage` | 8beba5b inside `.ci/run`, 87 stk_axi and 15 stk_nat runs, no exclusion besides assertions |
+| Branch coverage of rtl/, both top-level testbenches | 90 % | 97.8 % (1,302 of 1,331) | `make coverage` | As above |
 | Cover points | every point hit | 66 of 66 | `make coverage` | As above |
-| Mutants of dv/mutants/mutants.tsv | every row killed or proved equivalent | 34 of 37 killed, m03, m37 and m44 proved equivalent | `make mutants` | eef869d inside `.ci/run`. The proofs hold at the stk_axi configuration and the default parameters. |
-| Formal proofs of `make formal` | every task proved or its cover points reached | every task passed | `make formal` | eef869d inside `.ci/run`. The bounded wait is proved at two entries only, and `make formal-sched-live` (abc pdr) is undecided after 45 minutes and fails. |
+| Mutants of dv/mutants/mutants.tsv | every row killed or proved equivalent | 34 of 37 killed, m03, m37 and m44 proved equivalent | `make mutants` | 8beba5b inside `.ci/run`. The proofs hold at the stk_axi configuration and the default parameters. |
+| Formal proofs of `make formal` | every task proved or its cover points reached | every task passed | `make formal` | 8beba5b inside `.ci/run`. The bounded wait is proved at two entries only, and `make formal-sched-live` (abc pdr) is undecided after 45 minutes and fails. |
 | CI time of the six targets on 8 cores | about 30 minutes | 14.6 minutes | `.ci/run` (`make ci`) | e0fca22, clean clone, empty HOME, passed, alone on the machine (verification plan, section 11.3) |
 | CI time of the six targets on 2 cores | within 120 minutes, aim about 70 | 50.7 minutes | `.ci/run` (`make ci`) under `taskset -c 0,1` | e0fca22, clean clone, empty HOME, passed, with no other build, test or layout on the machine (verification plan, section 11.3) |
 | stk_ecc_dec: cells, worst setup slack | 0 ps or more | 120,968 cells, +1,047 ps | `make synth SYN_TOP=stk_ecc_dec` | 94cb77c. rtl/ecc is unchanged since. |
