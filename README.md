@@ -66,15 +66,15 @@ A whole scrub pass is tested at a reduced geometry (`make test-scrub`, run
 
 ## Release
 
-This is release 1.0. Every feature of the requirements is built and runs at
-the top level of both variants, and the known issues hold no known data
+This is release 1.0. Every feature of the requirements is built and tested
+as the feature table states, and the known issues hold no known data
 corruption and no known hang. The sign-off checks that this release does not
 meet in full are listed below, each with its entry in the known issues.
 
 | Check | State at this release | Known Issues |
 |---|---|---|
 | Random 64-byte 2:1 traffic at 60 % of the data bus | 59.4 % on the lowest channel on seed 1, 60.4 % and 60.6 % on seeds 2 and 3 (`make test-top`, random_util) | Section 1, "Random 2:1 traffic misses 60 % of the data bus on seed 1" |
-| Every unit through `make pnr` | Every other unit, or its submodules and the logic beside them, passes. stk_sched missed setup by 11.7 ps at WC on its second attempt, and stk_port_nat and stk_port_axi_rest stopped in hold repair on two attempts each (`make pnr`) | Section 2, "Every unit routed with no DRC violation and no negative slack" |
+| Every unit through `make pnr` | Every other unit, or its submodules and the logic beside them, passes. stk_sched missed setup by 11.7 ps at WC on its second attempt. stk_port_nat (hold repair, then detailed placement) and stk_port_axi_rest (a full disk, then hold repair) missed on two attempts each (`make pnr`) | Section 2, "Every unit routed with no DRC violation and no negative slack" |
 | 360 MHz for the whole block after placement | Met before placement (+50.4 ps stk_axi, +258.6 ps stk_nat, `make synth-block-sta`). The block is laid out unit by unit only | Section 2, "360 MHz at the slow ASAP7 corner, whole design, after placement" |
 | Write isolation of tenants on one AXI port | `write_isolation` of `make test-port` fails. The stall is bounded by the throttled tenant's token rate | Section 1, "Writes of a throttled tenant stall the port's later writes" |
 | Bounded wait proved without a depth bound | Proved at two entries and one old-data slot (`make formal`). `make formal-sched-live` is undecided after 45 minutes | Section 1, "Bounded-wait proof only at two entries" |
