@@ -2448,31 +2448,30 @@ Field                                               In reset     After reset
 The compile and the run each run under a limit of GTOP_X_MEM_KB of virtual
 memory, 20 GiB by default, and the target first waits for GTOP_X_MEM_GB
 (17 GB) of available memory, so it runs alone on this machine, outside CI.
-Two runs were made on the netlist of revision 055ee58, on a machine shared
-with other builds. The first, at a limit of 7 GB, stopped in elaboration
-(``std::bad_alloc`` 22 s into the compile at 7.00 GB), so no cycle was
-simulated. The second, at a limit of 16 GiB, passed. Its steps are listed
-below.
+The check was first run on the netlist of revision 055ee58 (1,697,047
+cells). At a limit of 7 GB it stopped in elaboration (``std::bad_alloc`` 22 s
+into the compile at 7.00 GB), so no cycle was simulated, and at a limit of
+16 GiB it passed (compile 3 min 44 s at 15.95 GB, run 5 min 56 s at
+6.65 GB). The run at revision 2ca5599, whose RTL is that of the release, used
+the default limits and is listed below. The machine was shared with other
+builds in every run.
 
 ==================== ==================================================== =====================
 Step                 Result                                               Time and memory
 ==================== ==================================================== =====================
-``gate-top-synth``   Passed. 1,697,047 cells, of which 200 are            14 min, database
-                     register-file macros. 1,437 elaborated modules       step 4.04 GB
-                     shared into 315
+``gate-top-synth``   Passed. 1,697,158 cells, of which 200 are            About 15 min
+                     register-file macros. ``stk_chan`` is one module
+                     for four instances
 Port layout          Passed. Every port of the netlist top at the width   Seconds
                      of its type
-Icarus compile       Passed. Icarus reports that it does not support      3 min 44 s at
+Icarus compile       Passed. Icarus reports that it does not support      3 min 10 s at
                      ``ifnone`` with an edge-sensitive path in the        15.95 GB
                      specify blocks of the sequential cells, and the
                      cells are simulated without their timing
-Icarus run           Passed. 16 cycles in reset and 256 after, 576 field  5 min 56 s at
+Icarus run           Passed. 16 cycles in reset and 256 after, 576 field  4 min 34 s at
                      checks in reset and 13,312 after, no X, Z or wrong   6.65 GB
                      value
 ==================== ==================================================== =====================
-
-The netlist of 055ee58 predates the registered row hit of stk_sched and the
-QoS commit rule of stk_regs. The check was not run again on a later netlist.
 
 11 Continuous integration
 =========================

@@ -278,6 +278,6 @@ on its second attempt, revision 8a9baf8), stk_port_axi_rest and the whole
 port stk_port_nat (Known Issues, section 2).
 The synthesized netlist of a reduced stk_axi configuration passes smoke:1 and
 random:1 in `make gate-top` at revision dedd8a4 (verification plan, sections
-10.2 and 10.3). The netlist of revision 055ee58, started from X in Icarus,
+10.2 and 10.3). The netlist of revision 2ca5599, started from X in Icarus,
 leaves reset with every control output known (`make gate-top-x`, verification
 plan, section 10.4).
