@@ -2459,8 +2459,8 @@ builds in every run.
 ==================== ==================================================== =====================
 Step                 Result                                               Time and memory
 ==================== ==================================================== =====================
-``gate-top-synth``   Passed. 1,697,158 cells, of which 200 are            About 15 min
-                     register-file macros. ``stk_chan`` is one module
+``gate-top-synth``   Passed. 1,697,158 cells, of which 200 are            23 min, beside
+                     register-file macros. ``stk_chan`` is one module     the CI run
                      for four instances
 Port layout          Passed. Every port of the netlist top at the width   Seconds
                      of its type
