@@ -179,7 +179,12 @@ states.
        ``poison_record`` in ``make test-top-pending``. It takes about 8.4
        million cycles, and the top-level testbench simulated 200 to 300
        cycles a second on a loaded 8-core machine, so the run takes hours.
-       No result of that run is recorded. A whole pass is checked at a
+       No result of that run is recorded. At revision 055ee58 one run stopped
+       at the time-out of 1,200 s that the target then gave every run, and a
+       second, with a time-out of 3.5 hours, was stopped unfinished after
+       2 hours 31 minutes. The testbench prints nothing during the pass, so
+       how far it had come is not known. The target now allows 24 hours
+       (TOP_PENDING_TIMEOUT). A whole pass is checked at a
        reduced geometry by the ``complete`` run of ``make test-scrub``.
    * - Starvation caps serve throttled heads
      - Weakness, bounded leak

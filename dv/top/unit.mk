@@ -55,8 +55,11 @@ TOP_KNOWN_FAIL := random_util:1
 
 # Runs that wait on a listed issue and run only by test-top-pending.
 # poison_record needs a scrub pass over all 2^15 rows, about 8.4 million
-# cycles, so it is kept out of every timed target.
-TOP_PENDING_RUNS := poison_record:1
+# cycles, so it is kept out of every timed target. At a few hundred cycles
+# a second it needs far more than the 1,200 s that a run may take elsewhere,
+# so its runs get TOP_PENDING_TIMEOUT.
+TOP_PENDING_RUNS    := poison_record:1
+TOP_PENDING_TIMEOUT ?= 86400
 
 # The tenant counters and histograms are compared with the scoreboard at the
 # end of every run. TOP_COUNTER_CHECK=0 passes +no_counter_check instead, and
@@ -116,5 +119,5 @@ test-top-long: $(TOP_SIM) $(TOP_SELF)
 
 test-top-pending: $(TOP_SIM) $(TOP_SELF)
 	@TOP_KNOWN_FAIL="" TOP_COUNTER_CHECK=1 TOP_JOBS=$(TOP_JOBS) TOP_COVERAGE=1 \
-	  dv/top/run_top.sh $(TOP_BUILD) \
+	  TOP_TIMEOUT=$(TOP_PENDING_TIMEOUT) dv/top/run_top.sh $(TOP_BUILD) \
 	  $(TOP_PENDING_RUNS)

@@ -78,7 +78,7 @@ meet in full are listed below, each with its entry in the known issues.
 | 360 MHz for the whole block after placement | Met before placement (+50.4 ps stk_axi, +258.6 ps stk_nat, `make synth-block-sta`). The block is laid out unit by unit only | Section 2, "360 MHz at the slow ASAP7 corner, whole design, after placement" |
 | Write isolation of tenants on one AXI port | `write_isolation` of `make test-port` fails. The stall is bounded by the throttled tenant's token rate | Section 1, "Writes of a throttled tenant stall the port's later writes" |
 | Bounded wait proved without a depth bound | Proved at two entries and one old-data slot (`make formal`). `make formal-sched-live` is undecided after 45 minutes | Section 1, "Bounded-wait proof only at two entries" |
-| Poison record after a scrub pass at the shipped geometry | Checked at a reduced geometry by `make test-scrub` (complete). The run at the shipped geometry, `make test-top-pending` (poison_record, about 8.4 million cycles), has no recorded result | Section 1, "Poison record capacity" |
+| Poison record after a scrub pass at the shipped geometry | Checked at a reduced geometry by `make test-scrub` (complete). The run at the shipped geometry, `make test-top-pending` (poison_record, about 8.4 million cycles), has no result. A run of 2.5 hours was stopped unfinished | Section 1, "Poison record capacity" |
 
 ## Folders
 
