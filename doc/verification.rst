@@ -2644,6 +2644,9 @@ Cores     Revision   Elapsed    Result
                                 top-level run of ``make test-top-pending`` and, in
                                 its first minutes, an Icarus netlist run. 7,794 s of
                                 processor time, 3.8 GB peak
+8         17eb72f    14.6 min   Passed, alone. No other build, test or layout ran.
+                                6,856 s of processor time, 3.9 GB peak, lowest
+                                available memory 16.1 GB
 ========= ========== ========== =======================================================
 
 The eight-core runs of eef869d and e0fca22 had the machine to themselves and
@@ -2654,8 +2657,9 @@ which shared the machine with layouts. Between eef869d and e0fca22 only the
 documents and the recipe of ``make gate-top`` with its cell models (dv/gate)
 changed, which ``make ci`` does not run. 8beba5b changes the RTL of stk_sched
 and stk_regs and adds two top-level runs and 20 scheduler cases. Its run
-shared the machine, so its time is not comparable, and no two-core run was
-made at that revision. In the two-core run of 0ce73cd the mutant rows, two at a time, ran on
+shared the machine, so its time is not comparable. 17eb72f has the same RTL
+and tests, and its run, alone on the machine, took the same 14.6 minutes as
+the one of e0fca22. No two-core run was made at either revision. In the two-core run of 0ce73cd the mutant rows, two at a time, ran on
 for 105 minutes after ``test-top`` had ended.
 
 11.4 Processor time on one core

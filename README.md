@@ -123,7 +123,7 @@ which it was recorded. Simulation figures use the reference timing set
 (interface specification, section 12.3) and seed 1. Synthesis figures are at
 the slow ASAP7 corner before placement, with a clock of 2.78 ns. The runs of
 `make test-ecc`, `make test-top` and `make test-top-nat` fail when their figure
-misses its target, and those targets passed in `.ci/run` at revision 8beba5b,
+misses its target, and those targets passed in `.ci/run` at revisions 8beba5b and 17eb72f,
 whose RTL is that of this revision.
 A figure recorded earlier was not printed again by that run. The runs of `make test-top-long` and
 `make test-top-nat-long` are not part of CI.
@@ -145,7 +145,7 @@ A figure recorded earlier was not printed again by that run. The runs of `make t
 | Cover points | every point hit | 66 of 66 | `make coverage` | As above |
 | Mutants of dv/mutants/mutants.tsv | every row killed or proved equivalent | 34 of 37 killed, m03, m37 and m44 proved equivalent | `make mutants` | 8beba5b inside `.ci/run`. The proofs hold at the stk_axi configuration and the default parameters. |
 | Formal proofs of `make formal` | every task proved or its cover points reached | every task passed | `make formal` | 8beba5b inside `.ci/run`. The bounded wait is proved at two entries only, and `make formal-sched-live` (abc pdr) is undecided after 45 minutes and fails. |
-| CI time of the six targets on 8 cores | about 30 minutes | 14.6 minutes | `.ci/run` (`make ci`) | e0fca22, clean clone, empty HOME, passed, alone on the machine (verification plan, section 11.3) |
+| CI time of the six targets on 8 cores | about 30 minutes | 14.6 minutes | `.ci/run` (`make ci`) | 17eb72f, clean clone, empty HOME, passed, alone on the machine (verification plan, section 11.3) |
 | CI time of the six targets on 2 cores | within 120 minutes, aim about 70 | 50.7 minutes | `.ci/run` (`make ci`) under `taskset -c 0,1` | e0fca22, clean clone, empty HOME, passed, with no other build, test or layout on the machine (verification plan, section 11.3) |
 | stk_ecc_dec: cells, worst setup slack | 0 ps or more | 120,968 cells, +1,047 ps | `make synth SYN_TOP=stk_ecc_dec` | 94cb77c. rtl/ecc is unchanged since. |
 | stk_ecc_enc: cells, worst setup slack | 0 ps or more | 9,271 cells, +1,368 ps | `make synth SYN_TOP=stk_ecc_enc` | 94cb77c |
