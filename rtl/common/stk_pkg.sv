@@ -28,46 +28,52 @@ package stk_pkg;
     int unsigned chan_rsp_depth;
     int unsigned rmw_depth;
     int unsigned init_table_depth;
+    int unsigned rfm_en;
+    int unsigned rfm_track_entries;
   } stk_cfg_t;
 
   localparam stk_cfg_t STK_CFG_AXI = '{
-      num_ports        : 4,
-      num_channels     : 4,
-      num_bank_groups  : 4,
-      banks_per_group  : 4,
-      row_bits         : 15,
-      col_bits         : 4,
-      queue_depth      : 64,
-      rd_outstanding   : 128,
-      wr_outstanding   : 64,
-      num_tenants      : 8,
-      id_width         : 8,
-      user_width       : 8,
-      addr_width       : 40,
-      nat_tag_width    : 8,
-      chan_rsp_depth   : 32,
-      rmw_depth        : 16,
-      init_table_depth : 32
+      num_ports         : 4,
+      num_channels      : 4,
+      num_bank_groups   : 4,
+      banks_per_group   : 4,
+      row_bits          : 15,
+      col_bits          : 4,
+      queue_depth       : 64,
+      rd_outstanding    : 128,
+      wr_outstanding    : 64,
+      num_tenants       : 8,
+      id_width          : 8,
+      user_width        : 8,
+      addr_width        : 40,
+      nat_tag_width     : 8,
+      chan_rsp_depth    : 32,
+      rmw_depth         : 16,
+      init_table_depth  : 32,
+      rfm_en            : 0,
+      rfm_track_entries : 8
   };
 
   localparam stk_cfg_t STK_CFG_NAT = '{
-      num_ports        : 8,
-      num_channels     : 4,
-      num_bank_groups  : 4,
-      banks_per_group  : 4,
-      row_bits         : 15,
-      col_bits         : 4,
-      queue_depth      : 64,
-      rd_outstanding   : 128,
-      wr_outstanding   : 64,
-      num_tenants      : 8,
-      id_width         : 8,
-      user_width       : 8,
-      addr_width       : 40,
-      nat_tag_width    : 8,
-      chan_rsp_depth   : 32,
-      rmw_depth        : 16,
-      init_table_depth : 32
+      num_ports         : 8,
+      num_channels      : 4,
+      num_bank_groups   : 4,
+      banks_per_group   : 4,
+      row_bits          : 15,
+      col_bits          : 4,
+      queue_depth       : 64,
+      rd_outstanding    : 128,
+      wr_outstanding    : 64,
+      num_tenants       : 8,
+      id_width          : 8,
+      user_width        : 8,
+      addr_width        : 40,
+      nat_tag_width     : 8,
+      chan_rsp_depth    : 32,
+      rmw_depth         : 16,
+      init_table_depth  : 32,
+      rfm_en            : 0,
+      rfm_track_entries : 8
   };
 
   // ---- Field widths ----------------------------------------------------------
@@ -141,7 +147,9 @@ package stk_pkg;
     ROW_PDE   = 4'd7,
     ROW_PDX   = 4'd8,
     ROW_SRE   = 4'd9,
-    ROW_SRX   = 4'd10
+    ROW_SRX   = 4'd10,
+    ROW_RFM   = 4'd11,
+    ROW_DRFM  = 4'd12
   } stk_row_op_e;
 
   typedef enum logic [1:0] {
@@ -152,7 +160,8 @@ package stk_pkg;
   } stk_col_op_e;
 
   // For ROW_MRS, addr carries the mode register number in [15:8] and the
-  // value in [7:0]. For ROW_ACT it carries the row in [ROW_W-1:0].
+  // value in [7:0]. For ROW_ACT and ROW_DRFM it carries the row in
+  // [ROW_W-1:0].
   typedef struct packed {
     logic                  valid;
     stk_row_op_e           op;
@@ -267,6 +276,27 @@ package stk_pkg;
     stk_resp_e             resp;
     stk_data_t             data;
   } stk_line_rsp_t;
+
+  // ---- Refresh management ------------------------------------------------------
+  // Row-lane command of one channel seen by stk_rfm in its issue cycle, with
+  // the tenant of the entry that caused an ACT, and the mitigation that
+  // stk_rfm asks of one bank.
+
+  typedef struct packed {
+    stk_row_cmd_t cmd;
+    stk_tenant_t  tenant;
+  } stk_rfm_obs_t;
+
+  typedef enum logic [1:0] {
+    RFM_REQ_NONE = 2'd0,
+    RFM_REQ_RFM  = 2'd1,
+    RFM_REQ_DRFM = 2'd2
+  } stk_rfm_kind_e;
+
+  typedef struct packed {
+    stk_rfm_kind_e    kind;
+    logic [ROW_W-1:0] row;
+  } stk_rfm_req_t;
 
   // ---- Scheduler and timing checker -----------------------------------------
   // ok is set when the command is legal in some slot of the cycle, and slot is

@@ -44,23 +44,25 @@ module stk_sched_syn
 );
 
   localparam stk_cfg_t CFG = '{
-      num_ports        : STK_CFG_AXI.num_ports,
-      num_channels     : STK_CFG_AXI.num_channels,
-      num_bank_groups  : STK_CFG_AXI.num_bank_groups,
-      banks_per_group  : STK_CFG_AXI.banks_per_group,
-      row_bits         : STK_CFG_AXI.row_bits,
-      col_bits         : STK_CFG_AXI.col_bits,
-      queue_depth      : QUEUE_DEPTH,
-      rd_outstanding   : STK_CFG_AXI.rd_outstanding,
-      wr_outstanding   : STK_CFG_AXI.wr_outstanding,
-      num_tenants      : STK_CFG_AXI.num_tenants,
-      id_width         : STK_CFG_AXI.id_width,
-      user_width       : STK_CFG_AXI.user_width,
-      addr_width       : STK_CFG_AXI.addr_width,
-      nat_tag_width    : STK_CFG_AXI.nat_tag_width,
-      chan_rsp_depth   : STK_CFG_AXI.chan_rsp_depth,
-      rmw_depth        : STK_CFG_AXI.rmw_depth,
-      init_table_depth : STK_CFG_AXI.init_table_depth
+      num_ports         : STK_CFG_AXI.num_ports,
+      num_channels      : STK_CFG_AXI.num_channels,
+      num_bank_groups   : STK_CFG_AXI.num_bank_groups,
+      banks_per_group   : STK_CFG_AXI.banks_per_group,
+      row_bits          : STK_CFG_AXI.row_bits,
+      col_bits          : STK_CFG_AXI.col_bits,
+      queue_depth       : QUEUE_DEPTH,
+      rd_outstanding    : STK_CFG_AXI.rd_outstanding,
+      wr_outstanding    : STK_CFG_AXI.wr_outstanding,
+      num_tenants       : STK_CFG_AXI.num_tenants,
+      id_width          : STK_CFG_AXI.id_width,
+      user_width        : STK_CFG_AXI.user_width,
+      addr_width        : STK_CFG_AXI.addr_width,
+      nat_tag_width     : STK_CFG_AXI.nat_tag_width,
+      chan_rsp_depth    : STK_CFG_AXI.chan_rsp_depth,
+      rmw_depth         : STK_CFG_AXI.rmw_depth,
+      init_table_depth  : STK_CFG_AXI.init_table_depth,
+      rfm_en            : STK_CFG_AXI.rfm_en,
+      rfm_track_entries : STK_CFG_AXI.rfm_track_entries
   };
 
   stk_timing_t                         timing;
