@@ -23,11 +23,14 @@ its count past its own limit, so the hold keeps the channel legal. RFM lets the
 stack refresh rows of its own choice.
 
 Aggressor tracking counts the ACTs of each row in a space-saving table of ``N``
-entries per bank (``CFG.rfm_track_entries``, 8 in the shipped builds). When a
-row's count since its last directed refresh reaches TRACK_THRESHOLD, the unit
-asks for a DRFM of the bank with that row, which refreshes the rows within the
-blast radius of it. TRACK_SLACK ACTs later the bank is held until the DRFM
-issues. The table of a bank is cleared once per tracking window.
+entries per bank (``CFG.rfm_track_entries``, 8 in the shipped configurations).
+When the ACTs counted to a row since its last directed refresh, or since it
+entered the table, reach TRACK_THRESHOLD, the unit asks for a DRFM of the bank
+with that row, which refreshes the rows within the blast radius of it.
+TRACK_SLACK ACTs later the bank is held until the DRFM issues. The table of a
+bank is cleared once per tracking window. CTRL.ENABLE turns the tracker's
+requests and hold on and off. The RAA requests and hold are always on, because
+the stack refuses an ACT past its limit whether or not the tracker runs.
 
 The unit never acknowledges a request or waits for one. Its outputs are levels
 that the channel reads, and a request ends when the unit observes the command
@@ -88,6 +91,10 @@ Field                     Shipped Use
 ``rfm_en``                0       Set in a build that instantiates the unit
 ========================= ======= ===================================================
 
+The unit supports up to 4 channels, exactly 16 banks per channel, up to 8
+tenants and 2 to 255 table entries, because the register map is laid out for
+them. An elaboration assertion checks these ranges.
+
 2 Ports
 =======
 
@@ -137,9 +144,12 @@ DRFM       bank_group, bank, addr (row)                Table: the row's progress
 
 ``req_o[c][b]`` is registered. ``kind`` is RFM_REQ_NONE, RFM_REQ_RFM or
 RFM_REQ_DRFM, and ``row`` is the row of a DRFM (0 otherwise). ``hold_o[c][b]``
-is registered and is high while the bank must take no ACT. The two are
-independent. A held bank always shows a request whose command lowers what
-holds it, or shows one that ends first (section 3.3).
+is registered. While it is high, no ACT to the bank may issue in the cycles
+that follow, so an ACT may still issue in the first cycle in which it is high
+(section 9). The bank index ``b`` is bank_group x banks_per_group + bank. A
+held bank shows a request whose command lowers what holds it, or one that
+ends first, except in the cycle after a DRFM to the bank, in which it may show
+none (section 3.3).
 
 3 Operation
 ===========
@@ -156,8 +166,11 @@ RAA(t) and includes the command of cycle ``t``.
 An RFM is wanted while RAA >= RAA_IMT, and the bank is held by its count while
 RAA >= RAA_MMT. Both are levels on the count, so a command that leaves the
 count at or above a level leaves the want or the hold in place. The ACT that
-takes a count from below RAA_IMT to RAA_IMT or above is the RFM trigger of its
-tenant.
+takes a count from below RAA_IMT to RAA_IMT or above, with RAA_IMT as it stands
+in the cycle of the ACT, is the RFM trigger of its tenant. RAA_REF_DEC and
+RAA_RFM_DEC must equal the decrements of the stack itself, and RAA_MMT must not
+exceed the stack's limit, RAA_STACK_LIMIT (1,024, a constant of
+``stk_rfm_pkg``).
 
 3.2 Aggressor tracking
 ----------------------
@@ -185,20 +198,23 @@ with a DRFM it did not get.
 A DRFM of row ``r`` sets ``p`` of the entry that holds ``r`` to zero and leaves
 ``e`` as it is. A DRFM of a row that is not in the table changes nothing.
 
-Every bank counts its refreshes (REFAB, and REFPB of the bank). When the count
-reaches 2^TRACK_WINDOW.LOG2, the bank's table is cleared and the count starts
-again from zero. The clear takes effect with the refresh that completes the
-window, and it wins over a table update of an earlier command that is still in
-flight.
+Every bank counts its refreshes (REFAB, and REFPB of the bank) from zero. A
+refresh that finds the count at 2^TRACK_WINDOW.LOG2 - 1 completes the window.
+It clears the bank's table and sets the count back to zero. The clear wins over
+a table update of an earlier command that is still in flight. A write of
+TRACK_WINDOW sets every bank's count to zero and clears every table in the
+cycle after its access phase.
 
 The bank's summary is the largest ``p`` of its valid entries (0 for an empty
 table) and the row of the lowest-numbered entry with that ``p``. A DRFM is
 wanted while the largest ``p`` is at or above TRACK_THRESHOLD, and the bank is
 held by its table while it is at or above TRACK_THRESHOLD + TRACK_SLACK. The
-ACT whose update takes an entry's ``p`` from below TRACK_THRESHOLD to
-TRACK_THRESHOLD or above is the DRFM trigger of its tenant, judged with
-TRACK_THRESHOLD as it stands in the cycle after the ACT, in which the update is
-made. The summary after
+ACT whose update takes its row's ``p`` from below TRACK_THRESHOLD to
+TRACK_THRESHOLD or above is the DRFM trigger of its tenant. A row that enters
+the table counts as having had ``p = 0`` before, whatever the entry it replaces
+held, so only a TRACK_THRESHOLD of 1 makes an entering row a trigger. The
+trigger is judged with TRACK_THRESHOLD as it stands in the cycle after the ACT,
+in which the update is made. The summary after
 the commands up to cycle ``t`` is written P(t) and ROW(t).
 
 3.3 Requests and hold
@@ -207,42 +223,44 @@ the commands up to cycle ``t`` is written P(t) and ROW(t).
 In cycle ``t`` the unit forms for each bank a candidate, the first that applies
 of the list below, with the registers as they stand in cycle ``t``.
 
-1. RFM, if RAA(t) >= RAA_MMT.
-2. DRFM of ROW(t-1), if P(t-1) >= TRACK_THRESHOLD + TRACK_SLACK.
-3. RFM, if RAA(t) >= RAA_IMT.
-4. DRFM of ROW(t-1), if P(t-1) >= TRACK_THRESHOLD.
-5. None.
-
-Candidates 2 and 4 are skipped in a cycle whose command is a DRFM to the bank,
-because the summary does not yet show that DRFM.
+1. None, if the command of cycle t is a DRFM to the bank, because the summary
+   does not yet show that DRFM.
+2. RFM, if RAA(t) >= RAA_MMT.
+3. DRFM of ROW(t-1), if ENABLE and P(t-1) >= TRACK_THRESHOLD + TRACK_SLACK.
+4. RFM, if RAA(t) >= RAA_IMT.
+5. DRFM of ROW(t-1), if ENABLE and P(t-1) >= TRACK_THRESHOLD.
+6. None.
 
 A request, once shown, stays exactly as it is until the unit observes the
 command it names: an RFM to the bank for an RFM request, or a DRFM to the bank
 with the same row for a DRFM request. A command of another kind or row leaves
-it in place. In the cycle after the naming command is observed, and in every
-cycle in which no request is shown, ``req_o`` takes the candidate. A request
-whose cause has gone (a refresh that lowered the count, a table clear) stays
-until its command issues. Such a command is harmless, and keeping the request
-stable lets the channel choose its command a cycle ahead.
+it in place. A DRFM request is also withdrawn while ENABLE is clear. In the
+cycle after the naming command is observed, in the cycle after a cycle in which
+no request is shown, and in the cycle after a DRFM request meets ENABLE clear,
+``req_o`` takes the candidate. A request whose cause has gone (a refresh that
+lowered the count, a table clear) stays until its command issues. Such a
+command is harmless, and keeping the request stable lets the channel choose its
+command a cycle ahead.
 
 The registered outputs of cycle ``t + 1`` are therefore these.
 
 ============== =====================================================================
 Output         Value in cycle t + 1
 ============== =====================================================================
-``hold_o``     ENABLE and (RAA(t) >= RAA_MMT or P(t-1) >= TRACK_THRESHOLD + TRACK_SLACK)
-``req_o``      None if ENABLE is clear. Otherwise ``req_o`` of cycle t if it is not
-               none and the command of cycle t does not name it, and the candidate
-               of cycle t in every other case
+``hold_o``     RAA(t) >= RAA_MMT, or ENABLE and P(t-1) >= TRACK_THRESHOLD +
+               TRACK_SLACK
+``req_o``      ``req_o`` of cycle t if it is not none, the command of cycle t does
+               not name it, and it is not a DRFM request with ENABLE clear. The
+               candidate of cycle t in every other case
 ============== =====================================================================
 
 The count part of the hold follows an ACT in the next cycle and the table part
 two cycles after it. A register write takes effect in the cycle after its
 access phase, so an output that depends on it changes one cycle later.
 
-Disabled (CTRL.ENABLE clear), the unit keeps counting, tracking and counting
-tenants, shows no request and holds no bank. Set again, it shows the state it
-has kept.
+With CTRL.ENABLE clear, the unit keeps counting, tracking and counting
+tenants, and its RAA requests and hold work as before, but the table asks for
+no DRFM and holds no bank. Set again, the tracker shows the state it has kept.
 
 3.4 Tenant counts
 -----------------
@@ -261,9 +279,12 @@ access phase are the first of the new interval, so no event is lost or counted
 twice. CLEAR without SNAPSHOT does nothing.
 
 A DRFM trigger of tenant ``i`` whose live DRFM count, with the trigger, is above
-DRFM_LIMIT[i] sets TENANT_STATUS[i] and IRQ_STATUS.TENANT_LIMIT. Every such
-trigger sets them again, so a bit cleared while the tenant is still above its
-limit is set by the tenant's next trigger.
+DRFM_LIMIT[i] sets TENANT_STATUS[i] and IRQ_STATUS.TENANT_LIMIT. The live
+count with the trigger is the count at the end of the trigger's cycle, which in
+the cycle of a CNT_CTRL access with CLEAR is the number of the tenant's
+triggers in that cycle. Every such trigger sets the bits again, so a bit
+cleared while the tenant is still above its limit is set by the tenant's next
+trigger.
 
 4 Timing
 ========
@@ -283,7 +304,15 @@ Tenant ACT and RFM trigger counts (live)        t + 1
 Tenant DRFM trigger count (live)                t + 2
 SAT_STATUS.RAA, IRQ_STATUS.RAA_SATURATED        t + 1
 SAT_STATUS.TRACK, IRQ_STATUS.TRACK_SATURATED    t + 2
+TENANT_STATUS, IRQ_STATUS.TENANT_LIMIT          t + 2
 =============================================== ===========
+
+``irq_o`` is the OR of IRQ_STATUS AND IRQ_ENABLE, formed from the registers
+without a further stage, so it rises in the cycle in which a status bit shows.
+``radius_o`` and ``window_log2_o`` are the registers and change in the cycle
+after the access phase of their write. For the W1C rule of section 7.1, an
+event belongs to the cycle whose end sets its bit, which is the cycle before
+the one given above.
 
 The counting takes one ACT per channel per cycle, with no stall and no dropped
 command. A table update of a bank that is still being written by the command
@@ -305,21 +334,28 @@ of the bank. A DRFM of row ``r`` refreshes every row ``v`` with
 ``0 < |v - r| <= BLAST_RADIUS`` inside the bank, and RFM refreshes no row that
 the model counts. The stack keeps its own RAA per bank by the rules of
 section 3.1 and refuses an ACT at a count at or above its own limit, which is
-the largest RAA_MMT programmed since it was last brought to zero.
+RAA_STACK_LIMIT. The testbench also checks the stricter rule that no ACT
+finds a count at or above the largest RAA_MMT in force since the stack was
+last brought to zero. The refresh order and the DRFM radius follow
+``window_log2_o`` and ``radius_o`` from the cycle in which they change.
 
 The disturbance of a victim row ``v`` is the number of ACTs to rows ``a`` with
 ``0 < |a - v| <= BLAST_RADIUS`` since ``v`` was last refreshed by a refresh or
-by a DRFM.
+by a DRFM, where each ACT and each DRFM uses the radius in force when it
+issues.
 
 5.2 Row bound and victim bound
 ------------------------------
 
 Between two refreshes of a victim, the bank takes W refreshes, so the unit's
-window clears its table exactly once, at whatever phase. A reset of the unit
-empties the table too and counts as one more clear. Let ``C`` be the number of
-clears since the victim's last refresh (at most 1 plus the number of resets),
-``A`` the number of ACTs to the bank since the last clear before that refresh,
-``T`` TRACK_THRESHOLD and ``S`` TRACK_SLACK. The row bound, the most ACTs that
+window clears its table exactly once, at whatever phase, and the unit needs no
+knowledge of the stack's phase. A reset of the unit empties the table too, and
+so does a TRACK_WINDOW write. Let ``C`` be the number of clears since the
+victim's last refresh. It is at most 1 + 2R, where R is the number of resets
+and TRACK_WINDOW writes since then, because a reset or write may also move the
+victim's next refresh under a new refresh order. Let ``A`` be the number of
+ACTs to the bank since the last clear before that refresh, ``T``
+TRACK_THRESHOLD and ``S`` TRACK_SLACK. The row bound, the most ACTs that
 one aggressor ``a`` can give a victim between two of its refreshes, is
 
 .. code-block:: text
@@ -335,19 +371,23 @@ T + S. The smallest estimates of the segments between clears add up to at most
 A / N. A DRFM of ``a`` refreshes the victim and ends the interval.
 
 The victim bound, which the testbench checks, sums the row bound over the
-aggressors within the blast radius:
+aggressors within the blast radius, with the largest radius in force since the
+victim's last refresh:
 
 .. code-block:: text
 
     victim bound = 2 x BLAST_RADIUS x row bound
 
-The bounds hold while CTRL.ENABLE is set and under three conditions. The channel issues no ACT to a bank in
-a cycle that follows a cycle in which ``hold_o`` of the bank was high. Two ACTs
-to one bank are at least three cycles apart, which every timing set with T_RC
-of 12 DRAM clocks or more gives, because the table part of the hold appears two
-cycles after an ACT. With a shorter T_RC one more ACT per segment can pass, and
-T + S becomes T + S + 1 in the row bound. Where T or S changed since the
-victim's last refresh, the largest values in force are used.
+The bounds hold for a victim whose interval since its last refresh lies
+wholly in time with CTRL.ENABLE set, and under two conditions. The channel
+issues no ACT to a bank in a cycle that follows a cycle in which ``hold_o`` of
+the bank was high. Two ACTs to one bank are at least three cycles apart, which
+every timing set with T_RC of 12 DRAM clocks or more gives, because the table
+part of the hold appears two cycles after an ACT. With a shorter T_RC one more
+ACT per segment can pass, and T + S becomes T + S + 1 in the row bound. Where T
+or S changed since the victim's last refresh, the largest values in force are
+used. The clears are the unit's own, so a testbench counts ``C`` and ``A``
+from its model of the unit.
 
 At the reference settings (section 8) with all-bank refresh, W is 8,192 and a
 bank takes at most one ACT per T_RC of 65 DRAM clocks, which is about 86 ACTs
@@ -370,8 +410,8 @@ TRACK_THRESHOLD below a current count or progress holds the bank from the
 second cycle after the access phase, and the bank stays held until mitigations
 bring the count or progress below the level, however many that takes. A write
 that raises a level releases a hold in the same way. A count above the new
-RAA_MMT is legal for the stack, whose own limit is the largest RAA_MMT in force
-(section 5.1).
+RAA_MMT is legal for the stack, whose own limit is RAA_STACK_LIMIT (section
+5.1).
 
 The writes that are refused are listed in section 7.3. A refused write gets
 PSLVERR and changes nothing.
@@ -379,11 +419,13 @@ PSLVERR and changes nothing.
 6.2 Saturation
 --------------
 
-A count that reaches 65,535 sets SAT_STATUS.RAA of its channel and
-IRQ_STATUS.RAA_SATURATED, and an estimate that reaches 2^22 - 1 sets
-SAT_STATUS.TRACK and IRQ_STATUS.TRACK_SATURATED. A saturated count or estimate
-is below the true number, so the bounds of section 5 no longer hold for that
-bank until its next clear.
+A command that takes a count from below 65,535 to 65,535 sets SAT_STATUS.RAA
+of its channel and IRQ_STATUS.RAA_SATURATED, and an update that takes an
+estimate from below 2^22 - 1 to 2^22 - 1 sets SAT_STATUS.TRACK and
+IRQ_STATUS.TRACK_SATURATED. A count stays below RAA_STACK_LIMIT while the
+channel obeys the hold, so a saturated count shows a channel that did not. A
+saturated estimate can be below the true number, so the bounds of section 5
+no longer hold for that bank until its next clear.
 
 6.3 Power states, timing commits and init
 -----------------------------------------
@@ -398,11 +440,14 @@ bank needs no command during self-refresh, because it takes no ACT there.
 A timing commit of the controller changes nothing in the unit. Requests wait
 through the drain and are served after the copy.
 
-A reset of the unit clears its counts while the stack keeps its own. Before the
-first ACT after a reset, the controller must therefore bring every bank's stack
-count to zero by issuing ``ceil(M / RAA_RFM_DEC)`` RFMs to every bank, where
-``M`` is the stack's limit. The unit counts them, and its counts stay at zero.
-The table is empty after a reset, which the bound counts as one clear.
+A reset of the unit clears its counts while the stack keeps its own, which are
+at most RAA_STACK_LIMIT. Before the first ACT after a reset, the controller
+must therefore bring every bank's stack count to zero by issuing
+``ceil(RAA_STACK_LIMIT / RAA_RFM_DEC)`` RFMs to every bank (16 at the reset
+value of RAA_RFM_DEC). The unit counts them, and its counts stay at zero. The
+table is empty after a reset, which the bound counts as a clear. A reset also
+returns BLAST_RADIUS and TRACK_WINDOW to their reset values, which the stack
+follows (section 5.1).
 
 7 Registers
 ===========
@@ -446,7 +491,8 @@ Offset             Name               Access Reset        Fields
                                                           channel
 0x01C              TENANT_STATUS      W1C    0            [7:0] tenant passed its DRFM limit
 0x020              RAA_IMT            RW     64           [15:0] RFM wanted at or above
-0x024              RAA_MMT            RW     192          [15:0] bank held at or above
+0x024              RAA_MMT            RW     192          [15:0] bank held at or above, at most
+                                                          RAA_STACK_LIMIT
 0x028              RAA_REF_DEC        RW     32           [15:0] decrement per refresh
 0x02C              RAA_RFM_DEC        RW     64           [15:0] decrement per RFM
 0x030              TRACK_THRESHOLD    RW     1024         [15:0] T, DRFM wanted at progress T
@@ -477,11 +523,14 @@ Write                                             Reason
 RAA_IMT, RAA_MMT or TRACK_THRESHOLD of 0          A zero threshold wants or holds every bank
 RAA_IMT above the current RAA_MMT                 The hold would come before the RFM
 RAA_MMT below the current RAA_IMT                 Same
+RAA_MMT above RAA_STACK_LIMIT (1,024)             The stack would refuse the ACTs first
 RAA_RFM_DEC of 0                                  An RFM would never lower the count, and a
                                                   held bank would stay held
 BLAST_RADIUS of 0 or 3                            Outside 1 to 2
+BLAST_RADIUS while CTRL.ENABLE is set             The radius must not change under a bound
 TRACK_WINDOW while CTRL.ENABLE is set             The window must match the stack's refresh
                                                   order from one clear to the next
+TRACK_WINDOW with LOG2 above ``row_bits``         A refresh covers at least one row
 Any write to an RO register                       Read only
 ================================================= ==========================================
 
@@ -492,8 +541,8 @@ RAA_MMT, RAA_MMT is written first.
 ====================
 
 The reset values are the team's reference settings. RAA_IMT 64 and RAA_MMT 192
-give three RFMs of RAA_RFM_DEC 64 between the first want and the hold, and
-RAA_REF_DEC 32 returns half an RFM's worth with each refresh. TRACK_THRESHOLD
+leave 128 ACTs, two RFMs of RAA_RFM_DEC 64, between the first want and the
+hold, and RAA_REF_DEC 32 returns half an RFM's worth with each refresh. TRACK_THRESHOLD
 1,024 and TRACK_SLACK 64 ask for a DRFM after a thousand ACTs to one row and
 leave the channel 64 ACTs of that row to serve it before the bank is held.
 
@@ -503,15 +552,16 @@ leave the channel 64 ACTs of that row to serve it before the bank is held.
 A controller that instantiates the unit must meet the conditions below.
 
 1. Every row-lane command reaches ``obs_i`` in its issue cycle, with the tenant
-   of the entry that caused each ACT.
+   of the entry that caused each ACT (0 for an entry of the patrol scrubber).
 2. No ACT issues to a bank in a cycle that follows a cycle in which its
    ``hold_o`` was high.
 3. T_RC is at least 12 DRAM clocks, so that two ACTs to one bank are at least
-   three cycles apart (section 5.2).
+   three cycles apart. With a shorter T_RC the bound of section 5.2 grows by
+   one ACT per segment.
 4. RFM and DRFM are issued only to a closed bank, and a held bank's request is
    served without waiting for its queued work.
-5. After a reset, every bank gets ``ceil(M / RAA_RFM_DEC)`` RFMs before its
-   first ACT (section 6.3).
+5. After a reset, every bank gets ``ceil(RAA_STACK_LIMIT / RAA_RFM_DEC)`` RFMs
+   before its first ACT (section 6.3).
 6. The stack's refresh order and DRFM radius follow ``window_log2_o`` and
    ``radius_o``.
 

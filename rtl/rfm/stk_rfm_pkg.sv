@@ -20,6 +20,10 @@ package stk_rfm_pkg;
   localparam int unsigned TENANT_COUNT_W = 32;
 
   localparam logic [RAA_W-1:0] RAA_MAX = '1;
+
+  // The stack's own activation limit. RAA_MMT may not be set above it, and
+  // init brings every bank down from it after a reset.
+  localparam logic [RAA_W-1:0] RAA_STACK_LIMIT = 16'd1024;
   localparam logic [EST_W-1:0] EST_MAX = '1;
   localparam logic [PROG_W-1:0] PROG_MAX = '1;
 
