@@ -202,8 +202,10 @@ Every bank counts its refreshes (REFAB, and REFPB of the bank) from zero. A
 refresh that finds the count at 2^TRACK_WINDOW.LOG2 - 1 completes the window.
 It clears the bank's table and sets the count back to zero. The clear wins over
 a table update of an earlier command that is still in flight. A write of
-TRACK_WINDOW sets every bank's count to zero and clears every table in the
-cycle after its access phase.
+TRACK_WINDOW restarts every window in the cycle after its access phase. In that
+cycle every table is cleared, again winning over the update in flight, and
+every refresh count is set to zero, so a refresh observed in that cycle is the
+first of the new window.
 
 The bank's summary is the largest ``p`` of its valid entries (0 for an empty
 table) and the row of the lowest-numbered entry with that ``p``. A DRFM is
@@ -587,5 +589,7 @@ Port            Dir    Type                                   Meaning
 ``evt_o.drfm_trigger`` and ``evt_o.est_saturated`` in the cycle after it, and
 ``evt_o.raa_saturated`` in the cycle of the command that took a count to
 65,535. ``stk_rfm_regs`` drives ``regs_i`` of every channel from its registers,
-with ``threshold_slack`` equal to TRACK_THRESHOLD + TRACK_SLACK in every cycle.
+with ``threshold_slack`` equal to TRACK_THRESHOLD + TRACK_SLACK in every cycle
+and ``window_restart`` high in the cycle after the access phase of an accepted
+TRACK_WINDOW write.
 ``stk_rfm_cnt`` takes the events of every channel.

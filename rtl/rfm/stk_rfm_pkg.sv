@@ -29,7 +29,8 @@ package stk_rfm_pkg;
 
   // ---- Live register values ----------------------------------------------------
   // threshold_slack is TRACK_THRESHOLD + TRACK_SLACK, kept beside the two so
-  // that the hold compare needs no adder.
+  // that the hold compare needs no adder. window_restart is a one-cycle pulse
+  // after an accepted TRACK_WINDOW write.
 
   typedef struct packed {
     logic                     enable;
@@ -41,6 +42,7 @@ package stk_rfm_pkg;
     logic [SLACK_W-1:0]       slack;
     logic [PROG_W-1:0]        threshold_slack;
     logic [WINDOW_LOG2_W-1:0] window_log2;
+    logic                     window_restart;
   } stk_rfm_regs_t;
 
   localparam stk_rfm_regs_t RFM_REGS_RESET = '{
@@ -52,7 +54,8 @@ package stk_rfm_pkg;
       threshold       : 16'd1024,
       slack           : 8'd64,
       threshold_slack : 17'd1088,
-      window_log2     : 4'd13
+      window_log2     : 4'd13,
+      window_restart  : 1'b0
   };
 
   localparam logic [RADIUS_W-1:0] RADIUS_RESET = 2'd1;
