@@ -1,0 +1,1 @@
+-f rtl/rfm/stk_rfm.f
