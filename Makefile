@@ -36,7 +36,9 @@ UNIT_VFLAGS := --output-groups 0
 # read_slang follow -f themselves, and every other reader expands a list
 # through $(FLIST).
 
-SHIPPED_BUILDS := $(patsubst rtl/%.f,%,$(filter rtl/stk_axi.f rtl/stk_nat.f,$(wildcard rtl/*.f)))
+# The shipped builds are the two controllers and the refresh-management unit,
+# which is also delivered as a block of its own.
+SHIPPED_BUILDS := $(patsubst rtl/%.f,%,$(filter rtl/stk_axi.f rtl/stk_nat.f rtl/stk_rfm.f,$(wildcard rtl/*.f)))
 
 # SYNCASYNCNET: assertions sample the asynchronous reset in disable iff.
 LINT_WAIVERS := -Wno-SYNCASYNCNET
