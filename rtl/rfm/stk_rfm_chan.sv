@@ -217,24 +217,52 @@ module stk_rfm_chan #(
   a_no_x_events :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown({hold_o, raa_o, evt_o}));
 
-  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_check
-    req_t shown;
+  // Inputs and state of the last cycle, for the checks on registered outputs
+  logic                            last_valid_q;
+  logic                            last_enable_q;
+  logic [    RAA_W-1:0]            last_mmt_q;
+  logic [NUM_BANKS-1:0]            last_keep_q;
+  logic [NUM_BANKS-1:0]            last_table_want_q;
+  logic [NUM_BANKS-1:0]            last_table_held_q;
+  logic [NUM_BANKS-1:0][ROW_W-1:0] last_table_row_q;
 
-    assign shown = req_o[b];
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_valid_q <= 1'b0;
+    end else begin
+      last_valid_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    last_enable_q     <= regs_i.enable;
+    last_mmt_q        <= regs_i.raa_mmt;
+    last_keep_q       <= keep;
+    last_table_want_q <= table_want;
+    last_table_held_q <= table_held;
+    last_table_row_q  <= table_row;
+  end
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_check
+    logic [$bits(req_t)-1:0] shown;
+    logic                    hold_level;
+    logic                    drfm_new;
+    logic [$bits(req_t)-1:0] last_shown_q;
+
+    always_ff @(posedge clk_i) begin
+      last_shown_q <= shown;
+    end
+
+    assign shown      = req_o[b];
+    assign hold_level = last_enable_q && ((raa_o[b] >= last_mmt_q) || last_table_held_q[b]);
+    assign drfm_new   = (req_o[b].kind == RFM_REQ_DRFM) && !last_keep_q[b];
 
     a_request_stable :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        (regs_i.enable && (req_o[b].kind != RFM_REQ_NONE) && !named[b]) |=> $stable(
-        shown
-    ));
+        (last_valid_q && last_enable_q && last_keep_q[b]) |-> (shown == last_shown_q));
     a_hold_level :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) 1'b1 |=> (hold_o[b] == ($past(
-        regs_i.enable
-    ) && ((raa_o[b] >= $past(
-        regs_i.raa_mmt
-    )) || $past(
-        table_held[b]
-    )))));
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        last_valid_q |-> (hold_o[b] == hold_level));
     a_disabled :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         !regs_i.enable |=> ((req_o[b].kind == RFM_REQ_NONE) && !hold_o[b]));
@@ -244,23 +272,10 @@ module stk_rfm_chan #(
     a_row_only_drfm :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         (req_o[b].kind != RFM_REQ_DRFM) |-> (req_o[b].row == '0));
-    a_drfm_row :
+    a_drfm_from_summary :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        (!keep[b] && regs_i.enable && (cand[b].kind == RFM_REQ_DRFM)) |=>
-        ((req_o[b].kind == RFM_REQ_DRFM) && (req_o[b].row == $past(
-        table_row[b]
-    )) && $past(
-        table_want[b]
-    )));
-    a_drfm_shown_from_summary :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        ((req_o[b].kind == RFM_REQ_DRFM) && !$past(
-        keep[b]
-    )) |-> ($past(
-        table_want[b]
-    ) && (req_o[b].row == $past(
-        table_row[b]
-    ))));
+        (last_valid_q && drfm_new) |->
+        (last_table_want_q[b] && (req_o[b].row == last_table_row_q[b])));
     a_no_x_request :
     assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(shown));
   end

@@ -111,10 +111,8 @@ module stk_rfm_raa #(
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_check
     a_act_adds_one :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        (act_i && (bank_i == BANK_W'(b)) && (raa_q[b] != RAA_MAX)) |=>
-        (raa_q[b] == $past(
-        raa_q[b]
-    ) + 1'b1));
+        (act_i && (bank_i == BANK_W'(b)) && (raa_q[b] != RAA_MAX)) |->
+        (raa_d[b] == raa_q[b] + 1'b1));
     a_no_wrap :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         (raa_q[b] == RAA_MAX && !refab_i && !refpb_i && !rfm_i) |=> (raa_q[b] == RAA_MAX));

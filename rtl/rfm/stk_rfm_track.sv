@@ -86,6 +86,7 @@ module stk_rfm_track #(
   logic        [   BANK_W-1:0] upd_bank_q;
   row_t                        upd_row_q;
   stk_tenant_t                 upd_tenant_q;
+  logic                        fwd_d;
   logic                        fwd_q;
   word_t                       fwd_word_q;
   word_t                       ram_word;
@@ -93,6 +94,7 @@ module stk_rfm_track #(
   logic        [NUM_BANKS-1:0] table_valid_q;
 
   assign table_cmd = act_i || drfm_i;
+  assign fwd_d     = table_cmd && upd_valid_q && (upd_bank_q == bank_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -104,7 +106,7 @@ module stk_rfm_track #(
       fwd_q        <= 1'b0;
     end else begin
       upd_valid_q <= table_cmd;
-      fwd_q       <= table_cmd && upd_valid_q && (upd_bank_q == bank_i);
+      fwd_q       <= fwd_d;
       if (table_cmd) begin
         upd_drfm_q   <= drfm_i;
         upd_bank_q   <= bank_i;
@@ -118,7 +120,7 @@ module stk_rfm_track #(
   // command that follows one to the same bank takes the written word from
   // this register instead.
   always_ff @(posedge clk_i) begin
-    if (upd_valid_q) begin
+    if (fwd_d) begin
       fwd_word_q <= wr_word;
     end
   end
