@@ -111,11 +111,19 @@ module stk_rfm #(
 
   // ---- Assertions ------------------------------------------------------------
 `ifndef SYNTHESIS
-  initial assert (NUM_CH >= 1 && NUM_CH <= 4 && NUM_BANKS == stk_pkg::NUM_BANKS);
+  // The register map is laid out for these ranges
+  initial
+    assert (NUM_CH >= 1 && NUM_CH <= 4 && NUM_BANKS == stk_pkg::NUM_BANKS &&
+            NUM_TENANTS >= 1 && NUM_TENANTS <= stk_pkg::NUM_TENANTS &&
+            CFG.rfm_track_entries >= 2 && CFG.rfm_track_entries <= 255);
 
+  // With the tracker disabled only the counts hold a bank
   for (genvar c = 0; c < NUM_CH; c++) begin : g_chan_check
-    a_disabled_no_hold :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) !regs.enable |=> hold_o[c] == '0);
+    for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank_check
+      a_disabled_count_hold :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          !regs.enable |=> (!hold_o[c][b] || (raa[c][b] >= $past(regs.raa_mmt))));
+    end
   end
 `endif
 

@@ -112,6 +112,7 @@ module stk_rfm_chan #(
       .threshold_i      (regs_i.threshold),
       .threshold_slack_i(regs_i.threshold_slack),
       .window_log2_i    (regs_i.window_log2),
+      .restart_i        (regs_i.window_restart),
       .act_i            (act),
       .drfm_i           (drfm),
       .refab_i          (refab),
@@ -142,20 +143,24 @@ module stk_rfm_chan #(
 
     assign mine = (bank == BANK_W'(b));
 
-    // The summary does not show a DRFM of this cycle yet
+    // The summary does not show a DRFM of this cycle yet, so the bank
+    // offers nothing for one cycle rather than a stale row or an RFM that
+    // would jump ahead of the next DRFM.
     assign table_skip = drfm && mine;
 
     // ---- Candidate -----------------------------------------------------------
     always_comb begin
       cand[b] = '0;
-      if (raa_held[b]) begin
+      if (table_skip) begin
+        cand[b] = '0;
+      end else if (raa_held[b]) begin
         cand[b].kind = RFM_REQ_RFM;
-      end else if (table_held[b] && !table_skip) begin
+      end else if (regs_i.enable && table_held[b]) begin
         cand[b].kind = RFM_REQ_DRFM;
         cand[b].row  = table_row[b];
       end else if (raa_want[b]) begin
         cand[b].kind = RFM_REQ_RFM;
-      end else if (table_want[b] && !table_skip) begin
+      end else if (regs_i.enable && table_want[b]) begin
         cand[b].kind = RFM_REQ_DRFM;
         cand[b].row  = table_row[b];
       end
@@ -165,17 +170,18 @@ module stk_rfm_chan #(
     assign named[b] = mine &&
         (((req_q[b].kind == RFM_REQ_RFM) && rfm) ||
          ((req_q[b].kind == RFM_REQ_DRFM) && drfm && (req_q[b].row == row)));
-    assign keep[b] = (req_q[b].kind != RFM_REQ_NONE) && !named[b];
+    // The count's request and hold stay on with the tracker disabled,
+    // because the stack refuses an ACT past its limit either way.
+    assign keep[b] = (req_q[b].kind != RFM_REQ_NONE) && !named[b] &&
+        !((req_q[b].kind == RFM_REQ_DRFM) && !regs_i.enable);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         req_q[b]  <= '0;
         hold_q[b] <= 1'b0;
       end else begin
-        hold_q[b] <= regs_i.enable && (raa_held[b] || table_held[b]);
-        if (!regs_i.enable) begin
-          req_q[b] <= '0;
-        end else if (!keep[b]) begin
+        hold_q[b] <= raa_held[b] || (regs_i.enable && table_held[b]);
+        if (!keep[b]) begin
           req_q[b] <= cand[b];
         end
       end
@@ -254,18 +260,19 @@ module stk_rfm_chan #(
     end
 
     assign shown      = req_o[b];
-    assign hold_level = last_enable_q && ((raa_o[b] >= last_mmt_q) || last_table_held_q[b]);
+    assign hold_level = (raa_o[b] >= last_mmt_q) || (last_enable_q && last_table_held_q[b]);
     assign drfm_new   = (req_o[b].kind == RFM_REQ_DRFM) && !last_keep_q[b];
 
     a_request_stable :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        (last_valid_q && last_enable_q && last_keep_q[b]) |-> (shown == last_shown_q));
+        (last_valid_q && last_keep_q[b]) |-> (shown == last_shown_q));
     a_hold_level :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         last_valid_q |-> (hold_o[b] == hold_level));
     a_disabled :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        !regs_i.enable |=> ((req_o[b].kind == RFM_REQ_NONE) && !hold_o[b]));
+        !regs_i.enable |=> ((req_o[b].kind != RFM_REQ_DRFM) &&
+                            (hold_o[b] == (raa_o[b] >= last_mmt_q))));
     a_kind_legal :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         req_o[b].kind inside {RFM_REQ_NONE, RFM_REQ_RFM, RFM_REQ_DRFM});

@@ -81,7 +81,7 @@ module stk_rfm_raa #(
     // The ACT that reaches IMT from below. With IMT of at least one, that is
     // the ACT whose unsaturated sum equals IMT.
     assign trigger[b] = act && (raised == imt_i) && (raa_q[b] != RAA_MAX);
-    assign saturated[b] = act && (raised == RAA_MAX);
+    assign saturated[b] = act && (raa_q[b] == RAA_MAX - 1'b1);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

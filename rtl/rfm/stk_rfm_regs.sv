@@ -171,12 +171,18 @@ module stk_rfm_regs #(
     if (sel_fixed) begin
       case (word)
         WORD_RAA_IMT: value_ok = (value16 != '0) && (value16 <= regs_q.raa_mmt);
-        WORD_RAA_MMT: value_ok = (value16 != '0) && (value16 >= regs_q.raa_imt);
+        WORD_RAA_MMT:
+        value_ok = (value16 != '0) && (value16 >= regs_q.raa_imt) && (value16 <= RAA_STACK_LIMIT);
         WORD_RAA_RFM_DEC: value_ok = value16 != '0;
         WORD_TRACK_THRESHOLD: value_ok = value16 != '0;
-        WORD_TRACK_WINDOW: value_ok = !regs_q.enable;
+        // Always true at 15 row bits, where every 4-bit LOG2 is legal
+        /* verilator lint_off CMPCONST */
+        WORD_TRACK_WINDOW:
+        value_ok = !regs_q.enable && (32'(wdata[WINDOW_LOG2_W-1:0]) <= CFG.row_bits);
+        /* verilator lint_on CMPCONST */
         WORD_BLAST_RADIUS:
-        value_ok = (wdata[RADIUS_W-1:0] >= RADIUS_MIN) && (wdata[RADIUS_W-1:0] <= RADIUS_MAX);
+        value_ok = !regs_q.enable && (wdata[RADIUS_W-1:0] >= RADIUS_MIN) &&
+            (wdata[RADIUS_W-1:0] <= RADIUS_MAX);
         default: value_ok = 1'b1;
       endcase
     end
@@ -251,7 +257,24 @@ module stk_rfm_regs #(
     assign drfm_limit_o[i] = drfm_limit_q[i];
   end
 
-  assign regs_o = regs_q;
+  // ---- Window restart ----------------------------------------------------------
+  // One cycle after an accepted TRACK_WINDOW write, with the new window
+
+  logic restart_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      restart_q <= 1'b0;
+    end else begin
+      restart_q <= write_en && sel_fixed && (word == WORD_TRACK_WINDOW);
+    end
+  end
+
+  always_comb begin
+    regs_o                = regs_q;
+    regs_o.window_restart = restart_q;
+  end
+
   assign radius_o = radius_q;
   assign window_log2_o = regs_q.window_log2;
 

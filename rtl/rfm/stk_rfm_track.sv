@@ -17,6 +17,7 @@ module stk_rfm_track #(
     input  logic                             [  THRESHOLD_W-1:0]            threshold_i,
     input  logic                             [       PROG_W-1:0]            threshold_slack_i,
     input  logic                             [WINDOW_LOG2_W-1:0]            window_log2_i,
+    input  logic                                                            restart_i,
     input  logic                                                            act_i,
     input  logic                                                            drfm_i,
     input  logic                                                            refab_i,
@@ -196,7 +197,7 @@ module stk_rfm_track #(
     assign up_ge_ts[i]  = (prog_up[i] >= threshold_slack);
     assign up_gt_top[i] = (prog_up[i] > top.prog);
     assign up_eq_top[i] = (prog_up[i] == top.prog);
-    assign est_full[i]  = (est_up[i] == EST_MAX);
+    assign est_full[i]  = (word[i].est == EST_MAX - 1'b1);
   end
 
   assign before_top = (entry_vec_t'(1) << top.index) - 1'b1;
@@ -416,12 +417,14 @@ module stk_rfm_track #(
     // A count left past a shortened window ends it at the next refresh
     assign refresh    = refab_i || (refpb_i && (bank_i == BANK_W'(b)));
     assign window_end = (ref_count_q >= window_last);
-    assign clear[b]   = refresh && window_end;
+    assign clear[b]   = restart_i || (refresh && window_end);
     assign upd_mine   = upd_valid_q && (upd_bank_q == BANK_W'(b));
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         ref_count_q <= '0;
+      end else if (restart_i) begin
+        ref_count_q <= (refresh && (window_last != '0)) ? ref_count_t'(1) : '0;
       end else if (refresh) begin
         ref_count_q <= window_end ? '0 : ref_count_q + 1'b1;
       end
