@@ -86,6 +86,13 @@ PNR_PARAMS_stk_port_tq      := CFG stk_pnr_pkg::STK_CFG_AXI_PORT_PNR
 PNR_PARAMS_stk_port_txq     := N 8
 PNR_PARAMS_stk_port_release := CFG stk_pnr_pkg::STK_CFG_AXI_PORT_PNR
 
+# The refresh-management unit synthesizes to about 140,000 cells with its four
+# channels, of which about 32,000 are each channel's counts and tracker. It is
+# laid out at one channel (STK_CFG_RFM_PNR), with its registers and tenant
+# counts whole.
+SYN_F_stk_rfm      := syn/stk_rfm_pnr.f
+PNR_PARAMS_stk_rfm := CFG stk_pnr_pkg::STK_CFG_RFM_PNR
+
 # ---- Logic beside laid-out units ----------------------------------------------
 # stk_regs_cnt_rest, stk_chan_rest and stk_port_axi_rest (syn/) wrap their
 # parents, and syn/stk_rest.tcl removes the units named here after
