@@ -60,6 +60,18 @@ PNR_PARAMS_stk_sched        := CFG stk_pnr_pkg::STK_CFG_PNR
 # (FIRST_SLOT 6) carries the most locator multipliers, so it stands for all.
 PNR_PARAMS_stk_ecc_bm_stage := FIRST_SLOT 6
 
+# The refresh-management unit is synthesized and laid out at one channel
+# (STK_CFG_RFM_PNR), because its four channels, each with sixteen activation
+# counts and a tracking table per bank, may pass 40,000 cells. The register
+# block and the tenant counts keep their full tenant count, so the run holds
+# every module of the unit. A full-size run sets VERILOG_TOP_PARAMS= and
+# SYN_F=rtl/stk_rfm.f on the command line. make synth SYN_TOP=stk_rfm_regs
+# (or stk_rfm_cnt) synthesizes either group alone at full size.
+SYN_F_stk_rfm      := syn/stk_rfm_pnr.f
+PNR_PARAMS_stk_rfm := CFG stk_pnr_pkg::STK_CFG_RFM_PNR
+SYN_F_stk_rfm_regs := rtl/rfm/stk_rfm.f
+SYN_F_stk_rfm_cnt  := rtl/rfm/stk_rfm.f
+
 # ---- Host ports ----------------------------------------------------------------
 # The ports are synthesized at two channels and eight read and eight write
 # trackers (STK_CFG_AXI_PORT_PNR, STK_CFG_NAT_PORT_PNR). Two channels halve

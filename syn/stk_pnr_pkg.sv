@@ -32,4 +32,9 @@ package stk_pnr_pkg;
   localparam stk_pkg::stk_cfg_t STK_CFG_NAT_PORT_PNR =
       reduced(stk_pkg::STK_CFG_NAT, 2, stk_pkg::STK_CFG_NAT.queue_depth, 8, 8);
 
+  // One refresh-management channel, every other field as in STK_CFG_AXI
+  localparam stk_pkg::stk_cfg_t STK_CFG_RFM_PNR =
+      reduced(stk_pkg::STK_CFG_AXI, 1, stk_pkg::STK_CFG_AXI.queue_depth,
+              stk_pkg::STK_CFG_AXI.rd_outstanding, stk_pkg::STK_CFG_AXI.wr_outstanding);
+
 endpackage

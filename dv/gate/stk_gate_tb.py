@@ -488,6 +488,63 @@ UNITS = {
         },
     },
 
+    # ---- Refresh-management unit ------------------------------------------------
+    # Reset values of the register map (refresh-management datasheet, section
+    # 7.2). PREADY rises in the second cycle after reset, so the values are
+    # checked from that cycle on. PADDR is held at zero, which reads the ID
+    # register into PRDATA in every idle cycle.
+    "stk_rfm": {
+        "settle": 1,
+        "types": {"apb_rsp_o": "stk_pkg::stk_apb_rsp_t"},
+        "reset": {
+            "apb_rsp_o.pready": 1,
+            "apb_rsp_o.pslverr": 0,
+            "apb_rsp_o.prdata": 0x52464D01,
+            "irq_o": 0,
+            "req_o": 0,
+            "hold_o": 0,
+            "radius_o": 1,
+            "window_log2_o": 13,
+        },
+    },
+    "stk_rfm_regs": {
+        "settle": 1,
+        "types": {
+            "apb_rsp_o": "stk_pkg::stk_apb_rsp_t",
+            "regs_o": "stk_rfm_pkg::stk_rfm_regs_t",
+        },
+        "reset": {
+            "apb_rsp_o.pready": 1,
+            "apb_rsp_o.pslverr": 0,
+            "apb_rsp_o.prdata": 0x52464D01,
+            "irq_o": 0,
+            "regs_o.enable": 1,
+            "regs_o.raa_imt": 64,
+            "regs_o.raa_mmt": 192,
+            "regs_o.raa_ref_dec": 32,
+            "regs_o.raa_rfm_dec": 64,
+            "regs_o.threshold": 1024,
+            "regs_o.slack": 64,
+            "regs_o.threshold_slack": 1088,
+            "regs_o.window_log2": 13,
+            "radius_o": 1,
+            "window_log2_o": 13,
+            "snapshot_o": 0,
+            "clear_o": 0,
+            "drfm_limit_o": (1 << (32 * TENANTS)) - 1,
+            "count_tenant_o": 0,
+            "count_kind_o": 0,
+        },
+    },
+    # Every count and snapshot is zero after reset, and no trigger passes a
+    # limit without events.
+    "stk_rfm_cnt": {
+        "reset": {
+            "limit_o": 0,
+            "read_data_o": 0,
+        },
+    },
+
     # ---- Port submodules --------------------------------------------------------
     "stk_port_tq": {
         "reset": {
