@@ -41,38 +41,26 @@ module stk_rfm_cnt #(
     assign kind_evt[KIND_DRFMS][c] = evt_i[c].drfm_trigger;
   end
 
-  // ---- Increment stage -------------------------------------------------------
-  // The events of a cycle are summed per tenant and registered, and the
-  // CNT_CTRL command is registered beside them. In the next cycle the live
-  // counts hold exactly the events before the command's cycle, which go to
-  // the snapshot, and the sums of that cycle start the new interval.
+  // ---- Increments ------------------------------------------------------------
+  // One event of each kind per channel, summed per tenant
 
-  logic [NUM_KINDS-1:0][NUM_TENANTS-1:0][INC_W-1:0] inc_q;
-  logic                                             snapshot_q;
-  logic                                             clear_q;
+  logic [NUM_KINDS-1:0][NUM_TENANTS-1:0][INC_W-1:0] inc;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      inc_q      <= '0;
-      snapshot_q <= 1'b0;
-      clear_q    <= 1'b0;
-    end else begin
-      for (int unsigned k = 0; k < NUM_KINDS; k++) begin
-        for (int unsigned t = 0; t < NUM_TENANTS; t++) begin
-          logic [INC_W-1:0] sum;
-          sum = '0;
-          for (int unsigned c = 0; c < NUM_CH; c++) begin
-            sum = sum + INC_W'(kind_evt[k][c].valid && (32'(kind_evt[k][c].tenant) == t));
-          end
-          inc_q[k][t] <= sum;
+  always_comb begin
+    inc = '0;
+    for (int unsigned k = 0; k < NUM_KINDS; k++) begin
+      for (int unsigned t = 0; t < NUM_TENANTS; t++) begin
+        for (int unsigned c = 0; c < NUM_CH; c++) begin
+          inc[k][t] = inc[k][t] + INC_W'(kind_evt[k][c].valid && (32'(kind_evt[k][c].tenant) == t));
         end
       end
-      snapshot_q <= snapshot_i;
-      clear_q    <= clear_i;
     end
   end
 
   // ---- Live and snapshot counts ----------------------------------------------
+  // The CNT_CTRL write acts in its access phase. The snapshot takes the live
+  // counts, which hold the events before that cycle, and a clear restarts
+  // them from the events of that cycle.
 
   count_t [NUM_KINDS-1:0][NUM_TENANTS-1:0] live_q;
   count_t [NUM_KINDS-1:0][NUM_TENANTS-1:0] snap_q;
@@ -82,12 +70,12 @@ module stk_rfm_cnt #(
     for (genvar t = 0; t < NUM_TENANTS; t++) begin : g_tenant
       logic [TENANT_COUNT_W:0] sum;
 
-      assign sum = {1'b0, live_q[k][t]} + (TENANT_COUNT_W + 1)'(inc_q[k][t]);
+      assign sum = {1'b0, live_q[k][t]} + (TENANT_COUNT_W + 1)'(inc[k][t]);
 
       // Counts saturate at their largest value
       always_comb begin
-        if (clear_q) begin
-          live_next[k][t] = count_t'(inc_q[k][t]);
+        if (clear_i) begin
+          live_next[k][t] = count_t'(inc[k][t]);
         end else if (sum[TENANT_COUNT_W]) begin
           live_next[k][t] = '1;
         end else begin
@@ -106,7 +94,7 @@ module stk_rfm_cnt #(
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
           snap_q[k][t] <= '0;
-        end else if (snapshot_q) begin
+        end else if (snapshot_i) begin
           snap_q[k][t] <= live_q[k][t];
         end
       end
@@ -114,22 +102,18 @@ module stk_rfm_cnt #(
   end
 
   // ---- DRFM limit ------------------------------------------------------------
-  // Judged on the live count with this cycle's triggers of the tenant
+  // Judged in the cycle of the triggers, on the live count that includes them
 
   for (genvar t = 0; t < NUM_TENANTS; t++) begin : g_limit
-    assign limit_o[t] = (inc_q[KIND_DRFMS][t] != '0) &&
-        (live_next[KIND_DRFMS][t] > drfm_limit_i[t]);
+    assign limit_o[t] = (inc[KIND_DRFMS][t] != '0) && (live_next[KIND_DRFMS][t] > drfm_limit_i[t]);
   end
 
   // ---- Read data -------------------------------------------------------------
-  // The live count is forwarded in the snapshot cycle, so that a setup phase
-  // right after the CNT_CTRL write reads the new snapshot.
 
   always_comb begin
     read_data_o = '0;
     if ((32'(read_kind_i) < NUM_KINDS) && (32'(read_tenant_i) < NUM_TENANTS)) begin
-      read_data_o = snapshot_q ? live_q[read_kind_i][read_tenant_i] :
-          snap_q[read_kind_i][read_tenant_i];
+      read_data_o = snap_q[read_kind_i][read_tenant_i];
     end
   end
 
@@ -156,19 +140,8 @@ module stk_rfm_cnt #(
         events_seen[k] += 32'(kind_evt[k][c].valid);
       end
       for (int unsigned t = 0; t < NUM_TENANTS; t++) begin
-        events_summed[k] += 32'(inc_q[k][t]);
+        events_summed[k] += 32'(inc[k][t]);
       end
-    end
-  end
-
-  // Events of the previous cycle, zero from reset like the increments
-  logic [NUM_KINDS-1:0][31:0] events_seen_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      events_seen_q <= '0;
-    end else begin
-      events_seen_q <= events_seen;
     end
   end
 
@@ -178,19 +151,20 @@ module stk_rfm_cnt #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) clear_i |-> snapshot_i);
   for (genvar k = 0; k < NUM_KINDS; k++) begin : g_kind_check
     a_no_event_dropped :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) events_summed[k] == events_seen_q[k]);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) events_summed[k] == events_seen[k]);
     for (genvar t = 0; t < NUM_TENANTS; t++) begin : g_tenant_check
       a_count_rises :
-      assert property (@(posedge clk_i) disable iff (!rst_ni) !clear_q |=> live_q[k][t] >= $past(
-          live_q[k][t]
-      ));
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+                       !clear_i |-> live_next[k][t] >= live_q[k][t]);
+      a_count_exact :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+                       (!clear_i && live_q[k][t] <= ~count_t'(inc[k][t])) |->
+                       live_next[k][t] == live_q[k][t] + count_t'(inc[k][t]));
       a_clear_restarts :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
-                       clear_q |=> live_q[k][t] == count_t'($past(
-          inc_q[k][t]
-      )));
+                       clear_i |-> live_next[k][t] == count_t'(inc[k][t]));
       a_snapshot_holds :
-      assert property (@(posedge clk_i) disable iff (!rst_ni) !snapshot_q |=> $stable(
+      assert property (@(posedge clk_i) disable iff (!rst_ni) !snapshot_i |=> $stable(
           snap_q[k][t]
       ));
     end
