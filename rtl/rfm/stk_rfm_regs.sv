@@ -161,19 +161,19 @@ module stk_rfm_regs #(
   // writes, which land at the end of an access phase, so they stand in the
   // setup phase as they will in the access phase.
 
-  logic          [      RAA_W-1:0]                     value16;
+  logic          [      RAA_W-1:0]                     field_value;
   logic                                                value_ok;
 
-  assign value16 = wdata[RAA_W-1:0];
+  assign field_value = wdata[RAA_W-1:0];
 
   always_comb begin
     value_ok = 1'b1;
     if (sel_fixed) begin
       case (word)
-        WORD_RAA_IMT: value_ok = (value16 != '0) && (value16 <= regs_q.raa_mmt);
-        WORD_RAA_MMT: value_ok = (value16 != '0) && (value16 >= regs_q.raa_imt);
-        WORD_RAA_RFM_DEC: value_ok = value16 != '0;
-        WORD_TRACK_THRESHOLD: value_ok = value16 != '0;
+        WORD_RAA_IMT: value_ok = (field_value != '0) && (field_value <= regs_q.raa_mmt);
+        WORD_RAA_MMT: value_ok = (field_value != '0) && (field_value >= regs_q.raa_imt);
+        WORD_RAA_RFM_DEC: value_ok = field_value != '0;
+        WORD_TRACK_THRESHOLD: value_ok = field_value != '0;
         WORD_TRACK_WINDOW: value_ok = !regs_q.enable;
         WORD_BLAST_RADIUS:
         value_ok = (wdata[RADIUS_W-1:0] >= RADIUS_MIN) && (wdata[RADIUS_W-1:0] <= RADIUS_MAX);
@@ -220,10 +220,10 @@ module stk_rfm_regs #(
     end else if (write_en && sel_fixed) begin
       case (word)
         WORD_CTRL:         regs_q.enable <= wdata[0];
-        WORD_RAA_IMT:      regs_q.raa_imt <= value16;
-        WORD_RAA_MMT:      regs_q.raa_mmt <= value16;
-        WORD_RAA_REF_DEC:  regs_q.raa_ref_dec <= value16;
-        WORD_RAA_RFM_DEC:  regs_q.raa_rfm_dec <= value16;
+        WORD_RAA_IMT:      regs_q.raa_imt <= field_value;
+        WORD_RAA_MMT:      regs_q.raa_mmt <= field_value;
+        WORD_RAA_REF_DEC:  regs_q.raa_ref_dec <= field_value;
+        WORD_RAA_RFM_DEC:  regs_q.raa_rfm_dec <= field_value;
         WORD_TRACK_THRESHOLD: begin
           regs_q.threshold       <= wdata[THRESHOLD_W-1:0];
           regs_q.threshold_slack <= PROG_W'(wdata[THRESHOLD_W-1:0]) + PROG_W'(regs_q.slack);
