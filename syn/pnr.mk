@@ -60,6 +60,19 @@ PNR_PARAMS_stk_sched        := CFG stk_pnr_pkg::STK_CFG_PNR
 # (FIRST_SLOT 6) carries the most locator multipliers, so it stands for all.
 PNR_PARAMS_stk_ecc_bm_stage := FIRST_SLOT 6
 
+# The refresh-management unit is synthesized and laid out at one channel
+# (STK_CFG_RFM_PNR), because its four channels, each with sixteen activation
+# counts and a tracking table per bank, synthesize to about 140,000 cells
+# (about 32,000 a channel). The register
+# block and the tenant counts keep their full tenant count, so the run holds
+# every module of the unit. A full-size run sets VERILOG_TOP_PARAMS= and
+# SYN_F=rtl/stk_rfm.f on the command line. make synth SYN_TOP=stk_rfm_regs
+# (or stk_rfm_cnt) synthesizes either group alone at full size.
+SYN_F_stk_rfm      := syn/stk_rfm_pnr.f
+PNR_PARAMS_stk_rfm := CFG stk_pnr_pkg::STK_CFG_RFM_PNR
+SYN_F_stk_rfm_regs := rtl/rfm/stk_rfm.f
+SYN_F_stk_rfm_cnt  := rtl/rfm/stk_rfm.f
+
 # ---- Host ports ----------------------------------------------------------------
 # The ports are synthesized at two channels and eight read and eight write
 # trackers (STK_CFG_AXI_PORT_PNR, STK_CFG_NAT_PORT_PNR). Two channels halve
@@ -85,13 +98,6 @@ PNR_PARAMS_stk_port_nat := CFG stk_pnr_pkg::STK_CFG_NAT_PORT_PNR
 PNR_PARAMS_stk_port_tq      := CFG stk_pnr_pkg::STK_CFG_AXI_PORT_PNR
 PNR_PARAMS_stk_port_txq     := N 8
 PNR_PARAMS_stk_port_release := CFG stk_pnr_pkg::STK_CFG_AXI_PORT_PNR
-
-# The refresh-management unit synthesizes to about 140,000 cells with its four
-# channels, of which about 32,000 are each channel's counts and tracker. It is
-# laid out at one channel (STK_CFG_RFM_PNR), with its registers and tenant
-# counts whole.
-SYN_F_stk_rfm      := syn/stk_rfm_pnr.f
-PNR_PARAMS_stk_rfm := CFG stk_pnr_pkg::STK_CFG_RFM_PNR
 
 # ---- Logic beside laid-out units ----------------------------------------------
 # stk_regs_cnt_rest, stk_chan_rest and stk_port_axi_rest (syn/) wrap their
