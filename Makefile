@@ -58,6 +58,7 @@ FORMAL_TARGETS :=
 all: lint elab test
 
 include $(sort $(wildcard dv/*/unit.mk))
+include $(sort $(wildcard dv/*/formal.mk))
 -include dv/model/model.mk
 -include syn/syn.mk
 -include syn/pnr.mk

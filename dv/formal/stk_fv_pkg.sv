@@ -27,4 +27,17 @@ package stk_fv_pkg;
     return cfg;
   endfunction
 
+  // stk_axi sizes with the bank and table sizes of a refresh-management harness
+  function automatic stk_cfg_t fv_rfm_cfg(int unsigned num_bank_groups   = STK_CFG_AXI.num_bank_groups,
+                                          int unsigned banks_per_group   = STK_CFG_AXI.banks_per_group,
+                                          int unsigned rfm_track_entries = STK_CFG_AXI.rfm_track_entries);
+    stk_cfg_t cfg;
+    cfg                   = STK_CFG_AXI;
+    cfg.num_bank_groups   = num_bank_groups;
+    cfg.banks_per_group   = banks_per_group;
+    cfg.rfm_track_entries = rfm_track_entries;
+    cfg.rfm_en            = 1;
+    return cfg;
+  endfunction
+
 endpackage
