@@ -50,6 +50,10 @@ row now holds the statement's present text with the same operator change
 (`!=` to `==` on the self-refresh state) and its present line. m37 took its new
 line number with its text unchanged.
 
+A third draw added m47 to m54, 4 control and 4 data lines of the
+refresh-management unit (rtl/rfm), with the same operators and its test
+test-rfm, when that unit's own tests first ran.
+
 `make mutants` (`run.py`) builds the models of each row's test in the mutant
 copy (`make mutant-models-<test>`, from the list `TEST_MODELS_<test>` beside
 each test) and then runs the test, which must build nothing more. `run.py
