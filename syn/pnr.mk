@@ -229,27 +229,141 @@ pnr-report:
 	 test $$status = 0 || exit 1; \
 	 echo "PASS: pnr $(SYN_TOP) layout"
 
-# ---- Gate-level reset check ----------------------------------------------------
+# ---- Gate-level comparison -------------------------------------------------------
 # make gate SYN_TOP=<module> [GATE_NETLIST=<netlist>] [GATE_SEED=<seed>]
-# The routed netlist runs in Icarus from X through reset with the platform's
-# cell models and the register-file models of dv/ram. dv/gate/stk_gate_tb.py
-# reads the ports from the netlist and holds the expected reset values, the
-# data outputs that may stay unknown while their valid is low and the input
-# rules of the random phase, whose seed is GATE_SEED.
+# dv/gate/stk_gate_rtl.tcl writes the unit's RTL, read as the synthesis flow
+# reads it, as one word-level module <unit>_rtl, and the netlist's top is
+# renamed <unit>_gate. dv/gate/stk_gate_tb.sv runs both in Icarus from X
+# through the same reset and random inputs, with the platform's cell files
+# and the register-file models of dv/ram on both sides, and compares every
+# output bit in every cycle. A unit with an include under dv/gate/rules keeps
+# its input rules. GATE_RTL_LIST replaces the RTL file list (make
+# gate-faults).
+
+GATE_RULES          = $(wildcard dv/gate/rules/$(SYN_TOP).svh)
+GATE_RTL_LIST      ?=
+GATE_RESET_CYCLES  ?= 5
+GATE_IDLE_CYCLES   ?= 20
+GATE_RANDOM_CYCLES ?= 500
+GATE_RUN           ?=
+GATE_MACRO_LIBS     = $(foreach m,$(SYN_MACROS),$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(m).lib)
 
 gate:
 	@test -n "$(FLOW_HOME)" || { echo "FAIL: gate needs FLOW_HOME"; exit 1; }
 	@test -f "$(GATE_NETLIST)" || { echo "FAIL: gate: no netlist $(GATE_NETLIST) (run make pnr)"; exit 1; }
+	@mkdir -p $(GATE_WORK) $(SYN_WORK)
+	@if test -n "$(PNR_SOURCES)" -a -z "$(SYN_F)"; then \
+	  printf '%s\n' $(PNR_SOURCES) > $(SYN_WORK)/sources.f; fi
 	@test -n "$(PNR_F)" -a -f "$(PNR_F)" || { echo "FAIL: gate has no file list for $(SYN_TOP) (set SYN_F)"; exit 1; }
-	@mkdir -p $(GATE_WORK)
-	@$(PYTHON) dv/gate/stk_gate_tb.py --netlist $(GATE_NETLIST) --top $(SYN_TOP) \
-	  --sources $(PNR_F) --seed $(GATE_SEED) --out $(GATE_WORK)/stk_gate_tb.sv
-	@$(IVERILOG) -g2012 -o $(GATE_WORK)/sim -s stk_gate_tb $(GATE_WORK)/stk_gate_tb.sv \
-	  $(GATE_NETLIST) $(GATE_CELLS) > $(GATE_WORK)/build.log 2>&1 \
+	@if test -n "$(GATE_RTL_LIST)"; then cp $(GATE_RTL_LIST) $(GATE_WORK)/rtl.f; else \
+	  { echo rtl/common/stk_pkg.sv; $(FLIST) $(PNR_F); echo rtl/common/stk_ram_tiles.sv; } \
+	    | awk '!seen[$$0]++' > $(GATE_WORK)/rtl.f; fi
+	@GATE_TOP=$(SYN_TOP) GATE_FILES="$$(cat $(GATE_WORK)/rtl.f)" GATE_OUT=$(GATE_WORK)/rtl.v \
+	  GATE_MACRO_LIBS="$(GATE_MACRO_LIBS)" GATE_REST_TCL=$(abspath syn/stk_rest.tcl) \
+	  VERILOG_TOP_PARAMS="$(VERILOG_TOP_PARAMS)" PNR_REST_UNITS="$(PNR_REST_UNITS_$(SYN_TOP))" \
+	  $(GATE_RUN) $(YOSYS) -q -l $(GATE_WORK)/rtl.log -c dv/gate/stk_gate_rtl.tcl > /dev/null \
+	  || { tail -20 $(GATE_WORK)/rtl.log; echo "FAIL: gate $(SYN_TOP) RTL"; exit 1; }
+	@sed 's/^module $(SYN_TOP)\( *\)(/module $(SYN_TOP)_gate\1(/' $(GATE_NETLIST) > $(GATE_WORK)/gate.v
+	@test "$$(grep -c '^module $(SYN_TOP)_gate *(' $(GATE_WORK)/gate.v)" = 1 \
+	  || { echo "FAIL: gate: no module $(SYN_TOP) in $(GATE_NETLIST)"; exit 1; }
+	@$(PYTHON) dv/gate/stk_gate_ports.py $(SYN_TOP) $(GATE_WORK)/rtl.v $(GATE_WORK)/gate.v \
+	  $(GATE_WORK)/stk_gate_ports.svh
+	@rm -f $(GATE_WORK)/stk_gate_rules.svh
+	@$(if $(GATE_RULES),cp $(GATE_RULES) $(GATE_WORK)/stk_gate_rules.svh)
+	@$(GATE_RUN) $(IVERILOG) -g2012 -I$(GATE_WORK) $(if $(GATE_RULES),-DSTK_GATE_RULES) \
+	  -o $(GATE_WORK)/sim -s stk_gate_tb dv/gate/stk_gate_tb.sv $(GATE_WORK)/rtl.v $(GATE_WORK)/gate.v \
+	  $(GATE_CELLS) > $(GATE_WORK)/build.log 2>&1 \
 	  || { tail -20 $(GATE_WORK)/build.log; echo "FAIL: gate $(SYN_TOP) build"; exit 1; }
-	@$(VVP) -n $(GATE_WORK)/sim > $(GATE_WORK)/sim.log 2>&1 \
+	@$(GATE_RUN) $(VVP) -n $(GATE_WORK)/sim +seed=$(GATE_SEED) +reset_cycles=$(GATE_RESET_CYCLES) \
+	  +idle_cycles=$(GATE_IDLE_CYCLES) +random_cycles=$(GATE_RANDOM_CYCLES) > $(GATE_WORK)/sim.log 2>&1 \
 	  || { tail -20 $(GATE_WORK)/sim.log; echo "FAIL: gate $(SYN_TOP) simulation"; exit 1; }
-	@grep '^gate:' $(GATE_WORK)/sim.log || true
+	@grep '^gate:' $(GATE_WORK)/sim.log | head -40 || true
 	@grep -q '^PASS: gate $(SYN_TOP)$$' $(GATE_WORK)/sim.log \
 	  || { echo "FAIL: gate $(SYN_TOP) (see $(GATE_WORK)/sim.log)"; exit 1; }
-	@echo "PASS: gate $(SYN_TOP)"
+	@echo "PASS: gate $(SYN_TOP) ($(notdir $(GATE_NETLIST)))"
+
+# ---- Planted faults ----------------------------------------------------------------
+# make gate-faults SYN_TOP=<module> [GATE_NETLIST=<netlist>] runs make gate on
+# the unit as it is, which must pass, and then once for every row of the unit
+# in dv/gate/faults.tsv, each on an edited copy of the netlist or the RTL,
+# and every copy must fail in the comparison. A row is one of:
+#   flop_reset     the flop instance <target> has its RESETN tied high
+#   output_invert  the output bit <target> is inverted at the netlist top
+#   rtl_reset      line <line> of the RTL file <target> has <old> replaced
+#                  by <new>, the netlist unchanged
+
+GATE_FAULTS     := dv/gate/faults.tsv
+GATE_FAULT_WORK  = $(abspath $(BUILD)/gate_faults/$(SYN_TOP))
+
+.PHONY: gate-faults
+
+gate-faults:
+	@test -f "$(GATE_NETLIST)" || { echo "FAIL: gate-faults: no netlist $(GATE_NETLIST)"; exit 1; }
+	@test -n "$$(awk -F'\t' -v unit=$(SYN_TOP) 'NR > 1 && $$2 == unit' $(GATE_FAULTS))" \
+	  || { echo "FAIL: gate-faults: no row for $(SYN_TOP) in $(GATE_FAULTS)"; exit 1; }
+	@rm -rf $(GATE_FAULT_WORK)
+	@$(MAKE) --no-print-directory gate SYN_TOP=$(SYN_TOP) GATE_NETLIST=$(GATE_NETLIST) \
+	  GATE_WORK=$(GATE_FAULT_WORK)/clean > /dev/null \
+	  || { echo "FAIL: gate-faults: $(SYN_TOP) fails without a fault (see $(GATE_FAULT_WORK)/clean)"; exit 1; }
+	@echo "gate-faults: $(SYN_TOP) passes without a fault"
+	@status=0; \
+	 while IFS=$$'\t' read -r id unit kind target line old new; do \
+	   test "$$unit" = $(SYN_TOP) || continue; \
+	   dir=$(GATE_FAULT_WORK)/$$id; mkdir -p $$dir; \
+	   netlist=$(GATE_NETLIST); list=; \
+	   case $$kind in \
+	   flop_reset) \
+	     netlist=$$dir/netlist.v; \
+	     awk -v inst="\\$$target" 'index($$0, " " inst " ") {inside = 1} \
+	       inside && sub(/[.]RESETN[(][^)]*[)]/, ".RESETN(1'"'"'b1)") {edits++} \
+	       inside && /[)];/ {inside = 0} {print} END {print edits + 0 > "/dev/stderr"}' \
+	       $(GATE_NETLIST) > $$netlist 2> $$dir/edits;; \
+	   output_invert) \
+	     netlist=$$dir/netlist.v; \
+	     awk -v port="$$target" -v top=$(SYN_TOP) 'BEGIN {pin = "(" port ")"; lhs = "assign " port " ="} \
+	       $$1 == "module" && index($$2, top) == 1 {inside = 1; header = 1} \
+	       header && /[)];/ {print; print "  wire stk_gate_fault;"; header = 0; next} \
+	       inside && (n = index($$0, pin)) {$$0 = substr($$0, 1, n) "stk_gate_fault" substr($$0, n + length(pin) - 1); edits++} \
+	       inside && (n = index($$0, lhs)) {$$0 = substr($$0, 1, n + 6) "stk_gate_fault =" substr($$0, n + length(lhs)); edits++} \
+	       inside && $$1 == "endmodule" {print "  assign " port " = ~stk_gate_fault;"; inside = 0} \
+	       {print} END {print edits + 0 > "/dev/stderr"}' \
+	       $(GATE_NETLIST) > $$netlist 2> $$dir/edits;; \
+	   rtl_reset) \
+	     copy=$$dir/$$(basename $$target); list=$$dir/rtl.f; \
+	     awk -v line=$$line -v old="$$old" -v new="$$new" 'NR == line && (n = index($$0, old)) \
+	       {$$0 = substr($$0, 1, n - 1) new substr($$0, n + length(old)); edits++} \
+	       {print} END {print edits + 0 > "/dev/stderr"}' $$target > $$copy 2> $$dir/edits; \
+	     sed "s|^$$target\$$|$$copy|" $(GATE_FAULT_WORK)/clean/rtl.f > $$list;; \
+	   *) echo "FAIL: gate-faults: $$id has an unknown kind $$kind"; status=1; continue;; \
+	   esac; \
+	   if test "$$(cat $$dir/edits)" = 0; then \
+	     echo "FAIL: gate-faults: $$id ($$kind $$target) was not applied"; status=1; continue; fi; \
+	   $(MAKE) --no-print-directory gate SYN_TOP=$(SYN_TOP) GATE_NETLIST=$$netlist GATE_WORK=$$dir/gate \
+	     GATE_RTL_LIST=$$list > $$dir/gate.log 2>&1 || true; \
+	   if grep -q '^FAIL: gate $(SYN_TOP) (first error' $$dir/gate/sim.log 2>/dev/null; then \
+	     echo "gate-faults: $$id ($$kind $$target) caught: $$(grep -m1 '^gate: cycle' $$dir/gate/sim.log)"; \
+	   else \
+	     echo "FAIL: gate-faults: $$id ($$kind $$target) not caught (see $$dir/gate.log)"; status=1; \
+	   fi; \
+	 done < $(GATE_FAULTS); \
+	 test $$status = 0 || exit 1
+	@echo "PASS: gate-faults $(SYN_TOP)"
+
+# ---- Unit RTL in Icarus -------------------------------------------------------------
+# make gate-rtl-icarus SYN_TOP=<module> compiles the unit's own RTL in Icarus
+# and fails while Icarus cannot read it, which is why make gate runs the
+# word-level RTL of dv/gate/stk_gate_rtl.tcl instead.
+
+.PHONY: gate-rtl-icarus
+
+gate-rtl-icarus:
+	@mkdir -p $(GATE_WORK) $(SYN_WORK)
+	@if test -n "$(PNR_SOURCES)" -a -z "$(SYN_F)"; then \
+	  printf '%s\n' $(PNR_SOURCES) > $(SYN_WORK)/sources.f; fi
+	@test -n "$(PNR_F)" -a -f "$(PNR_F)" || { echo "FAIL: gate-rtl-icarus has no file list for $(SYN_TOP) (set SYN_F)"; exit 1; }
+	@{ echo rtl/common/stk_pkg.sv; $(FLIST) $(PNR_F); echo rtl/common/stk_ram_tiles.sv; } \
+	  | awk '!seen[$$0]++' > $(GATE_WORK)/icarus_rtl.f
+	@$(IVERILOG) -g2012 -DSYNTHESIS -DSTK_RAM_MACROS -o $(GATE_WORK)/icarus_rtl -s $(SYN_TOP) \
+	  $$(cat $(GATE_WORK)/icarus_rtl.f) $(filter dv/ram/%,$(GATE_CELLS)) > $(GATE_WORK)/icarus_rtl.log 2>&1 \
+	  || { echo "FAIL: gate-rtl-icarus $(SYN_TOP): $$(grep -m1 -i 'error' $(GATE_WORK)/icarus_rtl.log)"; exit 1; }
+	@echo "PASS: gate-rtl-icarus $(SYN_TOP)"

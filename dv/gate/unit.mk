@@ -190,43 +190,34 @@ gate-top-run:
 	  dv/top/run_top.sh $(GTOP_GATE) $(GTOP_RUNS)
 
 # ---- Reset from X in Icarus -------------------------------------------------------
-# make gate-top-x runs the netlist of gate-top-synth from X through reset in
-# Icarus with the cells and macro models of make gate, and fails if a control
-# output is unknown or off its reset value. Both steps run under a limit of
-# GTOP_X_MEM_KB of virtual memory. The compile of the 1.7-million-cell netlist
-# peaks near 16 GB, so the target waits for GTOP_X_MEM_GB and runs alone.
+# make gate-top-x runs make gate on the netlist of gate-top-synth: the
+# word-level RTL of stk_gate_axi at STK_CFG_GATE beside the netlist in Icarus
+# from X, both with the cells and macro models of make gate, compared in
+# every cycle. Every input stays at zero, which is the idle value of each, so
+# there is no random phase, and output bits that the RTL never shows as known
+# (data fields) are counted, not failed. Each step of make gate runs under a
+# limit of GTOP_X_MEM_KB of virtual memory. The compile of the netlist alone
+# peaked near 16 GB, so the target waits for GTOP_X_MEM_GB and runs alone.
 
 GTOP_X_WORK   := $(GTOP_BUILD)/x
-GTOP_X_TB     := dv/gate/stk_gate_top_x_tb.sv
-GTOP_X_PORTS  := $(GTOP_X_WORK)/stk_gate_top_x_ports.svh
 GTOP_X_MEM_KB ?= 20971520
 GTOP_X_MEM_GB ?= 17
 
-define GTOP_X_STEP
-status=0; \
-/usr/bin/time -v -o $(GTOP_X_WORK)/$(1).time bash -c 'ulimit -v $(GTOP_X_MEM_KB) && exec $(2)' \
-  > $(GTOP_X_WORK)/$(1).log 2>&1 || status=$$?; \
-peak=$$(awk '/Maximum resident/ {printf "%.2f", $$NF / 1048576}' $(GTOP_X_WORK)/$(1).time); \
-took=$$(awk '/Elapsed .wall clock/ {print $$NF}' $(GTOP_X_WORK)/$(1).time); \
-echo "gate-top-x: $(1) took $$took at $$peak GB"; \
-test $$status = 0 || { tail -20 $(GTOP_X_WORK)/$(1).log; echo "FAIL: gate-top-x ($(1), see $(GTOP_X_WORK)/$(1).log)"; exit 1; }
-endef
-
 .PHONY: gate-top-x
 
-gate-top-x:
+gate-top-x: $(GTOP_SOURCES)
 	@test -f $(GTOP_NETLIST) || { echo "FAIL: gate-top-x: no netlist $(GTOP_NETLIST) (run make gate-top-synth)"; exit 1; }
-	@mkdir -p $(GTOP_X_WORK)
-	@$(PYTHON) dv/gate/stk_gate_top_x.py --netlist $(GTOP_NETLIST) --out $(GTOP_X_PORTS) \
-	   rtl/common/stk_pkg.sv dv/gate/stk_gate_pkg.sv
 	@$(call GTOP_WAIT_MEMORY,$(GTOP_X_MEM_GB))
-	@$(call GTOP_X_STEP,build,$(IVERILOG) -g2012 -I$(GTOP_X_WORK) -o $(GTOP_X_WORK)/sim -s stk_gate_top_x_tb \
-	   $(GTOP_X_TB) $(GTOP_NETLIST) $(GATE_CELLS))
-	@$(call GTOP_X_STEP,sim,$(VVP) -n $(GTOP_X_WORK)/sim)
-	@grep '^gate-top-x: [0-9]* reset' $(GTOP_X_WORK)/sim.log || true
-	@grep -q '^PASS: gate-top-x$$' $(GTOP_X_WORK)/sim.log \
-	   || { grep '^gate-top-x: cycle [0-9]* (' $(GTOP_X_WORK)/sim.log | head -20; \
-	        echo "FAIL: gate-top-x (see $(GTOP_X_WORK)/sim.log)"; exit 1; }
+	@mkdir -p $(GTOP_X_WORK)
+	@rm -f $(GTOP_X_WORK)/steps.time
+	@status=0; \
+	 $(MAKE) --no-print-directory gate SYN_TOP=stk_gate_axi SYN_F=$(GTOP_SOURCES) \
+	   VERILOG_TOP_PARAMS="CFG $(GTOP_CFG)" GATE_NETLIST=$(GTOP_NETLIST) GATE_WORK=$(abspath $(GTOP_X_WORK)) \
+	   GATE_RESET_CYCLES=16 GATE_IDLE_CYCLES=256 GATE_RANDOM_CYCLES=0 \
+	   GATE_RUN="$(abspath dv/gate/stk_gate_limit.sh) $(GTOP_X_MEM_KB) $(abspath $(GTOP_X_WORK))/steps.time" \
+	   || status=1; \
+	 sed 's/^/gate-top-x: /' $(GTOP_X_WORK)/steps.time 2>/dev/null || true; \
+	 test $$status = 0 || { echo "FAIL: gate-top-x"; exit 1; }
 	@echo "PASS: gate-top-x"
 
 # ---- Elaborated design through the split and libraries ---------------------------
