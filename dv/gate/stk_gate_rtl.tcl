@@ -38,17 +38,21 @@ if {[info exists ::env(PNR_REST_UNITS)] && $::env(PNR_REST_UNITS) ne ""} {
 }
 
 # ---- Word-level netlist ----------------------------------------------------------
-# Parallel cases become chains of ternaries, whose unknown select merges both
-# arms as a gate netlist does. A case statement in Verilog would take the
-# default arm instead and hide an unknown select.
+# Memories and multiplexers are converted before flatten. With flatten first,
+# the whole block of make gate-top-x stopped in the memory pass at a 6 GiB
+# limit. Parallel cases become chains of ternaries, whose unknown select
+# merges both arms as a gate netlist does. A case statement in Verilog would
+# take the default arm instead and hide an unknown select.
 
 yosys proc
-yosys flatten
+yosys opt_clean
 yosys memory -nomap
 yosys pmuxtree
 yosys bmuxmap
 yosys demuxmap
 yosys bwmuxmap
+yosys opt_clean
+yosys flatten
 yosys opt_clean -purge
 yosys rename $top ${top}_rtl
 yosys write_verilog -noattr $::env(GATE_OUT)
