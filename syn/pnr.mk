@@ -314,7 +314,7 @@ gate-faults:
 	   case $$kind in \
 	   flop_reset) \
 	     netlist=$$dir/netlist.v; \
-	     awk -v inst="\\$$target" 'index($$0, " " inst " ") {inside = 1} \
+	     inst="\\$$target" awk 'BEGIN {inst = ENVIRON["inst"]} index($$0, " " inst " ") {inside = 1} \
 	       inside && sub(/[.]RESETN[(][^)]*[)]/, ".RESETN(1'"'"'b1)") {edits++} \
 	       inside && /[)];/ {inside = 0} {print} END {print edits + 0 > "/dev/stderr"}' \
 	       $(GATE_NETLIST) > $$netlist 2> $$dir/edits;; \
@@ -330,7 +330,8 @@ gate-faults:
 	       $(GATE_NETLIST) > $$netlist 2> $$dir/edits;; \
 	   rtl_reset) \
 	     copy=$$dir/$$(basename $$target); list=$$dir/rtl.f; \
-	     awk -v line=$$line -v old="$$old" -v new="$$new" 'NR == line && (n = index($$0, old)) \
+	     old="$$old" new="$$new" awk -v line=$$line 'BEGIN {old = ENVIRON["old"]; new = ENVIRON["new"]} \
+	       NR == line && (n = index($$0, old)) \
 	       {$$0 = substr($$0, 1, n - 1) new substr($$0, n + length(old)); edits++} \
 	       {print} END {print edits + 0 > "/dev/stderr"}' $$target > $$copy 2> $$dir/edits; \
 	     sed "s|^$$target\$$|$$copy|" $(GATE_FAULT_WORK)/clean/rtl.f > $$list;; \
