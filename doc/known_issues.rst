@@ -336,14 +336,29 @@ states.
        generator, and seeds 1 to 4 pass at 5ab6464. A directed drain phase
        in the ``stk_bank`` test would remove the dependence.
 
-   * - The gate check cannot name an enum field of an output
-     - Verification gap, worked around
-     - ``make gate`` probes the width of each output field that
-       dv/gate/stk_gate_tb.py names, and the probe does not size an enum
-       field, so an expected value of 2 for ``status_o.ecc_class`` of
-       ``stk_ecc_correct`` was refused as wider than one bit. That unit's
-       check gives ``status_o`` whole instead, with the class in its top two
-       bits, so it checks the same bits.
+   * - The gate comparison shares the synthesis front end with its netlist
+     - Verification gap
+     - ``make gate`` compares the netlist with the unit's RTL as read_slang
+       elaborates it and Yosys writes it after ``proc``, because Icarus 13.0
+       cannot read the unit sources (``make gate-rtl-icarus`` stops at the
+       configuration constants of ``stk_pkg`` for every laid-out unit). A
+       fault of read_slang, such as the dropped writes to ``ref`` arguments
+       of the next entry, is on both sides and passes. In the word-level RTL
+       a case statement becomes a chain of ternaries, which merges an unknown
+       select as gates do, where the RTL in Verilator takes one arm. A
+       register that lacks its reset in the RTL as well as the netlist is
+       found only if it leaves an output unknown for the whole run. A reset
+       missing in the netlist alone is found only where it reaches an output
+       before the first clock edge or where reset does not load the register
+       through its data path. In a probe on the routed stk_ref netlist, 5 of
+       its 59 flops were caught with their reset removed, and the other 54
+       are loaded with known values at the first edge in reset. Random inputs move few outputs of the register
+       groups (39 of the 634 output bits of ``stk_regs_map`` on seed 1) and,
+       on seed 2, one of the 411 output bits of ``stk_ecc_erasure``, so those
+       are compared mostly at their reset values. The whole ports and
+       stk_port_axi_rest have not run the comparison and are expected to need
+       input rules of their own, and ``make gate-top-x`` has not run it at
+       the top level (verification plan, sections 10.1, 10.4 and 12.5).
    * - read_slang drops writes to ``ref`` arguments
      - Tool limitation, failing check (``make gate-top-ref-case``), avoided in the RTL
      - The synthesis front end (read_slang of Yosys 0.69) drops every write
@@ -445,8 +460,9 @@ below with its best figure and the make target that measured it.
        stk_ecc_erasure, stk_ecc_bm_stage and stk_ecc_chien and the lane unit
        stk_ecc_forney of stk_ecc_correct, and the tenant queues, AR tracker
        queue and read release of the AXI port, stk_port_tq, stk_port_txq
-       and stk_port_release, pass
-       ``make pnr`` and ``make gate`` (README, Layout)
+       and stk_port_release, passed
+       ``make pnr`` with the reset check that ``make gate`` made at their
+       layouts (README, Layout)
      - The block is laid out unit by unit, and memory limits how many
        layouts run at once. stk_rmw (14,281 cells with 21 register-file
        macros) stopped in clock-tree synthesis on its first attempt, where
@@ -509,7 +525,8 @@ below with its best figure and the make target that measured it.
        alone (verification plan, section 12.1).
        stk_regs_cnt (69,369 cells) is laid out by one of its eight identical
        tenant banks, stk_regs_cnt_tenant. The logic it keeps beside the
-       banks passes ``make pnr`` and ``make gate`` as the layout top
+       banks passed ``make pnr``, with the reset check of ``make gate`` of
+       its revision, as the layout top
        stk_regs_cnt_rest (10,460 cells, revision bee9f94), and the logic of
        stk_chan beside its units passes them as the layout top stk_chan_rest
        (16,323 cells, revision 9445326), after it missed hold in clock-tree
@@ -553,8 +570,9 @@ below with its best figure and the make target that measured it.
        in either. A third attempt at a lower utilization would route about
        58,000 instances, which by the figures above needs more memory than a
        job may take beside the other layouts.
-       The gate checks of both whole ports have run only on their
-       synthesized netlists. The native port at eight trackers granted no request
+       The earlier gate checks of both whole ports ran only on their
+       synthesized netlists, and the comparison of ``make gate`` has not run
+       on them. The native port at eight trackers granted no request
        credit at the
        reset caps (found by a copy of its unit test run at eight credits),
        because its front end cut each tenant cap to the width of its credit
@@ -565,11 +583,11 @@ below with its best figure and the make target that measured it.
        route. stk_xbar and stk_core_wsel are pin-limited and are laid out at
        a core utilization of 5 %. Detailed route took about 2.4 GB for units
        of 5,000 to 7,000 cells and 5 to 6 GB at 10,000 to 17,000 cells. The
-       decoder stages other than the erasure bank have no control output, so
-       the gate checks of stk_ecc_init and stk_ecc_bm_stage show only that
-       the outputs are known. ``make gate``
-       has expected reset values for the units listed in
-       dv/gate/stk_gate_tb.py and fails for any other.
+       comparison of ``make gate`` checks every output bit against the RTL,
+       so the decoder stages without a control output are compared bit for
+       bit as well. At this revision it has run on the routed netlists of
+       five units and on the synthesized netlists of all (verification plan,
+       section 10.1).
 
 3 Features not yet built
 ========================

@@ -2009,77 +2009,242 @@ against the old line and the strobes by the write path test of
 10 Gate-level checks
 ====================
 
-10.1 Reset check of a routed unit
----------------------------------
+10.1 Comparison of a unit's netlist with its RTL
+------------------------------------------------
 
-``make gate SYN_TOP=<module>`` runs the routed netlist of one unit in Icarus
-with the ASAP7 cell models and the register-file models of dv/ram, from X
-through reset. Every output must be known in every cycle after reset, and the
-control outputs must hold their reset values while the inputs are held at
-zero. The expected values are kept in dv/gate/stk_gate_tb.py, and ``make pnr``
-runs the check after every layout (README, Layout). A unit without control
-state may have no reset port (the lane unit ``stk_ecc_forney``). Its data
-register is clocked with zero inputs while the testbench holds reset, and its
-output must then hold the value that the datasheet gives for those inputs.
+``make gate SYN_TOP=<module>`` runs the netlist of one unit beside its RTL in
+Icarus, from X, and compares every output bit in every cycle. The netlist is
+the routed one of ``make pnr`` unless ``GATE_NETLIST`` names another, and a
+missing netlist fails the target. ``make pnr`` runs the check after every
+layout (README, Layout). The check is the same for every unit and holds no
+expected value of its own, because the RTL gives every reset value.
 
-The inputs are random after 20 idle cycles, except that two units keep the
-rules of their parent. With wholly random inputs both units read list links,
-slot owners or burst RAM entries that were never written, and the unknown
-value reaches ``head_o`` and ``data_o`` of ``stk_port_txq`` and ``rd_en_o``
-and ``free_o`` of ``stk_port_release``. ``stk_port_txq`` is pushed a tracker
-only while that tracker is not queued, and the burst carries its own tracker.
-Its other inputs stay random. ``stk_port_release`` is driven by a model of
-its parent's read path in the testbench, so that reads are allocated, split,
-granted, returned and sent on R, and its later outputs are checked as well.
-The rules of that model are listed below (AXI host port datasheet, sections
-6.4 and 7).
+The RTL side is the unit as the synthesis flow reads it. dv/gate/stk_gate_rtl.tcl
+reads the unit's file list with read_slang, with ``SYNTHESIS`` and
+``STK_RAM_MACROS`` defined and the top parameters of ``VERILOG_TOP_PARAMS``
+(``PNR_PARAMS_<unit>`` of syn/pnr.mk unless the command line sets it), applies
+syn/stk_rest.tcl to a layout top, and writes the result after ``proc`` and
+``flatten`` as one word-level module ``<unit>_rtl``. No flop or memory of it
+has an initial value, so the RTL side also starts from X and a register
+without reset stays unknown until it is loaded. The top module of the
+netlist is renamed ``<unit>_gate``. Both sides instantiate the same
+register-file macros, which run on the models of dv/ram, and the netlist runs
+on the platform's cell files (``*RVT*.v`` and empty.v). Icarus does not time
+their specify blocks.
+
+The word-level RTL is used because Icarus 13.0 cannot read the unit sources.
+``make gate-rtl-icarus SYN_TOP=<module>`` compiles a unit's own file list in
+Icarus, and at revision 72a1e33 it failed for every one of the 32 units of
+the layout table with the same first error, a syntax error at the named
+assignment pattern of the configuration constant ``STK_CFG_AXI`` in
+``stk_pkg``. Icarus stops at that error, so later constructs it would refuse
+were not looked for. The layout tops exist only after syn/stk_rest.tcl in any
+case. The word-level module keeps the registers, resets and memories of the
+RTL, and every case statement in it becomes a chain of ternaries, so that an
+unknown select merges both arms as the gates do, where a Verilog case
+statement would take its default arm. Both sides come from the same
+read_slang elaboration, so a fault of that front end is on both sides and is
+not found by this check (Known Issues, section 1).
+
+dv/gate/stk_gate_ports.py reads the ports of both modules, fails unless they
+are equal in name, direction and width, and writes the declarations, the two
+instances and the input task that the testbench dv/gate/stk_gate_tb.sv
+includes. Every input is driven into both sides. A run has the three phases
+below, and the cycle counts and seed can be set on the command line.
+
+========== ===================== ==============================================================
+Phase      Cycles                Inputs
+========== ===================== ==============================================================
+Reset      5 (GATE_RESET_CYCLES) Zero. ``rst_ni`` falls 1 ns after time zero, so cycle 0 is
+                                 compared with only the asynchronous reset applied
+Idle       20 (GATE_IDLE_CYCLES) Zero, with ``rst_ni`` high
+Random     500                   Random, seed GATE_SEED (1 by default). In every cycle each
+           (GATE_RANDOM_CYCLES)  input takes a new value with a chance drawn every 50 cycles
+                                 from 100, 25, 5 and 1 %, so that settings hold long enough
+                                 for timers and state machines to move
+========== ===================== ==============================================================
+
+Inputs change at the falling edge, and every cycle is compared 1 ns before
+its rising edge (cycle 0 at 4 ns). Each output bit is judged as follows.
+
+=============================== ========================= ==============================
+RTL bit                         Netlist bit               Result
+=============================== ========================= ==============================
+0 or 1                          The same value            Passes
+0 or 1                          The other value, X or Z   Fails
+X or Z                          Any                       Not compared in that cycle
+X or Z in every cycle of a run  Any                       Fails, unless the run has no
+                                                          random phase
+=============================== ========================= ==============================
+
+A data register without reset is therefore compared from the cycle in which
+the RTL loads it, and a missing reset in the netlist shows as an X where the
+RTL is known. A register that lacks its reset in the RTL as well is found
+only if it leaves an output unknown for the whole run. The log gives the bit-cycles
+compared, the output bits never known in the RTL, the bit-cycles in which a
+bit that had been known was unknown again in the RTL, and the output bits
+seen both at 0 and at 1, which shows how much of the unit the random phase
+moved.
+
+Three units read storage without reset that their interface never lets them
+read before writing, and random inputs would make them read it. Each has an
+include under dv/gate/rules that holds the inputs to the rules of its
+parent. Without it, on seed 1 and the synthesized netlists, 529 of the 558
+output bits of ``stk_port_release`` were never known in the RTL and its
+netlist was unknown at two bits where the RTL was known, ``stk_port_tq``
+failed in 1,381 bit-cycles from cycle 320 on, after random grants had popped
+lists that held nothing, and ``stk_rmw`` passed with 124,992 of its bit-cycles
+unknown again from lines read before they were written. The rules are listed
+below. Icarus cannot read ``stk_pkg``, so each include gives the bit places of
+the packed fields it drives, and it stops the run with a failure when the
+port widths differ from those it was written for. A field moved inside a port
+of unchanged width would not be noticed.
+
+===================== ================================================================
+Unit                  Rule in the random phase
+===================== ================================================================
+``stk_rmw``           ``wl_i`` stays at 6, the reset value of WL. A WR is issued only
+                      for a write-buffer line that an enqueue has written, and an RMW
+                      WR only for a slot that has been filled (Data Path datasheet,
+                      sections 2.1 and 2.4)
+``stk_port_tq``       An entry is pushed only while it is not queued, with a slot below
+                      the eight trackers of ``STK_CFG_AXI_PORT_PNR``. Each channel
+                      grants at most one presented head, at 50 %
+``stk_port_release``  The read path of the AXI port (AXI host port datasheet, sections
+                      6.4 and 7), as listed in the next table
+===================== ================================================================
+
+The rules of ``stk_port_release`` are given below. The AR and R ready rates
+are drawn every 100 cycles.
 
 ============================== =========================================================
 Inputs                         Rule in the random phase
 ============================== =========================================================
-``alloc_*``                    An AR is attempted at a rate drawn every 100 cycles (2 to
-                               31 %) and taken only while ``alloc_avail_o`` is high and
-                               its ID, one of four, has no read outstanding of another
-                               tenant. Seven in eight ARs of an ID with a read
-                               outstanding carry that read's tenant. Bursts are of 1 to
-                               8 beats of a random size and start, one in eight of up
-                               to 16 one-beat lines (FIXED) and one in 32 of up to 64
-                               one-beat lines, more than the 32 response slots
-``link_*``                     One burst is split at a time, the oldest waiting burst of
-                               a random tenant first. A line is linked in four of five
-                               cycles while a slot is free, into the lowest free slot
-``admit_*``                    Each channel grants at 40 % a line that is split and has
-                               not been granted or refused
-``arrive_b_*``                 A line of the same kind is refused at 4 % and lands as
-                               DECERR
-``arrive_a_*``                 A granted line that has not landed lands at 60 %, in
-                               random order
-``arrived_i``, ``decerr_i``    Kept as the response buffer keeps them, from the links,
-                               landings and refusals
-``r_ready_i``                  Asserted at a rate drawn every 100 cycles (30 to 100 %)
+``alloc_*``                    An AR is attempted at a rate of 2 to 31 % and taken only
+                               while ``alloc_avail_o`` is high and its ID, one of four,
+                               has no read outstanding of another tenant. Seven in
+                               eight ARs of an ID with a read outstanding carry that
+                               read's tenant. Bursts are of 1 to 8 beats of a random
+                               size and start, one in eight of up to 16 one-beat lines
+                               and one in 32 of up to 64 one-beat lines, more than the
+                               eight response slots
+``link_*``                     One burst is split at a time, the oldest waiting burst
+                               of a random tenant first. A line is linked in four of
+                               five cycles while a slot is free, into the lowest free
+                               slot
+``admit_*``                    Each channel grants at 40 % a line that is linked and
+                               has not been granted or refused
+``arrive_b_*``                 Such a line is refused at 4 % and lands as DECERR
+``arrive_a_*``                 A granted line that has not landed lands at 60 %
+``arrived_i``, ``decerr_i``    Kept as the response buffer keeps them
+``r_ready_i``                  Asserted at a rate of 30 to 100 %
 ``rd_resp_i``, ``rd_data_i``   Random
 ============================== =========================================================
 
-The testbench prints the number of random inputs that the rules refused, and
-for every qualifier of a data output the number of random cycles in which it
-was high, because a qualified output is checked only in those cycles.
-``GATE_SEED`` sets the seed of the random phase (1 by default). The counts of
-``stk_port_release`` are given below for the netlist of ``make synth
-SYN_TOP=stk_port_release`` at ``STK_CFG_AXI_PORT_PNR`` (16,187 cells, eight
-trackers and slots, two channels), measured before layout by ``make gate
-SYN_TOP=stk_port_release GATE_NETLIST=<that netlist> GATE_SEED=<seed>`` at
-revision c249c1f. Both runs passed.
+The deliberate test bugs of dv/gate/faults.tsv are listed below. They are
+planted faults for checking the check, never a switch in the product.
+``make gate-faults SYN_TOP=<module>`` first runs ``make gate`` on the unit as
+it is, which must pass, then applies each row of the unit to a copy of the
+netlist or of the RTL file and runs the comparison again. A row counts as
+caught only when the comparison fails on it, so a build error or a fault that
+was not applied fails the target.
 
-==== ============ =========== ============== ======================= =========
-Seed ``rd_en_o``  ``free_o``  ``r_valid_o``  ``lat_sample_o.valid``  Refused
-==== ============ =========== ============== ======================= =========
-1    209          154         352            34                      126
-2    262          181         368            52                      207
-==== ============ =========== ============== ======================= =========
+==== ================ ==================================================== ==============================
+Row  Kind             Fault in the copy                                    Caught (routed stk_ref)
+==== ================ ==================================================== ==============================
+g01  Netlist          RESETN of the flop ``owed_o[0]`` tied high           Cycle 0 in reset, ``owed_o[0]``
+                                                                           X against 0 in the RTL
+g02  Netlist          ``overrun_o`` inverted at the top of the netlist     Cycle 0, 1 against 0
+g03  RTL only         Reset value of ``owed_q`` changed from ``'0`` to     Cycle 0, ``owed_o[0]`` 0 in the
+                      ``'1`` (line 97 of stk_ref.sv), netlist unchanged    netlist against 1 in the RTL
+==== ================ ==================================================== ==============================
 
-The counts are cycles of the 500 random cycles. A refused input of
-``stk_port_release`` is an AR held back for want of a tracker or for its ID's
-tenant, or a line held back for want of a slot.
+stk_ref clears its counts while ``enable_i`` is low, so the flop of g01 loads
+0 at the first clock edge in reset, and g01 shows only in cycle 0, before any
+edge. A probe run outside the tree removed the reset of each of the 59
+flops of the routed stk_ref netlist in turn (``make gate-faults`` with
+``GATE_FAULTS`` set to a table of all of them). Only the five flops of
+``owed_o`` were caught, all in cycle 0. The other 54 load a known value at
+the first clock edge in reset, because stk_ref clears its phase, count and
+round state while ``enable_i`` is low and loads ``pending_q`` and ``over_q``
+in every cycle, so no output differs after that edge. A missing reset is
+therefore found only where it reaches an output before the first edge or
+leaves a register that the inputs of the reset phase do not load.
+
+The comparison was run at revision e06b635, whose RTL is that of 72a1e33,
+on seeds 1 and 2. The five small units below were laid out again by ``make
+pnr SYN_TOP=<module>`` for it (section 12.6), and their routed netlists
+pass ``make gate`` on both seeds. ``make gate-faults SYN_TOP=stk_ref`` passes
+on the routed netlist of stk_ref at revision 7154796, with all three rows
+caught.
+
+================ =========== ======================== ========================
+Unit             Output bits Seen at 0 and 1, seed 1  Seen at 0 and 1, seed 2
+================ =========== ======================== ========================
+stk_power        32          7                        7
+stk_ref          13          13                       13
+stk_init         31          19                       19
+stk_regs_err     139         113                      125
+stk_ecc_forney   8           8                        8
+================ =========== ======================== ========================
+
+No other unit was laid out for this check, so the routed netlists of the
+other 27 units of the layout table have not run it. Every unit of the layout
+table was synthesized at this revision (``make synth-netlist
+SYN_TOP=<module>``, one at a time) and passes ``make gate
+SYN_TOP=<module> GATE_NETLIST=build/syn/<module>/results/asap7/<module>/base/1_2_yosys.v``
+on seeds 1 and 2, with no output bit left unknown in the RTL. The synthesized
+netlists and the output bits that the random phase moved are listed below.
+
+==================== ====== =========== ================= =================
+Unit                 Cells  Output bits Seen at 0 and 1,  Seen at 0 and 1,
+                                        seed 1            seed 2
+==================== ====== =========== ================= =================
+stk_power            730    32          7                 7
+stk_ref              881    13          13                13
+stk_init             2,420  31          19                19
+stk_elog             7,189  77          52                53
+stk_ecc_enc          9,271  578         578               578
+stk_xbar             5,542  2,100       2,100             2,100
+stk_regs_err         1,491  139         113               125
+stk_regs_ecc         1,910  140         115               114
+stk_regs_timing      5,058  274         178               145
+stk_regs_map         3,727  634         39                50
+stk_core_wsel        5,087  581         581               581
+stk_poison_rec       3,980  7           6                 6
+stk_regs_qos         4,885  579         295               298
+stk_regs_conflict    5,264  1           1                 1
+stk_ecc_init         5,729  290         277               277
+stk_ecc_erasure      6,286  411         252               1
+stk_ecc_bm_stage     10,636 289         289               289
+stk_ecc_syndrome     10,172 65          65                65
+stk_chan_rsp         2,447  528         528               528
+stk_qos              10,473 82          81                81
+stk_scrub            16,747 249         136               133
+stk_amap             13,587 28          27                27
+stk_regs_cnt_tenant  7,498  128         29                23
+stk_rmw              14,281 599         599               599
+stk_ecc_chien        14,933 1,109       1,109             1,109
+stk_regs_cnt_rest    9,186  514         116               151
+stk_ecc_forney       862    8           8                 8
+stk_bank             35,488 992         508               569
+stk_chan_rest        6,430  2,885       2,884             2,884
+stk_port_tq          20,575 667         516               442
+stk_port_release     16,187 558         544               545
+stk_port_txq         8,520  658         657               631
+==================== ====== =========== ================= =================
+
+The counts show where random inputs reach little. The register groups take
+few well-formed APB writes, so most of their outputs keep their reset values
+(``stk_regs_map`` 39 of 634 bits), and on seed 2 the erasure bank
+``stk_ecc_erasure`` moved one output bit in the whole run. A bit that never
+moves is still compared in every cycle, but only at its reset value. In
+``stk_port_tq`` 103,727 bit-cycles became unknown again on seed 1, against
+200,605 compared. In a sample of every 50th cycle they were all bits of
+``adm_req_o`` and ``wr_index_o``, the data of the heads and of the write
+index, which the RTL loads from list entries without reset. stk_sched, stk_port_axi_rest and the whole ports
+stk_port_axi and stk_port_nat, which have no row in the layout table, were
+not run.
 
 10.2 Top-level test of the synthesized netlist
 ----------------------------------------------
@@ -2412,49 +2577,34 @@ was not traced.
 10.4 Reset from X of the whole netlist
 --------------------------------------
 
-``make gate-top-x`` (dv/gate/unit.mk, outside CI) runs the netlist of
-``gate-top-synth`` in Icarus from X through reset, with the cell files and
-register-file models of ``make gate`` (section 10.1), the platform's
-sequential UDPs included. Every flop and macro word starts unknown.
-dv/gate/stk_gate_top_x.py takes the sizes of the port types and the place of
-each checked field from ``stk_pkg`` through slang, and it fails unless the
-netlist top has exactly the thirteen ports of ``stk_gate_axi``, each at the
-width that its type and ``STK_CFG_GATE`` give. The testbench
-(dv/gate/stk_gate_top_x_tb.sv) holds every input at zero, which is the idle
-value of each, holds ``rst_ni`` low for 16 cycles and runs 256 cycles after
-it rises. Each cycle is checked 1 ns before its rising edge, the first one
-before any edge, so that cycle sees only the asynchronous reset.
+``make gate-top-x`` (dv/gate/unit.mk, outside CI) runs the comparison of
+section 10.1 on the netlist of ``gate-top-synth``: the word-level RTL of
+``stk_gate_axi`` at ``STK_CFG_GATE`` beside the netlist in Icarus from X,
+with the cell files and register-file models of ``make gate``, the
+platform's sequential UDPs included. Every input is held at zero, which is
+the idle value of each, for 16 cycles in reset and 256 after, and there is
+no random phase. Every output bit that the RTL shows as known must be the
+same in the netlist in every cycle, so ready stays low and no valid rises on
+either side. Data, address, ID and response fields that the RTL never
+loads stay unknown on both sides and are counted, not failed. Each step of
+``make gate`` runs under a limit of GTOP_X_MEM_KB of virtual memory, 20 GiB
+by default, and the target first waits for GTOP_X_MEM_GB (17 GB) of
+available memory, so it runs alone on this machine, outside CI.
 
-The checked fields and their values are listed below (interface
-specification, sections 2 and 11). Ready stays low after reset because init
-is never started, and no valid rises because nothing is requested. A field
-checked as known may hold any value that has no X or Z bit. Data, address,
-ID and response fields are not checked.
-
-=================================================== ============ ============
-Field                                               In reset     After reset
-=================================================== ============ ============
-``axi_rsp_o[p]`` aw_ready, w_ready, ar_ready        0            0
-``axi_rsp_o[p]`` b_valid, r_valid                   0            0
-``apb_rsp_o`` pready                                0            Known
-``apb_rsp_o`` pslverr                               0            0
-``irq_o``                                           0            0
-``phy_init_req_o``                                  0            0
-``phy_cmd_o[c]`` row.valid, col.valid               0            0
-``phy_cmd_o[c]`` row.op, row.slot, col.op, col.slot Not checked  Known
-``phy_wdata_o[c]`` valid                            0            0
-=================================================== ============ ============
-
-The compile and the run each run under a limit of GTOP_X_MEM_KB of virtual
-memory, 20 GiB by default, and the target first waits for GTOP_X_MEM_GB
-(17 GB) of available memory, so it runs alone on this machine, outside CI.
-The check was first run on the netlist of revision 055ee58 (1,697,047
-cells). At a limit of 7 GB it stopped in elaboration (``std::bad_alloc`` 22 s
-into the compile at 7.00 GB), so no cycle was simulated, and at a limit of
-16 GiB it passed (compile 3 min 44 s at 15.95 GB, run 5 min 56 s at
-6.65 GB). The run at revision 2ca5599, whose RTL is that of the release, used
-the default limits and is listed below. The machine was shared with other
-builds in every run.
+The comparison has not been run at the top level. The netlist alone needed
+16 GiB to compile in Icarus, and the RTL side adds its own compile, so
+whether both fit in the limit is not known. The RTL step alone is listed
+under its result below. Until a run passes, the earlier check of the same
+netlist stands as the top-level result. It held every input at zero as now
+and checked named control fields of the netlist against fixed values
+(ready, valid, PSLVERR, the interrupt and the training request at 0 in reset
+and after, the PHY command fields known after reset). It was first run on
+the netlist of revision 055ee58 (1,697,047 cells). At a limit of 7 GB it
+stopped in elaboration (``std::bad_alloc`` 22 s into the compile at
+7.00 GB), so no cycle was simulated, and at a limit of 16 GiB it passed
+(compile 3 min 44 s at 15.95 GB, run 5 min 56 s at 6.65 GB). The run at
+revision 2ca5599, whose RTL is that of the release, used the default limits
+and is listed below. The machine was shared with other builds in every run.
 
 ==================== ==================================================== =====================
 Step                 Result                                               Time and memory
@@ -2987,44 +3137,22 @@ stk_chan_rest      Units, decoder and feedthroughs removed   6,430  1,125.2    0
 12.5 Gate checks of the ports and layout tops
 ---------------------------------------------
 
-The gate-check entries of the two ports were run on their synthesized
-netlists (``make gate SYN_TOP=<port>
-GATE_NETLIST=build/syn/<port>/results/asap7/<port>/base/1_2_yosys.v``,
-revision 1f3bbfa) and pass on seeds 1 and 2. In the random phase each
-channel grants one presented head, every granted read line returns once and
-every tenant window spans the whole address range, so that requests reach
-the queues. The rest of the inputs are random. The log counts the random
-cycles with a head presented and with a write presented, whose line is then
-checked on ``wdata_o``. The counts are listed below, in cycles of the 500
-random cycles.
+The ports and layout tops run the comparison of section 10.1 like every
+other unit. For a layout top the RTL side is taken through syn/stk_rest.tcl
+as in synthesis, so the pins of the removed units are ports on both sides
+and are driven with random values. stk_regs_cnt_rest and stk_chan_rest pass
+on their synthesized netlists without input rules (section 10.1).
 
-=============== ===== ============== ===============
-Port            Seed  Head presented Write presented
-=============== ===== ============== ===============
-stk_port_axi    1     276            107
-stk_port_axi    2     17             0
-stk_port_nat    1     193            94
-stk_port_nat    2     241            139
-=============== ===== ============== ===============
-
-The gate check of stk_port_axi_rest drives the pins of the removed units as
-those units would. The address map returns each lookup two cycles later with
-its own side fields, and the tenant queues present a write only for a buffer
-line that has gone to the map. The read release reads only a response slot
-that a line has landed in and frees only a slot that a line was linked to.
-With every input zero the idle pin of the release is low, so ``idle_o`` is
-expected low after reset. On the synthesized netlist at revision 472b62a the
-check passes on seeds 1, 2 and 3, with a write line checked on ``wdata_o``
-in 236, 242 and 251 of 500 random cycles and a read line on the release's
-data pins in 264, 232 and 241. A copy of the generated testbench that let
-the release read slots that no line had landed in, and moved each presented
-write to another buffer line, failed with unknown read data on both buffers,
-so the check can fail. That copy was run outside the tree.
-
-stk_regs_cnt_rest has its own expected values and its row in the layout
-table of the README. Its gate check expects no snapshot, no clear, zero
-increments and bin 0 at the pins of every removed bank, and no hit and zero
-read data at offset 0.
+The whole ports stk_port_axi and stk_port_nat and the layout top
+stk_port_axi_rest have not run the comparison. Their earlier checks used
+expected values and input rules written for each unit. With them the two
+ports passed on their synthesized netlists at revision 1f3bbfa on seeds 1
+and 2, and stk_port_axi_rest on its synthesized netlist at revision 472b62a
+on seeds 1, 2 and 3. Those rules were not carried over. The ports and
+stk_port_axi_rest read queue links, response slots and buffer lines without
+reset, as stk_port_tq and stk_port_release do, so they are expected to need
+includes of their own under dv/gate/rules before they pass. That was not
+tried.
 
 12.6 Layout runs
 ----------------
@@ -3045,8 +3173,8 @@ one track apart (syn/pnr.mk gives the figures behind both), which shrinks
 the die to 100.8 um. At revision 9445326 the clock-tree step inserted 5,670
 hold buffers at 1,608 endpoints under a limit of 60 %, and after global
 route no setup or hold violation was left. The routed unit passed every
-check of ``make pnr`` and ``make gate`` (die 10,166.9 um^2, hold slack
-+18.8 ps at WC). Its detailed route cleared the last two spacing violations
+check of ``make pnr``, including the reset check that ``make gate`` ran
+at that revision (die 10,166.9 um^2, hold slack +18.8 ps at WC). Its detailed route cleared the last two spacing violations
 on M4 in the stubborn-tile iterations. It was started a second time after
 the first run was stopped when the shared disk filled, and the run time
 counts only the second.
@@ -3121,10 +3249,9 @@ machine held a load average of 10 to 40, and its detailed route (55 of its
 
 The rows of the layout table from stk_poison_rec down were laid out from
 revision 0ce73cd while two syntheses, the CI measurement and other tests
-shared the machine. The gate check of stk_poison_rec passed when run again
-after the expected values of dv/gate/stk_gate_tb.py were corrected, because
-its read hit is the head of a FIFO without reset and is checked only at a
-pop with a hit held.
+shared the machine. The reset check of ``make gate`` at that time passed
+on stk_poison_rec only after its expected values were corrected, because
+its read hit is the head of a FIFO without reset.
 
 The rows of the layout table from stk_ecc_syndrome to stk_regs_cnt_tenant
 were laid out from revision e8bccb3, whose RTL of these units is unchanged
@@ -3137,5 +3264,29 @@ Its detailed route took 27 minutes and peaked at 7.0 GB.
 stk_ecc_forney was laid out from revision d05b5a2 with two threads beside
 the stk_bank layout and other jobs. Its detailed route took 2 minutes and
 peaked at 1.3 GB. The lane has no reset, so its row includes no reset
-recovery or removal, and ``make gate`` checks that the data register loads
-the zero input unchanged while reset holds the inputs at zero.
+recovery or removal, and the comparison of ``make gate`` checks its data
+register from the first cycle in which the RTL loads it.
+
+stk_power, stk_ref, stk_init, stk_regs_err and stk_ecc_forney were laid out
+again at revision 72a1e33, one or two at a time with two threads, to run the
+comparison of section 10.1 on routed netlists. Every one passed the layout
+checks of ``make pnr`` (every net routed, no router DRC violation, no
+negative slack at either corner). The runs were made while the comparison
+was being written, so the ``make gate`` step inside them is not counted, and
+``make gate`` was run again on each routed netlist with the comparison of
+revision e06b635 (section 10.1). The figures of these runs are listed
+below. The layout table
+of the README keeps the figures of the earlier layouts.
+
+================ ===== ========== ================= ================ ========
+Unit             Cells Cell area  Setup slack, WC   Hold slack, BC   Run time
+                       (um^2)
+================ ===== ========== ================= ================ ========
+stk_power        909   95.6       +340.8 ps         +42.3 ps         3 min
+stk_ref          981   111.7      +736.1 ps         +45.8 ps         4 min
+stk_init         3,383 308.9      +788.0 ps         +37.9 ps         7 min
+stk_regs_err     1,971 238.3      +523.2 ps         +36.8 ps         4 min
+stk_ecc_forney   821   89.5       +1,105.6 ps       +116.3 ps        4 min
+================ ===== ========== ================= ================ ========
+
+Every run had no unrouted net and no router DRC violation.

@@ -112,9 +112,11 @@ Icarus Verilog.
 | `make synth SYN_TOP=<module> SYN_F=<list>` | ASAP7 synthesis and pre-placement timing of one unit |
 | `make synth-block SYN_TOP=stk_axi` (or `stk_nat`) | The whole block, synthesized with its hierarchy kept and identical module copies shared (one channel module for four channels), timed whole, with its cells and area by instance. `make synth-block-report` times the netlist again from the flow's database at both corners, `make synth-block-sta` times its setup at WC in OpenSTA without the database, and `make synth-block-units` lists it by instance |
 | `make pnr SYN_TOP=<module> [SYN_F=<list>]` | Place and route of one unit from the same configuration and SDC, then its checks: every net routed, no router DRC violation, no negative setup or hold slack at either corner after extraction, and `make gate` |
-| `make gate SYN_TOP=<module> [GATE_SEED=<n>]` | The routed netlist of one unit in Icarus with the ASAP7 cell models, from X through reset: every output known in every cycle after reset and the control outputs at their reset values, then a random phase of seed GATE_SEED (1 by default) |
+| `make gate SYN_TOP=<module> [GATE_NETLIST=<netlist>] [GATE_SEED=<n>]` | The routed netlist of one unit (or GATE_NETLIST) beside the unit's RTL, written at word level by Yosys from the synthesis reading, in Icarus with the ASAP7 cell models and both started from X: reset, idle cycles and 500 random cycles of seed GATE_SEED (1 by default), in which every output bit that the RTL shows as known must be equal in the netlist in every cycle |
+| `make gate-rtl-icarus SYN_TOP=<module>` | The unit's own sources compiled in Icarus, which fails for every laid-out unit at this revision, so `make gate` uses the word-level RTL |
+| `make gate-faults SYN_TOP=<module>` | The deliberate faults of dv/gate/faults.tsv, each in a copy of the unit's netlist or RTL, each of which `make gate` must fail |
 | `make gate-top` | Synthesizes stk_axi at a reduced configuration and runs top-level tests on the netlist in Verilator, outside CI |
-| `make gate-top-x` | The netlist of `make gate-top` in Icarus from X through reset, every control output known, outside CI and alone on the machine |
+| `make gate-top-x` | The netlist of `make gate-top` beside its RTL in Icarus from X through reset with idle inputs, compared as by `make gate`, outside CI and alone on the machine |
 
 ## Measured results
 
@@ -229,8 +231,14 @@ these with the open faults.
 The block holds about 2.6 million cells, far past 40,000, so `make pnr` lays
 it out unit by unit.
 Each unit is laid out at its full size from the shared configuration and SDC,
-with its ports constrained as in synthesis. The units in the table below pass
-every check of `make pnr`, and their routed netlists pass `make gate`. Slack is
+with its ports constrained as in synthesis. The units in the table below
+passed every check of `make pnr` at their layouts, including the reset check
+that `make gate` made then (expected reset values per unit and every output
+known). The comparison of netlist and RTL that `make gate` makes now has run
+on the routed netlists of stk_power, stk_ref, stk_init, stk_regs_err and
+stk_ecc_forney, laid out again at revision 72a1e33, and on the synthesized
+netlists of every unit in the table, and passed on seeds 1 and 2 at revision
+e06b635 (verification plan, sections 10.1 and 12.6). Slack is
 measured after detailed route and extraction with propagated clocks, and
 includes reset recovery and removal. Run time is the sum of the flow steps from
 floorplan to finish, with two threads on the shared machine.
@@ -279,5 +287,7 @@ port stk_port_nat (Known Issues, section 2).
 The synthesized netlist of a reduced stk_axi configuration passes smoke:1 and
 random:1 in `make gate-top` at revision dedd8a4 (verification plan, sections
 10.2 and 10.3). The netlist of revision 2ca5599, started from X in Icarus,
-leaves reset with every control output known (`make gate-top-x`, verification
-plan, section 10.4).
+left reset with every control output known in the check that `make
+gate-top-x` made then (named control fields against fixed values,
+verification plan, section 10.4). The comparison with the RTL that the target
+makes now has not been run.
