@@ -263,6 +263,7 @@ gate:
 	  VERILOG_TOP_PARAMS="$(VERILOG_TOP_PARAMS)" PNR_REST_UNITS="$(PNR_REST_UNITS_$(SYN_TOP))" \
 	  $(GATE_RUN) $(YOSYS) -q -l $(GATE_WORK)/rtl.log -c dv/gate/stk_gate_rtl.tcl > /dev/null \
 	  || { tail -20 $(GATE_WORK)/rtl.log; echo "FAIL: gate $(SYN_TOP) RTL"; exit 1; }
+	@grep '^stk_gate_rtl:' $(GATE_WORK)/rtl.log
 	@sed 's/^module $(SYN_TOP)\( *\)(/module $(SYN_TOP)_gate\1(/' $(GATE_NETLIST) > $(GATE_WORK)/gate.v
 	@test "$$(grep -c '^module $(SYN_TOP)_gate *(' $(GATE_WORK)/gate.v)" = 1 \
 	  || { echo "FAIL: gate: no module $(SYN_TOP) in $(GATE_NETLIST)"; exit 1; }

@@ -21,11 +21,14 @@ foreach lib $::env(GATE_MACRO_LIBS) {
   read_liberty -lib $lib
   lappend slang_args --blackboxed-module [file rootname [file tail $lib]]
 }
+set params {}
 if {[info exists ::env(VERILOG_TOP_PARAMS)]} {
   dict for {key value} $::env(VERILOG_TOP_PARAMS) {
+    lappend params "$key=$value"
     lappend slang_args -G "$key=$value"
   }
 }
+yosys log "stk_gate_rtl: $top, top parameters: $params"
 read_slang {*}$slang_args {*}$::env(GATE_FILES)
 setattr -unset init
 hierarchy -check -top $top
