@@ -350,9 +350,9 @@ states.
        found only if it leaves an output unknown for the whole run. A reset
        missing in the netlist alone is found only where it reaches an output
        before the first clock edge or where reset does not load the register
-       through its data path. In a probe on the routed stk_ref netlist, 5 of
-       its 59 flops were caught with their reset removed, and the other 54
-       are loaded with known values at the first edge in reset. Random inputs move few outputs of the register
+       through its data path. In probes on the routed netlists, 5 of the 59
+       flops of stk_ref and 10 of the 60 flops of stk_init were caught with
+       their reset removed one at a time. Random inputs move few outputs of the register
        groups (39 of the 634 output bits of ``stk_regs_map`` on seed 1) and,
        on seed 2, one of the 411 output bits of ``stk_ecc_erasure``, so those
        are compared mostly at their reset values. The whole ports and

@@ -2149,15 +2149,24 @@ netlist or of the RTL file and runs the comparison again. A row counts as
 caught only when the comparison fails on it, so a build error or a fault that
 was not applied fails the target.
 
-==== ================ ==================================================== ==============================
-Row  Kind             Fault in the copy                                    Caught (routed stk_ref)
-==== ================ ==================================================== ==============================
-g01  Netlist          RESETN of the flop ``owed_o[0]`` tied high           Cycle 0 in reset, ``owed_o[0]``
-                                                                           X against 0 in the RTL
-g02  Netlist          ``overrun_o`` inverted at the top of the netlist     Cycle 0, 1 against 0
-g03  RTL only         Reset value of ``owed_q`` changed from ``'0`` to     Cycle 0, ``owed_o[0]`` 0 in the
-                      ``'1`` (line 97 of stk_ref.sv), netlist unchanged    netlist against 1 in the RTL
-==== ================ ==================================================== ==============================
+==== ========= ================ ======================================= ==================================
+Row  Unit      Kind             Fault in the copy                       Caught on the routed netlist
+==== ========= ================ ======================================= ==================================
+g01  stk_ref   Netlist          RESETN of the flop ``owed_o[0]`` tied   Cycle 0 in reset, ``owed_o[0]`` X
+                                high                                    against 0 in the RTL
+g02  stk_ref   Netlist          ``overrun_o`` inverted at the top of    Cycle 0, 1 against 0
+                                the netlist
+g03  stk_ref   RTL only         Reset value of ``owed_q`` changed from  Cycle 0, ``owed_o[0]`` 0 in the
+                                ``'0`` to ``'1`` (line 97 of            netlist against 1 in the RTL
+                                stk_ref.sv)
+g04  stk_init  Netlist          RESETN of the flop ``state_q[2]`` (one  Cycle 0, ``busy_o`` X against 0
+                                bit of the one-hot state) tied high
+g05  stk_init  Netlist          ``done_o`` inverted at the top of the   Cycle 0, 1 against 0
+                                netlist
+g06  stk_init  RTL only         Reset state changed from ``INIT_IDLE``  Cycle 0, ``done_o`` 0 in the
+                                to ``INIT_DONE`` (line 129 of           netlist against 1 in the RTL
+                                stk_init.sv), an enum field
+==== ========= ================ ======================================= ==================================
 
 stk_ref clears its counts while ``enable_i`` is low, so the flop of g01 loads
 0 at the first clock edge in reset, and g01 shows only in cycle 0, before any
@@ -2169,13 +2178,17 @@ the first clock edge in reset, because stk_ref clears its phase, count and
 round state while ``enable_i`` is low and loads ``pending_q`` and ``over_q``
 in every cycle, so no output differs after that edge. A missing reset is
 therefore found only where it reaches an output before the first edge or
-leaves a register that the inputs of the reset phase do not load.
+leaves a register that the inputs of the reset phase do not load. The same
+probe on the routed stk_init netlist caught 10 of its 60 flops, the five
+bits of ``index_q`` and five of the six bits of the one-hot state. The
+other 50 (the idle bit of the state, the timer, the wait count and the
+time-out enable) changed no output in the run.
 
 The comparison was run at revision e06b635, whose RTL is that of 72a1e33,
 on seeds 1 and 2. The five small units below were laid out again by ``make
 pnr SYN_TOP=<module>`` for it (section 12.6), and their routed netlists
-pass ``make gate`` on both seeds. ``make gate-faults SYN_TOP=stk_ref`` passes
-on the routed netlist of stk_ref at revision 7154796, with all three rows
+pass ``make gate`` on both seeds. ``make gate-faults`` passes for stk_ref
+and stk_init on their routed netlists at revision 68d14e4, with every row
 caught.
 
 ================ =========== ======================== ========================
