@@ -15,6 +15,15 @@ module stk_gate_tb;
   // timers and state machines to move
   localparam int RatePhase = 50;
 
+  function automatic int rate(input int choice);
+    case (choice)
+      0: return 100;
+      1: return 25;
+      2: return 5;
+      default: return 1;
+    endcase
+  endfunction
+
   int seed;
   int seed_given;
   int reset_cycles;
@@ -39,15 +48,6 @@ module stk_gate_tb;
   // cycle, and observe records the cycle once the outputs have settled.
 
   int refused = 0;
-
-  function automatic int rate(input int choice);
-    case (choice)
-      0: return 100;
-      1: return 25;
-      2: return 5;
-      default: return 1;
-    endcase
-  endfunction
 
 `ifdef STK_GATE_RULES
   `include "stk_gate_rules.svh"
