@@ -238,7 +238,8 @@ pnr-report:
 # and the register-file models of dv/ram on both sides, and compares every
 # output bit in every cycle. A unit with an include under dv/gate/rules keeps
 # its input rules. GATE_RTL_LIST replaces the RTL file list (make
-# gate-faults).
+# gate-faults), and GATE_RUN is put in front of the Yosys, Icarus and vvp
+# steps (make gate-top-x runs them under a memory limit).
 
 GATE_RULES          = $(wildcard dv/gate/rules/$(SYN_TOP).svh)
 GATE_RTL_LIST      ?=
