@@ -2606,8 +2606,16 @@ available memory, so it runs alone on this machine, outside CI.
 
 The comparison has not been run at the top level. The netlist alone needed
 16 GiB to compile in Icarus, and the RTL side adds its own compile, so
-whether both fit in the limit is not known. The RTL step alone is listed
-under its result below. Until a run passes, the earlier check of the same
+whether both fit in the limit is not known. Only the RTL side was tried, at
+revision e06b635 and outside the target. dv/gate/stk_gate_rtl.tcl wrote
+``stk_gate_axi_rtl`` (one flattened module, 51 MB of Verilog) in 183 s at a
+peak of 4.4 GB under a limit of 12 GiB. With ``flatten`` ahead of the
+memory pass, as the script first had it, the same step stopped in that pass
+at a limit of 6 GiB. An Icarus compile of that module alone, with the macro
+models and without the netlist, had not finished after 60 minutes (47
+minutes of processor time at 2.8 GB) and was stopped. The compile of the
+comparison would therefore take at least that long beside the 3 to 4
+minutes of the netlist, and its memory is not known. Until a run passes, the earlier check of the same
 netlist stands as the top-level result. It held every input at zero as now
 and checked named control fields of the netlist against fixed values
 (ready, valid, PSLVERR, the interrupt and the training request at 0 in reset

@@ -198,6 +198,8 @@ gate-top-run:
 # (data fields) are counted, not failed. Each step of make gate runs under a
 # limit of GTOP_X_MEM_KB of virtual memory. The compile of the netlist alone
 # peaked near 16 GB, so the target waits for GTOP_X_MEM_GB and runs alone.
+# The comparison has not been run: an Icarus compile of the RTL side alone
+# was stopped unfinished after an hour at 2.8 GB.
 
 GTOP_X_WORK   := $(GTOP_BUILD)/x
 GTOP_X_MEM_KB ?= 20971520
