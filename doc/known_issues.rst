@@ -348,17 +348,20 @@ states.
        select as gates do, where the RTL in Verilator takes one arm. A
        register that lacks its reset in the RTL as well as the netlist is
        found only if it leaves an output unknown for the whole run. A reset
-       missing in the netlist alone is found only where it reaches an output
-       before the first clock edge or where reset does not load the register
-       through its data path. In probes on the routed netlists, 5 of the 59
-       flops of stk_ref and 10 of the 60 flops of stk_init were caught with
-       their reset removed one at a time. Random inputs move few outputs of the register
-       groups (39 of the 634 output bits of ``stk_regs_map`` on seed 1) and,
+       missing in the netlist alone is found only where the register reaches
+       an output before the first clock edge or is not loaded with a known
+       value by the zero inputs of the reset phase. In probes on the routed
+       netlists, 5 of the 59 flops of stk_ref and 10 of the 60 flops of
+       stk_init were caught with their reset removed one at a time. Random
+       inputs move few outputs of the register groups (39 of the 634 output
+       bits of ``stk_regs_map`` on seed 1) and,
        on seed 2, one of the 411 output bits of ``stk_ecc_erasure``, so those
        are compared mostly at their reset values. The whole ports and
        stk_port_axi_rest have not run the comparison and are expected to need
        input rules of their own, and ``make gate-top-x`` has not run it at
-       the top level (verification plan, sections 10.1, 10.4 and 12.5).
+       the top level, where an Icarus compile of the RTL side alone was
+       stopped unfinished after an hour (verification plan, sections 10.1,
+       10.4 and 12.5).
    * - read_slang drops writes to ``ref`` arguments
      - Tool limitation, failing check (``make gate-top-ref-case``), avoided in the RTL
      - The synthesis front end (read_slang of Yosys 0.69) drops every write
