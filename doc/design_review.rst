@@ -617,3 +617,128 @@ numbers are those of the interface specification.
      - ``make test-sched`` (the 20 staged-hit cases, with the bank model's
        power-entry close), ``a_stage_hit_exact`` in ``make test-chan``,
        ``make test-top`` and ``make test-top-nat``
+
+8 Review of the refresh-management unit
+=======================================
+
+The plan of the refresh-management unit was read against the requirements
+before its RTL, and the findings H1 to H5 below were fixed in the plan. The
+unit's datasheet was then read in the same way before the RTL was brought to
+it, which gave the findings D1 to D8. Runs of ``make test-rfm`` are named by
+their phase, and the proofs of ``make formal-rfm`` by their property.
+Findings that fall on the controller's side of the unit are covered only
+when the controllers instantiate it, and the cover column says so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 10 30 22
+
+   * - Ref
+     - Failing case
+     - Severity
+     - Fix
+     - Cover
+   * - H1
+     - One request slot per channel, ended only by its command. An RFM of
+       bank A waits for A to empty while a tenant keeps A busy, and bank B
+       reaches RAA_MMT behind it and is never shown. An age-capped entry on
+       B then reserves the channel's ACTs, and every row miss waits.
+     - deadlock
+     - One request per bank, held banks served first, and an age-capped
+       entry on a held bank reserves no ACTs.
+     - ``make formal-rfm`` (``a_held_shows_request``, ``a_raa_released``,
+       ``a_hold_released``), ``make test-rfm`` (every phase, with stand-ins
+       that serve held banks first). The channel side is not yet built.
+   * - H2
+     - Estimate set to 0 at its DRFM. Rows at 998 and 999 against a
+       threshold of 1,000 evict each other, and one row takes about 90 % of
+       the bank's ACTs with no DRFM.
+     - bound fails
+     - Estimates are never lowered. A progress count per entry starts at
+       one when a row enters and is cleared by the row's DRFM.
+     - ``make test-rfm`` (``eviction_loop``, row bound checked at every ACT)
+   * - H3
+     - Hold ended by the command. RAA_MMT lowered from 128 to 32 while a
+       bank holds 100, and one RFM releases it at 68.
+     - stack protocol violation
+     - The hold is a level on the count or progress, and RAA_RFM_DEC of 0
+       is refused.
+     - ``make test-rfm`` (``lowered_levels``, ``refused_writes``),
+       ``make formal-rfm`` (``a_hold``)
+   * - H4
+     - A tracking window of 64 refreshes against a victim refreshed once per
+       8,192, so many clears fall between two refreshes of it. A controller
+       reset is one more clear, and the stack keeps its count across it.
+     - bound fails, protocol violation
+     - The window is the refresh order's full window, from one register
+       that the stack model uses. A reset counts as a clear, and init brings
+       the stack's counts to zero.
+     - ``make test-rfm`` (``window_clear``, ``reset_mid_traffic``). The
+       controller's init is not yet built.
+   * - H5
+     - A per-row bound checked against a victim's sum. Radius 2 with four
+       aggressors gives the victim about four times the row bound.
+     - guarantee misstated
+     - The victim bound is 2 x radius x the row bound.
+     - ``make test-rfm`` (``radius_two``, ``double_sided``, ``many_sided``)
+   * - D1
+     - CTRL.ENABLE cleared at a count of 190 under a hammer. The hold drops
+       and the third ACT finds the stack's count at its limit.
+     - stack protocol violation
+     - ENABLE gates only the tracker. The RAA request and hold stay on.
+     - ``make test-rfm`` (``enable_toggle``, ``estimate_saturation``),
+       ``make formal-rfm`` (``a_hold``, ``a_request``)
+   * - D2
+     - RAA_MMT raised to 1,000 and the bank hammered to it, then a reset.
+       Init from the reset registers issues three RFMs and leaves the stack
+       at 808, and the unit allows 1,000 more.
+     - stack protocol violation
+     - A stack limit RAA_STACK_LIMIT (1,024) in the unit package. RAA_MMT
+       above it is refused, and init issues ceil(limit / RAA_RFM_DEC) RFMs
+       per bank.
+     - ``make test-rfm`` (``refused_writes``, ``reset_mid_traffic`` with
+       the stack model keeping its counts). The controller's init is not yet
+       built.
+   * - D3
+     - A TRACK_WINDOW write between two clears moves the victim's next
+       refresh under the new order, and two clears fall in one interval
+       with no reset.
+     - bound fails
+     - A TRACK_WINDOW write restarts every window and clears every table,
+       and C counts two per reset or window write.
+     - ``make test-rfm`` (``window_restart``), ``make formal-rfm``
+       (``a_request``, with the restart free)
+   * - D4
+     - BLAST_RADIUS lowered from 2 to 1 with the aggressors at two rows
+       already counted.
+     - bound fails
+     - BLAST_RADIUS is refused while ENABLE is set, and the disturbance uses
+       the radius of each ACT and DRFM.
+     - ``make test-rfm`` (``refused_writes``, ``level_writes``)
+   * - D5
+     - In the cycle of a DRFM, the candidate skipped only the table and took
+       an RFM, which then stood ahead of the DRFM that the hold needed.
+     - longer hold
+     - No candidate in a cycle whose command is a DRFM to the bank. A held
+       bank may show none for that one cycle.
+     - ``make test-rfm`` (``drfm_none``), ``make formal-rfm``
+       (``a_held_shows_request``)
+   * - D6
+     - Two rules for the hold: high while no ACT may issue, and no ACT after
+       a held cycle. A lowered RAA_MMT gives a first held cycle in which the
+       channel's registered ACT still issues.
+     - ambiguous specification
+     - The datasheet states one rule: no ACT in a cycle after a held cycle.
+     - ``make test-rfm`` (stand-in channels keep the rule)
+   * - D7
+     - A row taking over an entry whose progress was at the threshold counted
+       no DRFM trigger at TRACK_THRESHOLD 1.
+     - count wrong
+     - A row entering the table counts as having had progress 0.
+     - ``make test-rfm`` (``threshold_one``)
+   * - D8
+     - Five channels put RAA_COUNT of channel 4 on HOLD of channel 0.
+     - count wrong
+     - The unit is limited to 4 channels, 16 banks and 8 tenants, checked
+       at elaboration.
+     - Elaboration assertion of ``stk_rfm``, run in every ``make test-rfm``
