@@ -3139,3 +3139,201 @@ the stk_bank layout and other jobs. Its detailed route took 2 minutes and
 peaked at 1.3 GB. The lane has no reset, so its row includes no reset
 recovery or removal, and ``make gate`` checks that the data register loads
 the zero input unchanged while reset holds the inputs at zero.
+13 stk_rfm unit testbench
+=========================
+
+13.1 Structure
+--------------
+
+The ``stk_rfm`` testbench (dv/rfm) drives the observe inputs and the APB port
+of the unit and checks every output in every cycle against its own reference
+model. The model is written from the refresh-management datasheet alone, so
+no expected value comes from the design. The testbench is class-based
+SystemVerilog without a methodology library and runs in Verilator with timing
+support. Inputs are driven at the falling edge of ``clk_i`` and the outputs
+are compared 1 ps later, so that PSLVERR and PRDATA of the access phase are
+seen in their own cycle. The parts are listed below.
+
+====================== ====================================================================
+Part                   Role
+====================== ====================================================================
+``rfm_model``          Cycle model of the unit (section 13.2).
+``rfm_stack``          Stack model with its own RAA rule and the bounds (section 13.3).
+``rfm_standin``        One stand-in channel per channel (section 13.4).
+``rfm_env``            Cycle engine, APB driver, output checks, phases and coverage.
+``rfm_test``           The phases of section 13.5.
+====================== ====================================================================
+
+13.2 Reference model
+--------------------
+
+The model keeps the RAA counts, the tables with their entries numbered as in
+section 3.2 of the datasheet, the bank summaries, the candidates and sticky
+requests of section 3.3, the holds, the refresh counts and window clears, the
+tenant counts with snapshot and clear, the DRFM limits, the saturation flags
+and every register with the legality checks of section 7.3. Each cycle it
+applies the table update of the previous cycle's ACT or DRFM first, then the
+counts of the current command, forms the candidates from RAA(t) and P(t-1),
+and last applies the refresh counts and clears of the current command, so a
+clear wins over the update in flight. The following are compared in every
+cycle: ``req_o``, ``hold_o``, ``irq_o``, ``radius_o``, ``window_log2_o``,
+PREADY, PSLVERR and, in the access phase of a read, PRDATA.
+
+The datasheet leaves the points below open. The reading in the right column
+is the one modelled.
+
+========================================= ==========================================================
+Point                                     Reading modelled
+========================================= ==========================================================
+Cycle of ``irq_o``                        OR of the enabled IRQ_STATUS bits as they stand in the
+                                          same cycle
+Cycle of TENANT_STATUS and                Set by the DRFM trigger in its own cycle (the cycle after
+IRQ_STATUS.TENANT_LIMIT                   the ACT), so they show in the same cycle as the live count
+Live DRFM count "with the trigger" in     The count of the new interval, which is the cycle's
+the access cycle of a clearing snapshot   triggers alone
+DRFM trigger of a row that takes over     Its progress counts from 0. The stimulus keeps
+an entry (step 3)                         TRACK_THRESHOLD at 2 or more, where both readings agree
+Saturation event                          The command that takes a count or estimate from below
+                                          its largest value to it
+Refresh count past a new, smaller W       Not exercised. TRACK_WINDOW is written only while
+                                          every refresh count is 0
+PRDATA outside a read's access phase,     Not checked
+and of an unmapped read
+PSLVERR in an access cycle with           Not checked
+PREADY low
+========================================= ==========================================================
+
+13.3 Stack model and bounds
+---------------------------
+
+The stack model follows section 5.1 of the datasheet. Each bank starts at a
+random refresh number, refresh ``n`` refreshes the slice ``n mod W`` of the
+bank with W from ``window_log2_o``, a DRFM refreshes the rows within
+``radius_o`` of its row, and RFM refreshes no row. A change of
+``window_log2_o`` starts a new refresh order, and the last refresh of a row
+is taken over every order in force since its previous refresh. The stack keeps
+its own RAA count per bank and its limit, the largest RAA_MMT since the count
+was last zero, and it keeps its counts through a reset of the unit.
+
+At every ACT the model checks the items below. Any failure fails the phase.
+
+* The stack's RAA rule: no ACT at a count at or above the stack's limit.
+* The row bound of section 5.2 for the count of every aggressor within the
+  blast radius of a victim since the victim's last refresh.
+* The victim bound, 2 x BLAST_RADIUS x row bound, for the victim's
+  disturbance.
+* The row bound for each row's own ACTs since its last DRFM, which covers the
+  eviction loop of the design review.
+
+C and A are counted from the clears of the reference model and from the
+resets, T and S are the largest in force since the victim's last refresh, and
+N is 8. A victim or row is not checked while CTRL.ENABLE is clear, when its
+last refresh lies before the end of a disabled period, before a change of
+BLAST_RADIUS, before the next clear after a saturation of its bank, or before
+a directed break of the three-cycle rule. Phases that program the window
+start with W all-bank refreshes, so that every row has a known refresh after
+the enable change of the write, and the rows' own counts start again there.
+``+ignore_hold`` makes the stand-ins ignore ``hold_o`` and the requests. Run
+with ``+only=double_sided`` on seed 1, the stack then reports 76,279
+failures of the RAA rule, 55,874 of the row bound and 6,364 of the victim
+bound, so each of the three checks can fail. This run is not part of any
+target.
+
+13.4 Stand-in channel
+---------------------
+
+Each channel has a stand-in that issues one row-lane command a cycle: the
+RFMs owed after a reset (``ceil(M / RAA_RFM_DEC)`` per bank), then the
+request of a held bank, then REFAB and REFPB at the phase's rates, then
+requests whose random delay has passed (0 to 6 cycles, and 40 to 400 cycles
+for 10 % of them while other banks are served), then ACTs with random
+tenants. It keeps a bank open or closed (ACT opens, PRE and PREA close) and
+issues RFM, DRFM and REFPB only to a closed bank and REFAB only with every
+bank closed. It issues no ACT to a bank whose ``hold_o`` was high in the
+previous cycle, keeps ACTs to one bank three cycles apart, and issues no ACT
+to a bank in the two cycles after its RFM, DRFM or refresh. Two table
+commands to one bank in consecutive cycles therefore come only with the unit
+disabled (the saturation phases and ``forward``) and in the directed break of
+``forward``. With the unit disabled the stand-in keeps the stack legal by
+itself and issues an RFM to a bank at the stack's limit.
+
+13.5 Phases
+-----------
+
+Every phase resets the unit and prints its name and verdict. The phases are
+listed below.
+
+====================== ===================================================================
+Phase                  Stimulus
+====================== ===================================================================
+``reset_and_map``      Reads of ID, RAA_COUNT and CTRL with the setup phase in the first
+                       cycle after reset, every offset of the page, unmapped and misaligned
+                       offsets, reserved bits, and RAA_COUNT read in the cycle after an ACT
+``refused_writes``     Every refused write of section 7.3 and writes to every kind of
+                       read-only register, under traffic
+``random``             Random levels, rows from a small and from the full range, REFPB
+``refresh_*``          Hammers with no refresh, slow and fast REFAB, slow and fast REFPB
+``single_sided``       One aggressor per bank, three banks per channel
+``double_sided``       Two aggressors round a victim
+``many_sided``         Twelve aggressors per bank, more than the table's entries
+``radius_two``         BLAST_RADIUS 2 and four aggressors round a victim
+``eviction_loop``      One row that is mitigated and nine rows that cycle through the rest
+                       of the table
+``window_clear``       TRACK_WINDOW.LOG2 1 with fast REFPB, so the table clears mid-hammer
+``level_writes``       Writes of every level and of BLAST_RADIUS under traffic
+``lowered_levels``     TRACK_THRESHOLD lowered below two rows of a bank whose request
+                       names the lower one, then RAA_MMT lowered below a count
+``enable_toggle``      CTRL.ENABLE cleared and set under traffic
+``reset_mid_traffic``  Three resets of the unit under traffic, with early APB reads
+``tenant_counts``      CNT_CTRL snapshots with and without CLEAR, DRFM limits of 0, 3 and
+                       40, W1C clears. The clearing intervals must add up to the ACTs the
+                       stand-ins issued.
+``forward``            Back-to-back ACTs and DRFM then ACT to one bank with the unit
+                       disabled, then four ACTs in consecutive cycles with it enabled
+``raa_saturation``     65,535 back-to-back ACTs per channel, unit disabled, RAA_MMT 65,535
+``estimate_saturation`` 2^22 - 1 ACTs to one row per channel, unit disabled, W = 2^15
+====================== ===================================================================
+
+The test fails when any cover point of the testbench is zero. They are each
+request kind shown and served, a hold from the count and from the table, a
+clear of a loaded table, an eviction, a forward, RAA and estimate saturation,
+the tenant limit interrupt, the second row of a held bank served first,
+RAA_MMT lowered below a count, an APB access in the first cycle after reset,
+a snapshot with ACTs in its access cycle, RFMs after a reset, and each kind
+of refused write.
+
+13.6 Running and results
+------------------------
+
+``make test-rfm`` builds the testbench from rtl/stk_rfm.f into
+``build/rfm`` and runs seed 1 (about 4.7 million cycles, of which 4.2 million
+are the estimate saturation). ``make test-rfm-long`` runs seeds 2 to 4 with
+four times the traffic of each phase. ``RFM_KNOWN_FAIL`` in dv/rfm/unit.mk
+names the checks that fail at this revision, as a phase or as
+``<phase>:<output>``, and the testbench reports them as XFAIL. The RTL's own
+assertions report without stopping the run, and the target fails on any that
+is not in ``RFM_KNOWN_ASSERT`` and on a listed one that passes.
+
+The results of ``make test-rfm`` on the RTL of revision 33c6fe8 are listed
+below.
+
+=============================================== ==============================================
+Check                                           Result
+=============================================== ==============================================
+Output and APB checks, every phase but          Pass
+``tenant_counts``
+Stack RAA rule, row and victim bounds           Pass. Largest share of the victim bound 0.80,
+                                                of the row bound 0.81
+``tenant_counts``: ``irq_o``                    Fails (XFAIL). TENANT_STATUS and
+                                                IRQ_STATUS.TENANT_LIMIT are set one cycle
+                                                after the cycle of the DRFM trigger
+RTL assertion ``a_request_stable``              Fails in every phase (XFAIL) while ``req_o``
+                                                agrees with the model
+=============================================== ==============================================
+
+The following are not checked by this testbench: the observe inputs of the
+first cycle after reset (the stand-ins send nothing there), a refresh count
+above a newly written, smaller window, TRACK_THRESHOLD of 1 with an entry
+taken over, the saturation of the 32-bit tenant counts and of the 17-bit
+progress, a command in the cycle in which the reset is asserted beyond the
+stack's count, and the bounds with T_RC below 12 DRAM clocks.
