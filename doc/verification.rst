@@ -3314,22 +3314,27 @@ names the checks that fail at this revision, as a phase or as
 assertions report without stopping the run, and the target fails on any that
 is not in ``RFM_KNOWN_ASSERT`` and on a listed one that passes.
 
-The results of ``make test-rfm`` on the RTL of revision 33c6fe8 are listed
-below.
+The results of ``make test-rfm`` at revision 6d9c114, whose RTL of the unit
+is that of d73aaa2, are listed below. Both lists of known failures are empty.
 
 =============================================== ==============================================
 Check                                           Result
 =============================================== ==============================================
-Output and APB checks, every phase but          Pass
-``tenant_counts``
-Stack RAA rule, row and victim bounds           Pass. Largest share of the victim bound 0.80,
-                                                of the row bound 0.81
-``tenant_counts``: ``irq_o``                    Fails (XFAIL). TENANT_STATUS and
-                                                IRQ_STATUS.TENANT_LIMIT are set one cycle
-                                                after the cycle of the DRFM trigger
-RTL assertion ``a_request_stable``              Fails in every phase (XFAIL) while ``req_o``
-                                                agrees with the model
+Output and APB checks, all 22 phases            Pass, 4,686,755 cycles checked
+Stack RAA rule, row and victim bounds           Pass, 3,448,188 bound checks. Largest share of
+                                                the victim bound 0.80, of the row bound 0.81
+Cover points                                    All non-zero
+RTL assertions                                  None failed
+Processor time of the run                       2 min 28 s, and about 45 s for the build
 =============================================== ==============================================
+
+On the RTL of 33c6fe8 the same run failed in two ways, and both pass from
+d73aaa2 on. TENANT_STATUS and IRQ_STATUS.TENANT_LIMIT were set one cycle
+after the cycle of the DRFM trigger, so ``irq_o`` rose one cycle after the
+model's in ``tenant_counts``. The RTL assertion ``a_request_stable`` failed
+at about 426,000 clock edges of every run while ``req_o`` agreed with the
+model, for instance while an RFM request stood unchanged for four cycles
+before its RFM.
 
 The following are not checked by this testbench: the observe inputs of the
 first cycle after reset (the stand-ins send nothing there), a refresh count

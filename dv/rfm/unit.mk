@@ -22,12 +22,12 @@ RFM_LONG_SEEDS ?= 2 3 4
 
 # Checks that fail at this revision, each a phase or <phase>:<output>. The
 # testbench reports them as XFAIL, and fails if a listed phase passes.
-RFM_KNOWN_FAIL := tenant_counts:irq_o,tenant_counts:PRDATA_status
+RFM_KNOWN_FAIL :=
 
 # Assertions of the RTL that fail at this revision. A failing assertion
 # does not stop the run (+verilator+error+limit), and the run fails on any
 # assertion outside this list, and on a listed one that no longer fails.
-RFM_KNOWN_ASSERT := a_request_stable
+RFM_KNOWN_ASSERT :=
 
 # One run: the testbench's PASS line, then the RTL assertions of its log
 RFM_RUN = $(RFM_BIN) +verilator+seed+$$seed +verilator+rand+reset+2 \
