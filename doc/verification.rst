@@ -3314,7 +3314,7 @@ names the checks that fail at this revision, as a phase or as
 assertions report without stopping the run, and the target fails on any that
 is not in ``RFM_KNOWN_ASSERT`` and on a listed one that passes.
 
-The results of ``make test-rfm`` at revision 6d9c114, whose RTL of the unit
+The results of ``make test-rfm`` at revision 2110d83, whose RTL of the unit
 is that of d73aaa2, are listed below. Both lists of known failures are empty.
 
 =============================================== ==============================================
@@ -3325,7 +3325,7 @@ Stack RAA rule, row and victim bounds           Pass, 3,448,188 bound checks. La
                                                 the victim bound 0.80, of the row bound 0.81
 Cover points                                    All non-zero
 RTL assertions                                  None failed
-Processor time of the run                       2 min 28 s, and about 45 s for the build
+Processor time of the run                       2 min 26 s, and about 45 s for the build
 =============================================== ==============================================
 
 On the RTL of 33c6fe8 the same run failed in two ways, and both pass from
