@@ -3263,36 +3263,37 @@ itself and issues an RFM to a bank at the stack's limit.
 Every phase resets the unit and prints its name and verdict. The phases are
 listed below.
 
-====================== ===================================================================
-Phase                  Stimulus
-====================== ===================================================================
-``reset_and_map``      Reads of ID, RAA_COUNT and CTRL with the setup phase in the first
-                       cycle after reset, every offset of the page, unmapped and misaligned
-                       offsets, reserved bits, and RAA_COUNT read in the cycle after an ACT
-``refused_writes``     Every refused write of section 7.3 and writes to every kind of
-                       read-only register, under traffic
-``random``             Random levels, rows from a small and from the full range, REFPB
-``refresh_*``          Hammers with no refresh, slow and fast REFAB, slow and fast REFPB
-``single_sided``       One aggressor per bank, three banks per channel
-``double_sided``       Two aggressors round a victim
-``many_sided``         Twelve aggressors per bank, more than the table's entries
-``radius_two``         BLAST_RADIUS 2 and four aggressors round a victim
-``eviction_loop``      One row that is mitigated and nine rows that cycle through the rest
-                       of the table
-``window_clear``       TRACK_WINDOW.LOG2 1 with fast REFPB, so the table clears mid-hammer
-``level_writes``       Writes of every level and of BLAST_RADIUS under traffic
-``lowered_levels``     TRACK_THRESHOLD lowered below two rows of a bank whose request
-                       names the lower one, then RAA_MMT lowered below a count
-``enable_toggle``      CTRL.ENABLE cleared and set under traffic
-``reset_mid_traffic``  Three resets of the unit under traffic, with early APB reads
-``tenant_counts``      CNT_CTRL snapshots with and without CLEAR, DRFM limits of 0, 3 and
-                       40, W1C clears. The clearing intervals must add up to the ACTs the
-                       stand-ins issued.
-``forward``            Back-to-back ACTs and DRFM then ACT to one bank with the unit
-                       disabled, then four ACTs in consecutive cycles with it enabled
-``raa_saturation``     65,535 back-to-back ACTs per channel, unit disabled, RAA_MMT 65,535
+======================= ===================================================================
+Phase                   Stimulus
+======================= ===================================================================
+``reset_and_map``       Reads of ID, RAA_COUNT and CTRL, the first with its setup phase in
+                        the first cycle after reset, every offset of the page, unmapped
+                        and misaligned offsets, reserved bits, and RAA_COUNT read in the
+                        cycle after an ACT
+``refused_writes``      Every refused write of section 7.3 and writes to every kind of
+                        read-only register, under traffic
+``random``              Random levels, rows from a small and from the full range, REFPB
+``refresh_*``           Hammers with no refresh, slow and fast REFAB, slow and fast REFPB
+``single_sided``        One aggressor per bank, three banks per channel
+``double_sided``        Two aggressors round a victim
+``many_sided``          Twelve aggressors per bank, more than the table's entries
+``radius_two``          BLAST_RADIUS 2 and four aggressors round a victim
+``eviction_loop``       One row that is mitigated and nine rows that cycle through the rest
+                        of the table
+``window_clear``        TRACK_WINDOW.LOG2 1 with fast REFPB, so the table clears mid-hammer
+``level_writes``        Writes of every level and of BLAST_RADIUS under traffic
+``lowered_levels``      TRACK_THRESHOLD lowered below two rows of a bank whose request
+                        names the lower one, then RAA_MMT lowered below a count
+``enable_toggle``       CTRL.ENABLE cleared and set under traffic
+``reset_mid_traffic``   Three resets of the unit under traffic, with early APB reads
+``tenant_counts``       CNT_CTRL snapshots with and without CLEAR, DRFM limits of 0, 3 and
+                        40, W1C clears. The clearing intervals must add up to the ACTs the
+                        stand-ins issued.
+``forward``             Back-to-back ACTs and DRFM then ACT to one bank with the unit
+                        disabled, then four ACTs in consecutive cycles with it enabled
+``raa_saturation``      65,535 back-to-back ACTs per channel, unit disabled, RAA_MMT 65,535
 ``estimate_saturation`` 2^22 - 1 ACTs to one row per channel, unit disabled, W = 2^15
-====================== ===================================================================
+======================= ===================================================================
 
 The test fails when any cover point of the testbench is zero. They are each
 request kind shown and served, a hold from the count and from the table, a
