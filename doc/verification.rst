@@ -3329,6 +3329,10 @@ RTL assertions                                  None failed
 Processor time of the run                       2 min 26 s, and about 45 s for the build
 =============================================== ==============================================
 
+``make test-rfm-long`` at the same revision passed on seeds 2, 3 and 4, about
+5.8 million cycles each and 9 min 28 s of processor time in all. The largest
+share of the victim bound was 0.80 and of the row bound 0.89.
+
 On the RTL of 33c6fe8 the same run failed in two ways, and both pass from
 d73aaa2 on. TENANT_STATUS and IRQ_STATUS.TENANT_LIMIT were set one cycle
 after the cycle of the DRFM trigger, so ``irq_o`` rose one cycle after the
