@@ -3326,7 +3326,8 @@ Stack RAA rule, row and victim bounds           Pass, 3,448,188 bound checks. La
                                                 the victim bound 0.80, of the row bound 0.81
 Cover points                                    All non-zero
 RTL assertions                                  None failed
-Processor time of the run                       2 min 26 s, and about 45 s for the build
+Processor time                                  2 min 26 s for the run, 3 min 29 s with the
+                                                build from an empty build folder
 =============================================== ==============================================
 
 ``make test-rfm-long`` at the same revision passed on seeds 2, 3 and 4, about
