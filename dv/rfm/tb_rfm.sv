@@ -83,8 +83,11 @@ module tb_rfm;
     $display("stack: %0d ACTs checked, %0d victim and %0d row checks, %0d skipped",
              test.stack.checks, test.stack.victim_checks, test.stack.row_checks,
              test.stack.skipped);
-    $display("stack: %0d failures of the RAA rule, %0d of the row bound, %0d of the victim bound",
-             test.stack.raa_errors, test.stack.row_errors, test.stack.victim_errors);
+    $display("stack: %0d failures of the RAA rule, %0d of the clear count, %0d of the row bound, %0d of the victim bound",
+             test.stack.raa_errors, test.stack.clear_errors, test.stack.row_errors,
+             test.stack.victim_errors);
+    $display("stack: %0d ACTs past the limits from stand-ins that ignore the hold on purpose",
+             test.stack.expected_violations);
     $display("stack: largest share of the victim bound %.3f, of the row bound %.3f",
              test.stack.worst_victim_ratio, test.stack.worst_row_ratio);
     if (test.counted_errors == 0 && covered && test.checks > 0 && test.stack.victim_checks > 0) begin

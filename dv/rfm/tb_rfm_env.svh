@@ -27,10 +27,16 @@ typedef enum int {
   COV_MMT_LOWERED_HELD,
   COV_EARLY_APB,
   COV_SNAPSHOT_EVENTS,
-  COV_POST_RESET_RFM
+  COV_POST_RESET_RFM,
+  COV_WINDOW_RESTART,
+  COV_DRFM_WITHDRAWN,
+  COV_HOLD_DISABLED,
+  COV_RFM_SERVED_DISABLED,
+  COV_HELD_NONE_AFTER_DRFM,
+  COV_TAKEOVER_TRIGGER
 } cover_e;
 
-localparam int unsigned COVERS = 17;
+localparam int unsigned COVERS = 23;
 
 class rfm_env;
   virtual tb_rfm_if vif;
@@ -43,7 +49,6 @@ class rfm_env;
   longint unsigned  checks;
   bit               resetting;
   bit               fresh_cycle;
-  longint           enable_since;
 
   // ---- Phases -------------------------------------------------------------------
 
@@ -88,9 +93,11 @@ class rfm_env;
     stack    = new();
     foreach (standin[c]) standin[c] = new(c, stack);
 
-    // Self-check of the stack model: stand-ins that ignore hold_o must
-    // break the stack's limit or a bound
+    // Self-checks of the stack model. Stand-ins that ignore hold_o must
+    // break the stack's RAA rule, and stand-ins that ignore the table's
+    // requests and hold must break the row and victim bounds.
     if ($test$plusargs("ignore_hold")) foreach (standin[c]) standin[c].ignore_hold = 1'b1;
+    if ($test$plusargs("ignore_table")) foreach (standin[c]) standin[c].ignore_table = 1'b1;
     foreach (cover_count[i]) cover_count[i] = 0;
     foreach (acts_issued[t]) begin
       acts_issued[t]   = 0;
@@ -106,7 +113,6 @@ class rfm_env;
     counted_errors     = 0;
     resetting          = 1'b1;
     fresh_cycle        = 1'b0;
-    enable_since       = 0;
     apb_phase          = 0;
     apb_next_tag       = 1;
     apb_go_percent     = 60;
@@ -304,6 +310,7 @@ class rfm_env;
     apb_queue.delete();
     model.reset();
     stack.note_unit_reset(now);
+    stack.note_outputs(now, model.window_log2, model.radius);
     repeat (length) cycle();
     @(negedge vif.clk_i);
     vif.rst_ni = 1'b1;
@@ -397,14 +404,19 @@ class rfm_env;
       foreach (model.clear_now[c, b]) begin
         if (model.clear_now[c][b]) stack.note_clear(c * NUM_BK + b, now);
       end
+      if (model.restart_now) stack.note_restart(now);
+      for (int c = 0; c < NUM_CH; c++) begin
+        if (!was_enabled && obs[c].cmd.valid && obs[c].cmd.op == ROW_RFM &&
+            dut_req[c][model.bank_of(obs[c].cmd)].kind == RFM_REQ_RFM) begin
+          cover_count[COV_RFM_SERVED_DISABLED]++;
+        end
+      end
       note_saturation(obs);
-      if (model.enable && !was_enabled) enable_since = now;
       stack.note_enable(now, model.enable);
       stack.note_bounds(now + 1, model.threshold, model.slack);
       if (model.mmt != old_mmt) stack.note_mmt(model.mmt);
       stack.note_outputs(now + 1, model.window_log2, model.radius);
       for (int c = 0; c < NUM_CH; c++) begin
-        standin[c].guard = !model.enable || now < enable_since + 3;
         standin[c].issued_command(now, obs[c], dut_req[c], dut_hold[c]);
       end
       count_cover();
@@ -451,6 +463,13 @@ class rfm_env;
       ROW_RFM: begin
         stack.rfm(g, model.rfm_dec, model.mmt);
         if (standin[c].owed[b] > 0) cover_count[COV_POST_RESET_RFM]++;
+
+        // The last RFM owed after a reset leaves the stack's count at zero
+        if (standin[c].owed[b] == 1) begin
+          check(stack.raa[g] == 0, "stack", $sformatf(
+                "channel %0d bank %0d: stack count %0d after the RFMs owed after a reset", c, b,
+                stack.raa[g]));
+        end
       end
       ROW_DRFM: stack.drfm(g, obs.cmd.addr[ROW_W-1:0], now);
       default: ;
@@ -570,7 +589,13 @@ class rfm_env;
         "RAA_MMT lowered below a count",
         "APB access in the first cycle after reset",
         "snapshot with events in its access cycle",
-        "RFM after reset before ACTs"
+        "RFM after reset before ACTs",
+        "window restart of a loaded table",
+        "DRFM request withdrawn by disable",
+        "hold with ENABLE clear",
+        "RFM request served with ENABLE clear",
+        "held bank showing none after a DRFM",
+        "DRFM trigger of a row taking over an entry"
     };
     bit all = 1'b1;
     cover_count[COV_RFM_SERVED]    = 0;
@@ -586,13 +611,23 @@ class rfm_env;
     cover_count[COV_FORWARD]       = model.cov_forwards;
     cover_count[COV_RAA_SATURATED] = model.cov_raa_saturated;
     cover_count[COV_EST_SATURATED] = model.cov_est_saturated;
+    cover_count[COV_WINDOW_RESTART] = model.cov_restarts_loaded;
+    cover_count[COV_DRFM_WITHDRAWN] = model.cov_drfm_withdrawn;
+    cover_count[COV_HOLD_DISABLED] = model.cov_hold_disabled;
+    cover_count[COV_HELD_NONE_AFTER_DRFM] = model.cov_held_none_after_drfm;
+    cover_count[COV_TAKEOVER_TRIGGER] = model.cov_takeover_triggers;
     $display("coverage:");
     for (int i = 0; i < COVERS; i++) begin
       $display("  %-42s %0d", names[i], cover_count[i]);
       if (cover_count[i] == 0) all = 1'b0;
     end
     for (int v = WRITE_UNMAPPED; v < WRITE_VERDICTS; v++) begin
-      $display("  refused write: %-27s %0d", verdict_name(write_verdict_e'(v)), model.cov_verdict[v]);
+      if (v == WRITE_WINDOW_ROW_BITS && !WINDOW_ROW_BITS_REACHABLE) begin
+        $display("  refused write: %-29s not reachable at %0d row bits, not checked",
+                 verdict_name(write_verdict_e'(v)), ROW_W);
+        continue;
+      end
+      $display("  refused write: %-29s %0d", verdict_name(write_verdict_e'(v)), model.cov_verdict[v]);
       if (model.cov_verdict[v] == 0) all = 1'b0;
     end
     return all;

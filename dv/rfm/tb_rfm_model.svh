@@ -14,13 +14,20 @@ typedef enum int {
   WRITE_THRESHOLD_ZERO,
   WRITE_IMT_ABOVE_MMT,
   WRITE_MMT_BELOW_IMT,
+  WRITE_MMT_ABOVE_LIMIT,
   WRITE_RFM_DEC_ZERO,
   WRITE_RADIUS_ZERO,
   WRITE_RADIUS_THREE,
-  WRITE_WINDOW_ENABLED
+  WRITE_RADIUS_ENABLED,
+  WRITE_WINDOW_ENABLED,
+  WRITE_WINDOW_ROW_BITS
 } write_verdict_e;
 
-localparam int unsigned WRITE_VERDICTS = 12;
+localparam int unsigned WRITE_VERDICTS = 15;
+
+// LOG2 is four bits wide, so at 15 row bits no TRACK_WINDOW value is above
+// row_bits and this refusal cannot be reached in the tested configuration
+localparam bit WINDOW_ROW_BITS_REACHABLE = (1 << WINDOW_LOG2_W) - 1 > ROW_W;
 
 function automatic string verdict_name(write_verdict_e verdict);
   case (verdict)
@@ -32,10 +39,13 @@ function automatic string verdict_name(write_verdict_e verdict);
     WRITE_THRESHOLD_ZERO: return "TRACK_THRESHOLD of 0";
     WRITE_IMT_ABOVE_MMT:  return "RAA_IMT above RAA_MMT";
     WRITE_MMT_BELOW_IMT:  return "RAA_MMT below RAA_IMT";
+    WRITE_MMT_ABOVE_LIMIT: return "RAA_MMT above RAA_STACK_LIMIT";
     WRITE_RFM_DEC_ZERO:   return "RAA_RFM_DEC of 0";
     WRITE_RADIUS_ZERO:    return "BLAST_RADIUS of 0";
     WRITE_RADIUS_THREE:   return "BLAST_RADIUS of 3";
-    default:              return "TRACK_WINDOW while enabled";
+    WRITE_RADIUS_ENABLED: return "BLAST_RADIUS while enabled";
+    WRITE_WINDOW_ENABLED: return "TRACK_WINDOW while enabled";
+    default:              return "TRACK_WINDOW above row_bits";
   endcase
 endfunction
 
@@ -89,6 +99,9 @@ class rfm_model;
   bit                               pend_valid    [ NUM_CH];
   stk_rfm_obs_t                     pend_obs      [ NUM_CH];
 
+  // Accepted TRACK_WINDOW write, restarting every window in the next cycle
+  bit                               restart_pending;
+
   // ---- Outputs of the current cycle ------------------------------------------------
 
   stk_rfm_req_t                     out_req       [ NUM_CH] [NUM_BK];
@@ -105,7 +118,6 @@ class rfm_model;
 
   // ---- APB and reset -------------------------------------------------------------
 
-  bit                               irq_out;
   bit                               in_reset;
   bit                               fresh;
   logic            [          31:0] read_latch;
@@ -116,6 +128,7 @@ class rfm_model;
   bit                               hold_by_count [ NUM_CH] [NUM_BK];
   bit                               hold_by_table [ NUM_CH] [NUM_BK];
   bit                               any_clear;
+  bit                               restart_now;
   write_verdict_e                   last_verdict;
   bit                               last_write_done;
   logic            [          11:0] last_write_addr;
@@ -133,6 +146,11 @@ class rfm_model;
   longint unsigned                  cov_rfm_triggers;
   longint unsigned                  cov_drfm_triggers;
   longint unsigned                  cov_tenant_limit;
+  longint unsigned                  cov_restarts_loaded;
+  longint unsigned                  cov_drfm_withdrawn;
+  longint unsigned                  cov_hold_disabled;
+  longint unsigned                  cov_held_none_after_drfm;
+  longint unsigned                  cov_takeover_triggers;
   longint unsigned                  cov_verdict   [WRITE_VERDICTS];
 
   function new();
@@ -148,6 +166,11 @@ class rfm_model;
     cov_rfm_triggers  = 0;
     cov_drfm_triggers = 0;
     cov_tenant_limit  = 0;
+    cov_restarts_loaded      = 0;
+    cov_drfm_withdrawn       = 0;
+    cov_hold_disabled        = 0;
+    cov_held_none_after_drfm = 0;
+    cov_takeover_triggers    = 0;
     reset();
   endfunction
 
@@ -193,10 +216,11 @@ class rfm_model;
       snap_drfm[i] = 0;
     end
     read_latch      = '0;
-    irq_out         = 1'b0;
     in_reset        = 1'b1;
     fresh           = 1'b0;
     any_clear       = 1'b0;
+    restart_now     = 1'b0;
+    restart_pending = 1'b0;
     last_write_done = 1'b0;
   endfunction
 
@@ -315,11 +339,16 @@ class rfm_model;
       12'h024: begin
         if (data[15:0] == 0) return WRITE_MMT_ZERO;
         if (int'(data[15:0]) < imt) return WRITE_MMT_BELOW_IMT;
+        if (int'(data[15:0]) > int'(RAA_STACK_LIMIT)) return WRITE_MMT_ABOVE_LIMIT;
       end
       12'h02C: if (data[15:0] == 0) return WRITE_RFM_DEC_ZERO;
       12'h030: if (data[15:0] == 0) return WRITE_THRESHOLD_ZERO;
-      12'h038: if (enable) return WRITE_WINDOW_ENABLED;
+      12'h038: begin
+        if (enable) return WRITE_WINDOW_ENABLED;
+        if (int'(data[3:0]) > ROW_W) return WRITE_WINDOW_ROW_BITS;
+      end
       12'h03C: begin
+        if (enable) return WRITE_RADIUS_ENABLED;
         if (data[1:0] == 0) return WRITE_RADIUS_ZERO;
         if (data[1:0] == 3) return WRITE_RADIUS_THREE;
       end
@@ -352,8 +381,7 @@ class rfm_model;
     return expect_rsp;
   endfunction
 
-  // The datasheet gives irq_o no cycle of its own. It is taken as the OR of
-  // the enabled IRQ_STATUS bits as they stand in the cycle.
+  // irq_o has no stage of its own after the registers
   function bit irq();
     return |(irq_status & irq_enable);
   endfunction
@@ -425,8 +453,19 @@ class rfm_model;
 
     // A row that enters the table starts from no progress
     drfm_trigger  = (old_prog < threshold) && (new_prog >= threshold);
+    if (drfm_trigger && hit < 0 && free_entry < 0) cov_takeover_triggers++;
     est_saturated = (old_est < EST_LIMIT) && (new_est == EST_LIMIT);
     summarize(c, b);
+  endfunction
+
+  // A refresh that finds the count at W - 1 completes the window
+  function void count_refresh(int unsigned c, int unsigned b);
+    if (ref_count[c][b] == window_size() - 1) begin
+      ref_count[c][b] = 0;
+      clear_table(c, b);
+    end else begin
+      ref_count[c][b]++;
+    end
   endfunction
 
   function void clear_table(int unsigned c, int unsigned b);
@@ -472,15 +511,14 @@ class rfm_model;
     int unsigned     threshold_slack = threshold + slack;
     write_verdict_e  verdict = WRITE_OK;
     logic [11:0]     offset;
-    bit              irq_next;
-
-    irq_next = |(irq_status & irq_enable);
 
     // Setup phase: the value as it stands in this cycle, before its commands
     if (apb.psel && !apb.penable) read_latch = read_value(apb.paddr[11:0]);
     foreach (clear_now[c, b]) clear_now[c][b] = 1'b0;
     any_clear       = 1'b0;
     last_write_done = 1'b0;
+    restart_now     = restart_pending;
+    restart_pending = 1'b0;
 
     for (int c = 0; c < NUM_CH; c++) begin
       obs[c] = fresh ? stk_rfm_obs_t'('0) : obs_in[c];
@@ -537,14 +575,17 @@ class rfm_model;
         stk_rfm_req_t candidate = '0;
         bit drfm_here = obs[c].cmd.valid && obs[c].cmd.op == ROW_DRFM && bank_of(obs[c].cmd) == b;
         bit named = 1'b0;
-        if (raa[c][b] >= mmt) begin
+        bit withdrawn;
+        if (drfm_here) begin
+          candidate = '0;
+        end else if (raa[c][b] >= mmt) begin
           candidate.kind = RFM_REQ_RFM;
-        end else if (!drfm_here && prev_prog[c][b] >= threshold_slack) begin
+        end else if (enable && prev_prog[c][b] >= threshold_slack) begin
           candidate.kind = RFM_REQ_DRFM;
           candidate.row  = ROW_W'(prev_row[c][b]);
         end else if (raa[c][b] >= imt) begin
           candidate.kind = RFM_REQ_RFM;
-        end else if (!drfm_here && prev_prog[c][b] >= threshold) begin
+        end else if (enable && prev_prog[c][b] >= threshold) begin
           candidate.kind = RFM_REQ_DRFM;
           candidate.row  = ROW_W'(prev_row[c][b]);
         end
@@ -553,41 +594,45 @@ class rfm_model;
               (out_req[c][b].kind == RFM_REQ_DRFM && obs[c].cmd.op == ROW_DRFM &&
                obs[c].cmd.addr[ROW_W-1:0] == out_req[c][b].row);
         end
-        hold_by_count[c][b] = enable && raa[c][b] >= mmt;
+        withdrawn = out_req[c][b].kind == RFM_REQ_DRFM && !enable;
+        hold_by_count[c][b] = raa[c][b] >= mmt;
         hold_by_table[c][b] = enable && prev_prog[c][b] >= threshold_slack;
         next_hold[c][b]     = hold_by_count[c][b] || hold_by_table[c][b];
-        if (!enable) next_req[c][b] = '0;
-        else if (out_req[c][b].kind != RFM_REQ_NONE && !named) next_req[c][b] = out_req[c][b];
-        else next_req[c][b] = candidate;
+        if (out_req[c][b].kind != RFM_REQ_NONE && !named && !withdrawn) begin
+          next_req[c][b] = out_req[c][b];
+        end else begin
+          next_req[c][b] = candidate;
+        end
+
+        // Coverage
         if (hold_by_count[c][b]) cov_hold_count++;
         if (hold_by_table[c][b]) cov_hold_table++;
+        if (withdrawn && !named) cov_drfm_withdrawn++;
+        if (next_hold[c][b] && !enable) cov_hold_disabled++;
+        if (drfm_here && next_hold[c][b] && next_req[c][b].kind == RFM_REQ_NONE) begin
+          cov_held_none_after_drfm++;
+        end
       end
     end
 
-    // 4. Refresh counts and clears of this cycle's command, table command kept
+    // 4. Window restart, then the refresh counts and clears of this cycle's
+    // command, table command kept
+    if (restart_now) begin
+      foreach (ref_count[c, k]) begin
+        bit loaded = 1'b0;
+        for (int e = 0; e < NUM_ENTRIES; e++) loaded |= entries[c][k][e].valid;
+        if (loaded) cov_restarts_loaded++;
+        ref_count[c][k] = 0;
+        clear_table(c, k);
+      end
+    end
     for (int c = 0; c < NUM_CH; c++) begin
       pend_valid[c] = 1'b0;
       if (obs[c].cmd.valid) begin
         int unsigned b = bank_of(obs[c].cmd);
         case (obs[c].cmd.op)
-          ROW_REFAB: begin
-            for (int k = 0; k < NUM_BK; k++) begin
-              if (ref_count[c][k] + 1 >= window_size()) begin
-                ref_count[c][k] = 0;
-                clear_table(c, k);
-              end else begin
-                ref_count[c][k]++;
-              end
-            end
-          end
-          ROW_REFPB: begin
-            if (ref_count[c][b] + 1 >= window_size()) begin
-              ref_count[c][b] = 0;
-              clear_table(c, b);
-            end else begin
-              ref_count[c][b]++;
-            end
-          end
+          ROW_REFAB: for (int k = 0; k < NUM_BK; k++) count_refresh(c, k);
+          ROW_REFPB: count_refresh(c, b);
           ROW_ACT, ROW_DRFM: begin
             pend_valid[c] = 1'b1;
             pend_obs[c]   = obs[c];
@@ -689,7 +734,10 @@ class rfm_model;
         RFM_RAA_RFM_DEC:     rfm_dec = apb.pwdata[15:0];
         RFM_TRACK_THRESHOLD: threshold = apb.pwdata[15:0];
         RFM_TRACK_SLACK:     slack = apb.pwdata[7:0];
-        RFM_TRACK_WINDOW:    window_log2 = apb.pwdata[3:0];
+        RFM_TRACK_WINDOW: begin
+          window_log2     = apb.pwdata[3:0];
+          restart_pending = 1'b1;
+        end
         RFM_BLAST_RADIUS:    radius = apb.pwdata[1:0];
         default: begin
           if (offset >= RFM_DRFM_LIMIT && offset < RFM_DRFM_LIMIT + 4 * NUM_TEN) begin
@@ -700,7 +748,6 @@ class rfm_model;
     end
 
     // 7. Registered outputs
-    irq_out = irq_next;
     foreach (out_req[c, b]) begin
       out_req[c][b]  = next_req[c][b];
       out_hold[c][b] = next_hold[c][b];

@@ -5,13 +5,15 @@
 
 // ---- Records ------------------------------------------------------------------
 // A victim record counts the ACTs of its neighbours since the victim's last
-// refresh, by the neighbour's offset (-2, -1, +1, +2). An aggressor record
-// counts a row's own ACTs since its last DRFM.
+// refresh, by the neighbour's offset (-2, -1, +1, +2), and its disturbance
+// with the radius in force at each ACT. An aggressor record counts a row's
+// own ACTs since its last DRFM.
 
 typedef struct packed {
   longint          ref_stamp;
   int unsigned     clears_before;
   longint unsigned acts_base;
+  int unsigned     disturbance;
   int unsigned     below_2;
   int unsigned     below_1;
   int unsigned     above_1;
@@ -70,6 +72,18 @@ class rfm_stack;
   longint          epoch_start    [$];
   int unsigned     epoch_log2     [$];
   int unsigned     radius;
+
+  // BLAST_RADIUS from the cycle it is in force
+  longint          radius_stamp   [$];
+  int unsigned     radius_value   [$];
+
+  // Resets and TRACK_WINDOW writes, each a restart of every window
+  longint          restart_stamp  [$];
+
+  // Banks whose channel ignores the hold on purpose. Their refused ACTs and
+  // ACTs past RAA_MMT are counted apart, as the directed case expects them.
+  bit              disobeying     [NUM_CH*NUM_BK];
+  longint unsigned expected_violations;
   longint          global_taint;
   longint          aggressor_base;
   bit              was_enabled;
@@ -82,6 +96,7 @@ class rfm_stack;
   // Results
   int unsigned     errors;
   int unsigned     raa_errors;
+  int unsigned     clear_errors;
   int unsigned     row_errors;
   int unsigned     victim_errors;
   longint unsigned checks;
@@ -96,9 +111,12 @@ class rfm_stack;
   function new();
     foreach (banks[g]) begin
       banks[g] = new($urandom_range(32767, 0));
-      raa[g]   = 0;
-      limit[g] = 192;
+      raa[g]        = 0;
+      limit[g]      = 192;
+      disobeying[g] = 1'b0;
     end
+    expected_violations = 0;
+    clear_errors        = 0;
     window_log2        = 13;
     radius             = 1;
     global_taint       = 0;
@@ -117,6 +135,8 @@ class rfm_stack;
     worst_disturbance  = 0;
     epoch_start.push_back(0);
     epoch_log2.push_back(13);
+    radius_stamp.push_back(0);
+    radius_value.push_back(1);
     bound_stamp.push_back(0);
     bound_threshold.push_back(1024);
     bound_slack.push_back(64);
@@ -152,6 +172,27 @@ class rfm_stack;
     return t + s;
   endfunction
 
+  // Largest BLAST_RADIUS in force since a stamp
+  function int unsigned largest_radius(longint stamp);
+    int unsigned largest = 0;
+    for (int i = radius_stamp.size() - 1; i >= 0; i--) begin
+      if (radius_value[i] > largest) largest = radius_value[i];
+      if (radius_stamp[i] <= stamp) break;
+    end
+    return largest;
+  endfunction
+
+  // Resets and TRACK_WINDOW writes after a stamp
+  function int unsigned restarts_since(longint stamp);
+    int unsigned count = 0;
+    for (int i = restart_stamp.size() - 1; i >= 0 && restart_stamp[i] > stamp; i--) count++;
+    return count;
+  endfunction
+
+  function void note_restart(longint stamp);
+    restart_stamp.push_back(stamp);
+  endfunction
+
   // Outputs that set the stack's refresh order and DRFM radius
   function void note_outputs(longint stamp, int unsigned new_window_log2, int unsigned new_radius);
     if (new_window_log2 != window_log2) begin
@@ -160,8 +201,9 @@ class rfm_stack;
       epoch_log2.push_back(new_window_log2);
     end
     if (new_radius != radius) begin
-      radius       = new_radius;
-      global_taint = stamp;
+      radius = new_radius;
+      radius_stamp.push_back(stamp);
+      radius_value.push_back(new_radius);
     end
   endfunction
 
@@ -207,6 +249,7 @@ class rfm_stack;
 
   function void note_unit_reset(longint stamp);
     foreach (banks[g]) note_clear(g, stamp);
+    note_restart(stamp);
   endfunction
 
   // ---- Records --------------------------------------------------------------
@@ -304,12 +347,30 @@ class rfm_stack;
 
     checks++;
     if (raa[g] == 0) limit[g] = mmt;
-    if (raa[g] >= limit[g]) begin
-      raa_errors++;
-      fail($sformatf("%s: stack refuses ACT to channel %0d bank %0d at its count %0d (limit %0d)",
-                     where, g / NUM_BK, g % NUM_BK, raa[g], limit[g]));
+
+    // The stack's own limit: the ACT is refused and changes nothing
+    if (raa[g] >= RAA_STACK_LIMIT) begin
+      if (disobeying[g]) begin
+        expected_violations++;
+      end else begin
+        raa_errors++;
+        fail($sformatf("%s: stack refuses ACT to channel %0d bank %0d at its count %0d (RAA_STACK_LIMIT %0d)",
+                       where, g / NUM_BK, g % NUM_BK, raa[g], RAA_STACK_LIMIT));
+      end
+      return;
     end
-    raa[g] = (raa[g] == RAA_LIMIT) ? raa[g] : raa[g] + 1;
+
+    // The stricter rule: below the largest RAA_MMT since the count was zero
+    if (raa[g] >= limit[g]) begin
+      if (disobeying[g]) begin
+        expected_violations++;
+      end else begin
+        raa_errors++;
+        fail($sformatf("%s: ACT to channel %0d bank %0d finds the stack's count %0d at or above RAA_MMT %0d",
+                       where, g / NUM_BK, g % NUM_BK, raa[g], limit[g]));
+      end
+    end
+    raa[g]++;
     k.act_total++;
 
     // The row's own ACTs since its last DRFM
@@ -345,28 +406,37 @@ class rfm_stack;
         1: begin record.below_1++; from_row = record.below_1; end
         default: begin record.below_2++; from_row = record.below_2; end
       endcase
+      if (d <= int'(radius) && -d <= int'(radius)) record.disturbance++;
       victims[key_of(g, v)] = record;
       if (d > int'(radius) || -d > int'(radius)) continue;
-      disturbance = record.above_1 + record.below_1;
-      if (radius == 2) disturbance += record.above_2 + record.below_2;
+      disturbance = record.disturbance;
       if (disturbance > worst_disturbance) worst_disturbance = disturbance;
       if (checkable(g, record.ref_stamp, enabled)) begin
         longint unsigned bound = row_bound(g, record.ref_stamp, record.clears_before,
                                            record.acts_base);
-        real ratio = real'(disturbance) / real'(2 * radius * bound);
+        int unsigned     widest = largest_radius(record.ref_stamp);
+        longint unsigned clears = k.clear_count - record.clears_before;
+        int unsigned     restarts = restarts_since(record.ref_stamp);
+        real ratio = real'(disturbance) / real'(2 * widest * bound);
         victim_checks++;
         if (ratio > worst_victim_ratio) worst_victim_ratio = ratio;
+        if (clears > 1 + 2 * restarts) begin
+          clear_errors++;
+          fail($sformatf(
+               "%s: channel %0d bank %0d victim %0d saw %0d clears since its refresh, %0d restarts allow %0d",
+               where, g / NUM_BK, g % NUM_BK, v, clears, restarts, 1 + 2 * restarts));
+        end
         if (from_row > bound) begin
           row_errors++;
           fail($sformatf(
                "%s: row bound, channel %0d bank %0d row %0d gave victim %0d %0d ACTs, bound %0d",
                where, g / NUM_BK, g % NUM_BK, row, v, from_row, bound));
         end
-        if (disturbance > 2 * radius * bound) begin
+        if (disturbance > 2 * widest * bound) begin
           victim_errors++;
           fail($sformatf(
                "%s: victim bound, channel %0d bank %0d victim %0d disturbed %0d times, bound %0d",
-               where, g / NUM_BK, g % NUM_BK, v, disturbance, 2 * radius * bound));
+               where, g / NUM_BK, g % NUM_BK, v, disturbance, 2 * widest * bound));
         end
       end
     end

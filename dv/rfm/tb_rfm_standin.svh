@@ -31,8 +31,8 @@ class rfm_standin;
   int unsigned     refpb_period;
   int unsigned     noise_percent;
   int unsigned     min_spacing;
-  bit              guard;
   bit              ignore_hold;
+  bit              ignore_table;
   bit              serve_blocked[NUM_BK];
   bit              act_blocked  [NUM_BK];
   int              tenant_fixed;
@@ -66,7 +66,8 @@ class rfm_standin;
     this.chan  = chan;
     this.stack = stack;
     foreach (issued[i]) issued[i] = 0;
-    ignore_hold = 1'b0;
+    ignore_hold  = 1'b0;
+    ignore_table = 1'b0;
     owing       = 1'b0;
     rotate      = 0;
     served_rfm  = 0;
@@ -91,7 +92,6 @@ class rfm_standin;
     refpb_period   = 0;
     noise_percent  = 2;
     min_spacing    = 3;
-    guard          = 1'b0;
     tenant_fixed   = -1;
     tenant_span    = NUM_TEN;
     random_percent = 100;
@@ -119,13 +119,10 @@ class rfm_standin;
     end
   endfunction
 
-  // After a reset of the unit every bank gets ceil(M / RAA_RFM_DEC) RFMs
-  // before its next ACT, M being the stack's limit
+  // After a reset of the unit every bank gets
+  // ceil(RAA_STACK_LIMIT / RAA_RFM_DEC) RFMs before its next ACT
   function void owe_rfms(int unsigned rfm_dec);
-    foreach (owed[b]) begin
-      int unsigned limit = stack.limit[chan*NUM_BK+b];
-      owed[b] = (limit + rfm_dec - 1) / rfm_dec;
-    end
+    foreach (owed[b]) owed[b] = (int'(RAA_STACK_LIMIT) + rfm_dec - 1) / rfm_dec;
     owing = 1'b1;
     forget_requests();
     refab_pending = 1'b0;
@@ -171,11 +168,14 @@ class rfm_standin;
   endfunction
 
   function bit can_act(int unsigned b, longint now);
-    if ((hold_prev[b] && !ignore_hold) || owed[b] > 0 || closing[b] || act_blocked[b]) return 1'b0;
+    if ((hold_prev[b] && !ignore_hold && !ignore_table) || owed[b] > 0 || closing[b] ||
+        act_blocked[b]) begin
+      return 1'b0;
+    end
+    if (ignore_table && stack.raa[chan*NUM_BK+b] >= stack.limit[chan*NUM_BK+b]) return 1'b0;
     if (refab_pending || refpb_bank == int'(b)) return 1'b0;
     if (now - last_act[b] < longint'(min_spacing)) return 1'b0;
     if (now - last_busy[b] < longint'(min_spacing)) return 1'b0;
-    if (guard && stack.raa[chan*NUM_BK+b] >= stack.limit[chan*NUM_BK+b]) return 1'b0;
     return 1'b1;
   endfunction
 
@@ -230,9 +230,18 @@ class rfm_standin;
       any_request = 1'b0;
     end
 
+    // A stand-in that ignores the table serves no DRFM, and keeps the
+    // stack's count legal with RFMs of its own
+    if (ignore_table) begin
+      for (int b = 0; b < NUM_BK; b++) begin
+        if (stack.raa[chan*NUM_BK+b] >= stack.limit[chan*NUM_BK+b]) return closed_command(ROW_RFM, b, 0);
+      end
+    end
+
     // 2. Held banks
     for (int i = 0; i < NUM_BK && any_hold; i++) begin
       int unsigned b = (rotate + i) % NUM_BK;
+      if (ignore_table && req[b].kind == RFM_REQ_DRFM) continue;
       if (hold[b] && req[b].kind != RFM_REQ_NONE) return serve(b, req[b]);
     end
 
@@ -248,6 +257,7 @@ class rfm_standin;
     // 4. Requests whose time has come
     for (int i = 0; i < NUM_BK && any_request; i++) begin
       int unsigned b = (rotate + i) % NUM_BK;
+      if (ignore_table && req[b].kind == RFM_REQ_DRFM) continue;
       if (req[b].kind != RFM_REQ_NONE && now >= due[b] && !serve_blocked[b]) return serve(b, req[b]);
     end
 
@@ -255,15 +265,7 @@ class rfm_standin;
     if (refpb_period > 0 && now >= next_refpb && refpb_bank < 0) refpb_bank = $urandom_range(NUM_BK - 1, 0);
     if (refpb_bank >= 0) return closed_command(ROW_REFPB, refpb_bank, 0);
 
-    // 6. The stack's own limit while the unit does not hold
-    if (guard) begin
-      for (int i = 0; i < NUM_BK; i++) begin
-        int unsigned b = (rotate + i) % NUM_BK;
-        if (stack.raa[chan*NUM_BK+b] >= stack.limit[chan*NUM_BK+b]) return closed_command(ROW_RFM, b, 0);
-      end
-    end
-
-    // 7. Traffic
+    // 6. Traffic
     if ($urandom_range(99, 0) < act_percent) begin
       bit from_hammer = hammer_banks.size() > 0 && $urandom_range(99, 0) >= random_percent;
       if (from_hammer) begin
@@ -290,7 +292,7 @@ class rfm_standin;
       end
     end
 
-    // 8. Idle: close a bank now and then, or a command the unit ignores
+    // 7. Idle: close a bank now and then, or a command the unit ignores
     if ($urandom_range(99, 0) < noise_percent) begin
       stk_row_op_e ops[5] = '{ROW_MRS, ROW_PDE, ROW_PDX, ROW_SRE, ROW_SRX};
       obs = command(ops[$urandom_range(4, 0)], $urandom_range(NUM_BK - 1, 0), $urandom);

@@ -26,13 +26,15 @@ class rfm_test extends rfm_env;
     write_reg(RFM_RAA_RFM_DEC, rfm_dec);
     write_reg(RFM_TRACK_THRESHOLD, threshold);
     write_reg(RFM_TRACK_SLACK, slack);
-    write_reg(RFM_BLAST_RADIUS, radius);
+    if (radius != model.radius) set_tracking(model.window_log2, radius);
   endtask
 
-  task automatic set_window(int unsigned log2);
+  // TRACK_WINDOW and BLAST_RADIUS take a write with ENABLE clear
+  task automatic set_tracking(int unsigned log2, int unsigned radius);
     bit was_enabled = model.enable;
     if (was_enabled) write_reg(RFM_CTRL, 0);
-    write_reg(RFM_TRACK_WINDOW, log2);
+    if (log2 != model.window_log2) write_reg(RFM_TRACK_WINDOW, log2);
+    if (radius != model.radius) write_reg(RFM_BLAST_RADIUS, radius);
     if (was_enabled) write_reg(RFM_CTRL, 1);
   endtask
 
@@ -77,12 +79,12 @@ class rfm_test extends rfm_env;
     stack.rebase_aggressors(now);
   endtask
 
-  task automatic fresh_start(int unsigned window_log2);
+  task automatic fresh_start(int unsigned window_log2, int unsigned radius = 1);
     logic [11:0] none[$];
     standins_default();
     reset_unit(3, none);
     settle_after_reset();
-    if (window_log2 != 13) set_window(window_log2);
+    if (window_log2 != model.window_log2 || radius != model.radius) set_tracking(window_log2, radius);
     if (window_log2 <= 8) refresh_sweep();
   endtask
 
@@ -164,10 +166,28 @@ class rfm_test extends rfm_env;
     write_expect(RFM_RAA_IMT, 64, WRITE_OK);
     write_expect(RFM_RAA_RFM_DEC, 32'h0, WRITE_RFM_DEC_ZERO);
     write_expect(RFM_RAA_RFM_DEC, 32'hFFFF_0000, WRITE_RFM_DEC_ZERO);
+
+    // RAA_STACK_LIMIT caps RAA_MMT, reserved bits aside
+    write_expect(RFM_RAA_MMT, 32'(RAA_STACK_LIMIT) + 1, WRITE_MMT_ABOVE_LIMIT);
+    write_expect(RFM_RAA_MMT, 32'hFFFF, WRITE_MMT_ABOVE_LIMIT);
+    write_expect(RFM_RAA_MMT, 32'hFFFF_0000 | 32'(RAA_STACK_LIMIT), WRITE_OK);
+    write_expect(RFM_RAA_MMT, 192, WRITE_OK);
+
+    // Radius and window only with ENABLE clear, each legal value refused
+    write_expect(RFM_BLAST_RADIUS, 32'h2, WRITE_RADIUS_ENABLED);
+    write_expect(RFM_BLAST_RADIUS, 32'h1, WRITE_RADIUS_ENABLED);
+    write_expect(RFM_BLAST_RADIUS, 32'h0, WRITE_RADIUS_ENABLED);
+    write_expect(RFM_TRACK_WINDOW, 32'h5, WRITE_WINDOW_ENABLED);
+    write_expect(RFM_TRACK_WINDOW, 32'hD, WRITE_WINDOW_ENABLED);
+    write_expect(RFM_CTRL, 32'h0, WRITE_OK);
     write_expect(RFM_BLAST_RADIUS, 32'h0, WRITE_RADIUS_ZERO);
     write_expect(RFM_BLAST_RADIUS, 32'h4, WRITE_RADIUS_ZERO);
     write_expect(RFM_BLAST_RADIUS, 32'h3, WRITE_RADIUS_THREE);
-    write_expect(RFM_TRACK_WINDOW, 32'h5, WRITE_WINDOW_ENABLED);
+    write_expect(RFM_BLAST_RADIUS, 32'h2, WRITE_OK);
+    write_expect(RFM_BLAST_RADIUS, 32'h1, WRITE_OK);
+    write_expect(RFM_TRACK_WINDOW, 32'hF, WRITE_OK);
+    write_expect(RFM_TRACK_WINDOW, 32'hD, WRITE_OK);
+    write_expect(RFM_CTRL, 32'h1, WRITE_OK);
     foreach (read_only[i]) write_expect(read_only[i], $urandom, WRITE_RO);
     run_cycles(200);
 
@@ -259,7 +279,7 @@ class rfm_test extends rfm_env;
                              int unsigned threshold, int unsigned slack, int unsigned radius,
                              int unsigned refab, int unsigned refpb, longint unsigned length);
     phase_begin(name);
-    fresh_start(window_log2);
+    fresh_start(window_log2, radius);
     set_levels(64, 192, 32, 64, threshold, slack, radius);
     set_refresh(refab, refpb);
     plant(pattern, 3, 10);
@@ -327,7 +347,15 @@ class rfm_test extends rfm_env;
         3: write_reg(RFM_TRACK_SLACK, $urandom_range(30, 0));
         4: write_reg(RFM_RAA_REF_DEC, $urandom_range(64, 0));
         5: write_reg(RFM_RAA_RFM_DEC, $urandom_range(80, 1));
-        6: write_reg(RFM_BLAST_RADIUS, $urandom_range(2, 1));
+        6: begin
+          // Refused while enabled, taken in a disable window
+          int unsigned radius = $urandom_range(2, 1);
+          write_expect(RFM_BLAST_RADIUS, radius, WRITE_RADIUS_ENABLED);
+          write_reg(RFM_CTRL, 0);
+          run_cycles($urandom_range(20, 0));
+          write_expect(RFM_BLAST_RADIUS, radius, WRITE_OK);
+          write_reg(RFM_CTRL, 1);
+        end
         default: write_reg(12'($urandom_range(12'h3F, 12'h20) & 12'hFFC), $urandom);
       endcase
       run_cycles(150);
@@ -359,7 +387,7 @@ class rfm_test extends rfm_env;
     bit held_after_first;
     phase_begin("lowered_levels");
     fresh_start(6);
-    set_levels(65535, 65535, 32, 16, 100, 60, 1);
+    set_levels(RAA_STACK_LIMIT, RAA_STACK_LIMIT, 32, 16, 100, 60, 1);
     foreach (standin[c]) begin
       if (c == 0) standin[c].act_percent = 0;
       else plant(DOUBLE_SIDED, 2, 20);
@@ -412,7 +440,12 @@ class rfm_test extends rfm_env;
   // Enable and disable under traffic
   // ==========================================================================
 
+  // With ENABLE clear the RAA requests and hold go on, and the stand-ins
+  // have only hold_o to keep the stack's count legal
   task automatic test_enable_toggle(longint unsigned length);
+    longint unsigned held_before;
+    longint unsigned served_before;
+    longint unsigned withdrawn_before;
     phase_begin("enable_toggle");
     fresh_start(5);
     set_levels(32, 96, 16, 32, 40, 4, 1);
@@ -420,12 +453,111 @@ class rfm_test extends rfm_env;
     plant(DOUBLE_SIDED, 2, 30);
     foreach (standin[c]) standin[c].act_percent = 85;
     apb_random_percent = 10;
+    held_before      = model.cov_hold_disabled;
+    served_before    = cover_count[COV_RFM_SERVED_DISABLED];
+    withdrawn_before = model.cov_drfm_withdrawn;
     for (longint unsigned i = 0; i < length; i += 600) begin
       write_reg(RFM_CTRL, model.enable ? 0 : 1);
       run_cycles($urandom_range(900, 300));
     end
     if (!model.enable) write_reg(RFM_CTRL, 1);
     run_cycles(500);
+    check(model.cov_hold_disabled > held_before, "setup", "enable_toggle: no hold with ENABLE clear");
+    check(cover_count[COV_RFM_SERVED_DISABLED] > served_before, "setup",
+          "enable_toggle: no RFM request served with ENABLE clear");
+    check(model.cov_drfm_withdrawn > withdrawn_before, "setup",
+          "enable_toggle: no DRFM request withdrawn by a disable");
+    phase_end();
+  endtask
+
+  // ==========================================================================
+  // Window restart by a TRACK_WINDOW write under traffic
+  // ==========================================================================
+
+  // A write with its setup phase in the next cycle. The caller has emptied
+  // the APB queue, so the cycles of the transfer are known.
+  task automatic write_now(logic [11:0] offset, logic [31:0] data);
+    int unsigned saved = apb_go_percent;
+    int unsigned tag;
+    apb_go_percent = 100;
+    tag = apb_push(1'b1, offset, data);
+    apb_wait(tag);
+    apb_go_percent = saved;
+  endtask
+
+  task automatic test_window_restart(longint unsigned length);
+    longint unsigned restarts_before;
+    phase_begin("window_restart");
+    fresh_start(3);
+    set_levels(40, 120, 16, 48, 30, 6, 1);
+    set_refresh(0, 20);
+    plant(DOUBLE_SIDED, 2, 20);
+    plant(MANY_SIDED, 1, 20);
+    foreach (standin[c]) standin[c].act_percent = 90;
+    restarts_before = model.cov_restarts_loaded;
+    for (longint unsigned i = 0; i < length; i += 1000) begin
+      int unsigned log2 = $urandom_range(4, 1);
+      run_cycles($urandom_range(1200, 600));
+      while (apb_phase != 0 || apb_queue.size() > 0) cycle();
+      write_reg(RFM_CTRL, 0);
+      run_cycles($urandom_range(10, 0));
+      while (apb_phase != 0 || apb_queue.size() > 0) cycle();
+
+      // Setup, access, then the restart cycle. A refresh lands in the
+      // restart cycle on half the channels and counts in the new window.
+      foreach (forced[c]) begin
+        forced[c].push_back(rfm_standin::command(ROW_PREA, 0, 0));
+        forced[c].push_back('0);
+        if (c % 2 == 0) forced[c].push_back(rfm_standin::command(ROW_REFAB, 0, 0));
+      end
+      write_now(RFM_TRACK_WINDOW, log2);
+      cycle();
+      check(model.restart_now, "setup", "window_restart: the write did not restart the windows");
+      write_reg(RFM_CTRL, 1);
+    end
+    run_cycles(500);
+    check(model.cov_restarts_loaded > restarts_before, "setup",
+          "window_restart: no loaded table cleared by a restart");
+    phase_end();
+  endtask
+
+  // ==========================================================================
+  // A held bank shows no request in the cycle after a DRFM
+  // ==========================================================================
+
+  // A DRFM request is left waiting while a second row takes the count to
+  // RAA_MMT. The held bank's DRFM then leaves the RFM for the next cycle.
+  task automatic test_drfm_none();
+    int unsigned bank = 11;
+    int unsigned row = 4321;
+    longint unsigned seen_before;
+    phase_begin("drfm_none");
+    fresh_start(13);
+    standin[0].act_percent = 0;
+    set_levels(40, 40, 32, 64, 8, 200, 1);
+    plant(DOUBLE_SIDED, 1, 30);
+    standin[0].serve_blocked[bank] = 1'b1;
+    for (int round = 0; round < 3; round++) begin
+      seen_before = model.cov_held_none_after_drfm;
+      hammer_rows_directed(0, bank, row + round, 8);
+      run_cycles(3);
+      check(model.out_req[0][bank].kind == RFM_REQ_DRFM && model.out_req[0][bank].row == row + round,
+            "setup", "drfm_none: no DRFM request for the row");
+      // Exactly up to RAA_MMT, as the forced ACTs do not look at hold_o
+      hammer_rows_directed(0, bank, row + 100 + round, model.mmt - model.raa[0][bank]);
+      run_cycles(40);
+      check(model.cov_held_none_after_drfm > seen_before, "setup",
+            "drfm_none: the held bank's DRFM was not followed by a cycle without a request");
+      check(!model.out_hold[0][bank], "setup", "drfm_none: bank still held");
+
+      // The second row's request is served before the next round
+      standin[0].serve_blocked[bank] = 1'b0;
+      run_cycles(200);
+      standin[0].serve_blocked[bank] = 1'b1;
+    end
+    standin[0].serve_blocked[bank] = 1'b0;
+    standin[0].act_percent = 70;
+    run_cycles(1000);
     phase_end();
   endtask
 
@@ -541,6 +673,37 @@ class rfm_test extends rfm_env;
   endtask
 
   // ==========================================================================
+  // TRACK_THRESHOLD of 1: every row that enters the table is a trigger
+  // ==========================================================================
+
+  task automatic test_threshold_one();
+    longint unsigned acts[NUM_TEN], rfms[NUM_TEN], drfms[NUM_TEN];
+    longint unsigned takeovers_before = model.cov_takeover_triggers;
+    phase_begin("threshold_one");
+    fresh_start(13);
+    standin[0].act_percent = 0;
+    set_levels(64, 192, 32, 64, 1, 4, 1);
+    plant(DOUBLE_SIDED, 1, 30);
+    write_reg(RFM_CNT_CTRL, 3);
+
+    // Eight rows fill the table of bank 3 and four more take entries over
+    for (int i = 0; i < NUM_ENTRIES + 4; i++) begin
+      stk_rfm_obs_t act = rfm_standin::command(ROW_ACT, 3, 600 + 5 * i);
+      act.tenant = stk_tenant_t'(i % NUM_TEN);
+      forced[0].push_back(act);
+      repeat (3) forced[0].push_back('0);
+    end
+    while (forced[0].size() > 0) cycle();
+    run_cycles(200);
+    write_reg(RFM_CNT_CTRL, 3);
+    read_snapshot(acts, rfms, drfms);
+    check(model.cov_takeover_triggers > takeovers_before, "setup", "threshold_one: no trigger of a row taking over an entry");
+    standin[0].act_percent = 70;
+    run_cycles(2000);
+    phase_end();
+  endtask
+
+  // ==========================================================================
   // Forwarding: table commands to one bank in consecutive cycles
   // ==========================================================================
 
@@ -582,15 +745,17 @@ class rfm_test extends rfm_env;
   // Saturation
   // ==========================================================================
 
-  // Back-to-back ACTs to one row of one bank per channel with the unit
-  // disabled. RAA_MMT at its largest lets the stack take a count of 65,535.
+  // Directed case: the stand-ins ignore hold_o and the requests, and
+  // hammer one bank per channel back to back. A count stays below
+  // RAA_STACK_LIMIT while the channel obeys the hold, so only such a channel
+  // can saturate it. The stack refuses the ACTs past its limit, and counts
+  // them and the ACTs past RAA_MMT as the expected result of the case.
   task automatic test_raa_saturation();
     logic [31:0] data;
     longint unsigned start = model.cov_raa_saturated;
+    longint unsigned violations = stack.expected_violations;
     phase_begin("raa_saturation");
     fresh_start(13);
-    write_reg(RFM_RAA_MMT, 65535);
-    write_reg(RFM_RAA_IMT, 65535);
     write_reg(RFM_RAA_REF_DEC, 0);
     write_reg(RFM_IRQ_ENABLE, 32'h2);
     write_reg(RFM_CTRL, 0);
@@ -599,30 +764,41 @@ class rfm_test extends rfm_env;
       standin[c].random_percent = 0;
       standin[c].min_spacing    = 1;
       standin[c].noise_percent  = 0;
+      standin[c].ignore_hold    = 1'b1;
       standin[c].hammer(c + 1, '{42});
+      stack.disobeying[c*NUM_BK+c+1] = 1'b1;
     end
     while (model.cov_raa_saturated < start + NUM_CH && now < phase_start + 80000) cycle();
     check(model.cov_raa_saturated >= start + NUM_CH, "setup", "raa_saturation: no saturated count");
+    check(stack.expected_violations > violations, "setup",
+          "raa_saturation: the stack saw no ACT past its limit");
+    foreach (standin[c]) begin
+      standin[c].act_percent = 0;
+      standin[c].ignore_hold = 1'b0;
+    end
     read_reg(RFM_SAT_STATUS, data);
     read_reg(RFM_IRQ_STATUS, data);
     write_reg(RFM_SAT_STATUS, 32'h0F);
     write_reg(RFM_IRQ_STATUS, 32'h2);
     read_reg(RFM_SAT_STATUS, data);
-    foreach (standin[c]) standin[c].act_percent = 0;
     write_reg(RFM_CTRL, 1);
     run_cycles(300);
+    foreach (standin[c]) stack.disobeying[c*NUM_BK+c+1] = 1'b0;
     phase_end();
   endtask
 
-  // 2^22 - 1 ACTs to one row of bank 0 of every channel, the unit disabled,
-  // no refresh and the longest window. RAA_RFM_DEC at its largest lets one
-  // RFM empty the stack's count.
+  // 2^22 - 1 ACTs to one row of bank 0 of every channel, the tracker
+  // disabled, no refresh and the longest window. The count hold stays on,
+  // so the stand-ins serve each RFM request at RAA_IMT at once, and
+  // RAA_RFM_DEC at its largest lets one RFM empty the count.
   task automatic test_est_saturation();
     logic [31:0] data;
     longint unsigned start = model.cov_est_saturated;
+    longint unsigned rfms_before = 0;
+    longint unsigned rfms_after = 0;
     phase_begin("estimate_saturation");
     fresh_start(15);
-    set_levels(65535, 65535, 0, 65535, 65535, 255, 1);
+    set_levels(64, 192, 0, 65535, 65535, 255, 1);
     write_reg(RFM_CTRL, 0);
     foreach (standin[c]) begin
       standin[c].act_percent    = 100;
@@ -632,10 +808,15 @@ class rfm_test extends rfm_env;
       standin[c].short_delay    = 0;
       standin[c].long_percent   = 0;
       standin[c].hammer(0, '{7 + c});
+      rfms_before += standin[c].served_rfm;
     end
-    while (model.cov_est_saturated < start + NUM_CH && now < phase_start + 4400000) cycle();
+    while (model.cov_est_saturated < start + NUM_CH && now < phase_start + 4600000) cycle();
     check(model.cov_est_saturated >= start + NUM_CH, "setup", "estimate_saturation: no saturated estimate");
-    foreach (standin[c]) standin[c].act_percent = 0;
+    foreach (standin[c]) begin
+      standin[c].act_percent = 0;
+      rfms_after += standin[c].served_rfm;
+    end
+    check(rfms_after > rfms_before, "setup", "estimate_saturation: no RFM request served with ENABLE clear");
     run_cycles(10);
     read_reg(RFM_SAT_STATUS, data);
     read_reg(RFM_IRQ_STATUS, data);
@@ -671,8 +852,11 @@ class rfm_test extends rfm_env;
     if (wanted("level_writes")) test_level_writes(30000 * scale);
     if (wanted("lowered_levels")) test_lowered_levels();
     if (wanted("enable_toggle")) test_enable_toggle(20000 * scale);
+    if (wanted("window_restart")) test_window_restart(15000 * scale);
+    if (wanted("drfm_none")) test_drfm_none();
     if (wanted("reset_mid_traffic")) test_reset_mid_traffic(6000 * scale);
     if (wanted("tenant_counts")) test_counters(20000 * scale);
+    if (wanted("threshold_one")) test_threshold_one();
     if (wanted("forward")) test_forward();
     if (wanted("raa_saturation")) test_raa_saturation();
     if (wanted("estimate_saturation")) test_est_saturation();

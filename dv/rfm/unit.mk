@@ -29,12 +29,14 @@ RFM_KNOWN_FAIL :=
 # assertion outside this list, and on a listed one that no longer fails.
 RFM_KNOWN_ASSERT :=
 
-# One run: the testbench's PASS line, then the RTL assertions of its log
+# One run: the testbench's PASS line, then the RTL assertions of its log.
+# Only scopes inside the unit count, because the testbench's own final
+# $fatal reports itself as an assertion of tb_rfm.
 RFM_RUN = $(RFM_BIN) +verilator+seed+$$seed +verilator+rand+reset+2 \
 	    +verilator+error+limit+1000000000 +known_fail=$(RFM_KNOWN_FAIL)
 RFM_CHECK = \
 	  grep "^phase .*:\|^FAIL\|^PASS\|^RAA_COUNT\|^tenant_counts\|^  \|^stack" $$log | grep -v ": start at" || true; \
-	  fired=$$(grep -o "Assertion failed in [^:]*" $$log | sed 's/.*\.//' | sort | uniq -c | sed 's/^ *//' || true); \
+	  fired=$$(grep -o "Assertion failed in [^:]*" $$log | grep "tb_rfm\.u_dut\." | sed 's/.*\.//' | sort | uniq -c | sed 's/^ *//' || true); \
 	  status=0; \
 	  for name in $$(echo "$$fired" | awk '{print $$2}'); do \
 	    count=$$(echo "$$fired" | awk -v n=$$name '$$2 == n {print $$1}'); \
