@@ -3273,6 +3273,7 @@ the stk_bank layout and other jobs. Its detailed route took 2 minutes and
 peaked at 1.3 GB. The lane has no reset, so its row includes no reset
 recovery or removal, and ``make gate`` checks that the data register loads
 the zero input unchanged while reset holds the inputs at zero.
+
 13 stk_rfm unit testbench
 =========================
 
@@ -3303,15 +3304,30 @@ Part                   Role
 
 The model keeps the RAA counts, the tables with their entries numbered as in
 section 3.2 of the datasheet, the bank summaries, the candidates and sticky
-requests of section 3.3, the holds, the refresh counts and window clears, the
-tenant counts with snapshot and clear, the DRFM limits, the saturation flags
-and every register with the legality checks of section 7.3. Each cycle it
-applies the table update of the previous cycle's ACT or DRFM first, then the
-counts of the current command, forms the candidates from RAA(t) and P(t-1),
-and last applies the refresh counts and clears of the current command, so a
-clear wins over the update in flight. The following are compared in every
-cycle: ``req_o``, ``hold_o``, ``irq_o``, ``radius_o``, ``window_log2_o``,
-PREADY, PSLVERR and, in the access phase of a read, PRDATA.
+requests of section 3.3, the holds, the refresh counts, window clears and
+window restarts, the tenant counts with snapshot and clear, the DRFM limits,
+the saturation flags and every register with the legality checks of section
+7.3. Each cycle it applies the table update of the previous cycle's ACT or
+DRFM first, then the counts of the current command, and forms the candidates
+from RAA(t) and P(t-1). Last it applies a window restart due from a
+TRACK_WINDOW write in the previous cycle and then the refresh counts and
+clears of the current command, so a clear or restart wins over the update in
+flight and a refresh in the restart cycle is the first of the new window.
+
+The count part of the hold and the RFM candidates do not depend on
+CTRL.ENABLE. The DRFM candidates and the table part of the hold do, and a
+shown DRFM request is replaced by the candidate in the cycle after a cycle
+with ENABLE clear. In a cycle whose command is a DRFM to the bank the
+candidate is none, whatever the count.
+
+The following are compared in every cycle: ``req_o``, ``hold_o``, ``irq_o``,
+``radius_o``, ``window_log2_o``, PREADY, PSLVERR and, in the access phase of
+a read, PRDATA. ``irq_o`` is taken from the status and enable registers of
+the same cycle, and TENANT_STATUS and IRQ_STATUS.TENANT_LIMIT show two
+cycles after the ACT, as section 4 of the datasheet gives them. Where more
+than one refusal of section 7.3 applies to a write, the model names the
+ENABLE refusal of BLAST_RADIUS and TRACK_WINDOW first and otherwise the first
+in the order of the table. The response is the same PSLVERR either way.
 
 The datasheet leaves the points below open. The reading in the right column
 is the one modelled.
@@ -3319,18 +3335,8 @@ is the one modelled.
 ========================================= ==========================================================
 Point                                     Reading modelled
 ========================================= ==========================================================
-Cycle of ``irq_o``                        OR of the enabled IRQ_STATUS bits as they stand in the
-                                          same cycle
-Cycle of TENANT_STATUS and                Set by the DRFM trigger in its own cycle (the cycle after
-IRQ_STATUS.TENANT_LIMIT                   the ACT), so they show in the same cycle as the live count
 Live DRFM count "with the trigger" in     The count of the new interval, which is the cycle's
 the access cycle of a clearing snapshot   triggers alone
-DRFM trigger of a row that takes over     Its progress counts from 0. The stimulus keeps
-an entry (step 3)                         TRACK_THRESHOLD at 2 or more, where both readings agree
-Saturation event                          The command that takes a count or estimate from below
-                                          its largest value to it
-Refresh count past a new, smaller W       Not exercised. TRACK_WINDOW is written only while
-                                          every refresh count is 0
 PRDATA outside a read's access phase,     Not checked
 and of an unmapped read
 PSLVERR in an access cycle with           Not checked
@@ -3343,53 +3349,74 @@ PREADY low
 The stack model follows section 5.1 of the datasheet. Each bank starts at a
 random refresh number, refresh ``n`` refreshes the slice ``n mod W`` of the
 bank with W from ``window_log2_o``, a DRFM refreshes the rows within
-``radius_o`` of its row, and RFM refreshes no row. A change of
+``radius_o`` of its row, and RFM refreshes no row. The stack follows
+``window_log2_o`` and ``radius_o`` from the cycle in which they change,
+including the return to reset values at a reset of the unit. A change of
 ``window_log2_o`` starts a new refresh order, and the last refresh of a row
-is taken over every order in force since its previous refresh. The stack keeps
-its own RAA count per bank and its limit, the largest RAA_MMT since the count
-was last zero, and it keeps its counts through a reset of the unit.
+is taken over every order in force since its previous refresh. The stack
+keeps its own RAA count per bank through a reset of the unit. It refuses an
+ACT at a count at or above RAA_STACK_LIMIT (1,024), and a refused ACT
+changes neither the count nor any row.
 
 At every ACT the model checks the items below. Any failure fails the phase.
 
-* The stack's RAA rule: no ACT at a count at or above the stack's limit.
+* The stack's RAA rule: no ACT at a count at or above RAA_STACK_LIMIT, and
+  no ACT at a count at or above the largest RAA_MMT in force since the count
+  was last zero.
+* The count of clears C since a victim's last refresh is at most 1 + 2R,
+  with R the resets and TRACK_WINDOW writes since that refresh.
 * The row bound of section 5.2 for the count of every aggressor within the
   blast radius of a victim since the victim's last refresh.
 * The victim bound, 2 x BLAST_RADIUS x row bound, for the victim's
-  disturbance.
+  disturbance, with each ACT counted at the radius in force when it issued
+  and the largest radius in force since the victim's last refresh.
 * The row bound for each row's own ACTs since its last DRFM, which covers the
   eviction loop of the design review.
 
-C and A are counted from the clears of the reference model and from the
-resets, T and S are the largest in force since the victim's last refresh, and
-N is 8. A victim or row is not checked while CTRL.ENABLE is clear, when its
-last refresh lies before the end of a disabled period, before a change of
-BLAST_RADIUS, before the next clear after a saturation of its bank, or before
-a directed break of the three-cycle rule. Phases that program the window
-start with W all-bank refreshes, so that every row has a known refresh after
-the enable change of the write, and the rows' own counts start again there.
-``+ignore_hold`` makes the stand-ins ignore ``hold_o`` and the requests. Run
-with ``+only=double_sided`` on seed 1, the stack then reports 76,279
-failures of the RAA rule, 55,874 of the row bound and 6,364 of the victim
-bound, so each of the three checks can fail. This run is not part of any
-target.
+In addition, the last of the RFMs owed after a reset must leave the stack's
+count of its bank at zero.
+
+C and A are counted from the clears and restarts of the reference model and
+from the resets, T and S are the largest in force since the victim's last
+refresh, and N is 8. A victim or row is checked only if its interval since
+its last refresh lies wholly in time with CTRL.ENABLE set. It is not checked
+either before the next clear after a saturation of its bank, or before a
+directed break of the three-cycle rule. Phases that program the window or the
+radius do so before they start with W all-bank refreshes, so that every row
+has a known refresh after the enable change of the writes, and the rows' own
+counts start again there.
+
+Two switches make the stand-ins break the rules on purpose, so that each
+check of the stack model can be seen to fail. Neither run is part of any
+target. Run with ``+only=double_sided`` on seed 1 at revision 4ac8df9, the
+results were these.
+
+=================== ================================================ =============================
+Switch              Stand-ins                                        Stack failures
+=================== ================================================ =============================
+``+ignore_hold``    Ignore ``hold_o`` and every request              76,426 of the RAA rule
+``+ignore_table``   Ignore DRFM requests and the hold of a bank      61,382 of the row bound and
+                    that shows one, and issue their own RFMs at the  9,913 of the victim bound
+                    stack's limit
+=================== ================================================ =============================
 
 13.4 Stand-in channel
 ---------------------
 
 Each channel has a stand-in that issues one row-lane command a cycle: the
-RFMs owed after a reset (``ceil(M / RAA_RFM_DEC)`` per bank), then the
-request of a held bank, then REFAB and REFPB at the phase's rates, then
-requests whose random delay has passed (0 to 6 cycles, and 40 to 400 cycles
-for 10 % of them while other banks are served), then ACTs with random
-tenants. It keeps a bank open or closed (ACT opens, PRE and PREA close) and
-issues RFM, DRFM and REFPB only to a closed bank and REFAB only with every
-bank closed. It issues no ACT to a bank whose ``hold_o`` was high in the
-previous cycle, keeps ACTs to one bank three cycles apart, and issues no ACT
-to a bank in the two cycles after its RFM, DRFM or refresh. Two table
-commands to one bank in consecutive cycles therefore come only with the unit
-disabled (the saturation phases and ``forward``) and in the directed break of
-``forward``. With the unit disabled the stand-in keeps the stack legal by
-itself and issues an RFM to a bank at the stack's limit.
+RFMs owed after a reset (``ceil(RAA_STACK_LIMIT / RAA_RFM_DEC)`` per bank, 16
+at the reset value), then the request of a held bank, then REFAB and REFPB at
+the phase's rates, then requests whose random delay has passed (0 to 6
+cycles, and 40 to 400 cycles for 10 % of them while other banks are served),
+then ACTs with random tenants. It keeps a bank open or closed (ACT opens, PRE
+and PREA close) and issues RFM, DRFM and REFPB only to a closed bank and
+REFAB only with every bank closed. It issues no ACT to a bank whose
+``hold_o`` was high in the previous cycle, keeps ACTs to one bank three
+cycles apart, and issues no ACT to a bank in the two cycles after its RFM,
+DRFM or refresh. Two table commands to one bank in consecutive cycles
+therefore come only in ``forward`` and in the saturation phases, where the
+tracker is disabled. With CTRL.ENABLE clear the stand-in relies on the
+unit's count hold and RFM requests alone to keep the stack legal.
 
 13.5 Phases
 -----------
@@ -3404,7 +3431,9 @@ Phase                   Stimulus
                         the first cycle after reset, every offset of the page, unmapped
                         and misaligned offsets, reserved bits, and RAA_COUNT read in the
                         cycle after an ACT
-``refused_writes``      Every refused write of section 7.3 and writes to every kind of
+``refused_writes``      Every refused write of section 7.3 that this configuration can
+                        reach, among them RAA_MMT above 1,024 and BLAST_RADIUS and
+                        TRACK_WINDOW with ENABLE set, and writes to every kind of
                         read-only register, under traffic
 ``random``              Random levels, rows from a small and from the full range, REFPB
 ``refresh_*``           Hammers with no refresh, slow and fast REFAB, slow and fast REFPB
@@ -3415,18 +3444,32 @@ Phase                   Stimulus
 ``eviction_loop``       One row that is mitigated and nine rows that cycle through the rest
                         of the table
 ``window_clear``        TRACK_WINDOW.LOG2 1 with fast REFPB, so the table clears mid-hammer
-``level_writes``        Writes of every level and of BLAST_RADIUS under traffic
+``level_writes``        Writes of every level under traffic, and BLAST_RADIUS written in a
+                        disable window after the same write was refused with ENABLE set
 ``lowered_levels``      TRACK_THRESHOLD lowered below two rows of a bank whose request
                         names the lower one, then RAA_MMT lowered below a count
-``enable_toggle``       CTRL.ENABLE cleared and set under traffic
-``reset_mid_traffic``   Three resets of the unit under traffic, with early APB reads
+``enable_toggle``       CTRL.ENABLE cleared and set under traffic. The phase fails unless a
+                        count hold, an RFM request served and a withdrawn DRFM request
+                        were seen with ENABLE clear.
+``window_restart``      TRACK_WINDOW writes in disable windows under hammers, with REFAB
+                        in the restart cycle on half of the channels
+``drfm_none``           A DRFM request left waiting while a second row takes the count to
+                        RAA_MMT, so that the held bank shows none after its DRFM
+``reset_mid_traffic``   Three resets of the unit under traffic, with early APB reads and
+                        the RFMs owed after each reset
 ``tenant_counts``       CNT_CTRL snapshots with and without CLEAR, DRFM limits of 0, 3 and
                         40, W1C clears. The clearing intervals must add up to the ACTs the
                         stand-ins issued.
-``forward``             Back-to-back ACTs and DRFM then ACT to one bank with the unit
+``threshold_one``       TRACK_THRESHOLD 1, with rows that fill a table and take entries
+                        over, and the DRFM trigger counts read from a snapshot
+``forward``             Back-to-back ACTs and DRFM then ACT to one bank with the tracker
                         disabled, then four ACTs in consecutive cycles with it enabled
-``raa_saturation``      65,535 back-to-back ACTs per channel, unit disabled, RAA_MMT 65,535
-``estimate_saturation`` 2^22 - 1 ACTs to one row per channel, unit disabled, W = 2^15
+``raa_saturation``      Directed case. The stand-ins ignore the hold and issue 65,535
+                        back-to-back ACTs per channel. The stack refuses the ACTs past its
+                        limit and counts them and those past RAA_MMT apart, and the phase
+                        fails unless it saw them.
+``estimate_saturation`` 2^22 - 1 ACTs to one row per channel, tracker disabled, W = 2^15,
+                        each RFM request served as it shows
 ======================= ===================================================================
 
 The test fails when any cover point of the testbench is zero. They are each
@@ -3434,51 +3477,52 @@ request kind shown and served, a hold from the count and from the table, a
 clear of a loaded table, an eviction, a forward, RAA and estimate saturation,
 the tenant limit interrupt, the second row of a held bank served first,
 RAA_MMT lowered below a count, an APB access in the first cycle after reset,
-a snapshot with ACTs in its access cycle, RFMs after a reset, and each kind
-of refused write.
+a snapshot with ACTs in its access cycle, RFMs after a reset, a window
+restart of a loaded table, a DRFM request withdrawn by a disable, a hold and
+an RFM request served with ENABLE clear, a held bank showing none after a
+DRFM, a DRFM trigger of a row taking an entry over, and each kind of refused
+write that the configuration can reach. A TRACK_WINDOW write with LOG2 above
+``row_bits`` cannot be made at 15 row bits, because the 4-bit field holds
+at most 15. The model has the rule, but it is not exercised and the test
+reports it as not checked.
 
 13.6 Running and results
 ------------------------
 
 ``make test-rfm`` builds the testbench from rtl/stk_rfm.f into
-``build/rfm`` and runs seed 1 (about 4.7 million cycles, of which 4.2 million
+``build/rfm`` and runs seed 1 (about 4.8 million cycles, of which 4.3 million
 are the estimate saturation). ``make test-rfm-long`` runs seeds 2 to 4 with
 four times the traffic of each phase. ``RFM_KNOWN_FAIL`` in dv/rfm/unit.mk
 names the checks that fail at this revision, as a phase or as
 ``<phase>:<output>``, and the testbench reports them as XFAIL. The RTL's own
-assertions report without stopping the run, and the target fails on any that
-is not in ``RFM_KNOWN_ASSERT`` and on a listed one that passes.
+assertions report without stopping the run. The target counts only
+assertions whose scope lies inside the unit, and fails on any that is not in
+``RFM_KNOWN_ASSERT`` and on a listed one that passes.
 
-The results of ``make test-rfm`` at revision 2110d83, whose RTL of the unit
-is that of d73aaa2, are listed below. Both lists of known failures are empty.
+The results of ``make test-rfm`` at revision 4ac8df9, whose RTL of the unit
+is that of 21de50f, are listed below. Both lists of known failures are empty.
 
 =============================================== ==============================================
 Check                                           Result
 =============================================== ==============================================
-Output and APB checks, all 22 phases            Pass, 4,686,755 cycles checked
-Stack RAA rule, row and victim bounds           Pass, 3,448,188 bound checks. Largest share of
-                                                the victim bound 0.80, of the row bound 0.81
+Output and APB checks, all 25 phases            Pass, 4,805,148 cycles checked
+Stack RAA rule, clear count, row and victim     Pass, 3,471,794 bound checks. Largest share of
+bounds                                          the victim bound 0.81, of the row bound 0.83
 Cover points                                    All non-zero
 RTL assertions                                  None failed
-Processor time                                  2 min 26 s for the run, 3 min 29 s with the
+Processor time                                  2 min 27 s for the run, 3 min 14 s with the
                                                 build from an empty build folder
 =============================================== ==============================================
 
 ``make test-rfm-long`` at the same revision passed on seeds 2, 3 and 4, about
-5.8 million cycles each and 9 min 28 s of processor time in all. The largest
-share of the victim bound was 0.80 and of the row bound 0.89.
-
-On the RTL of 33c6fe8 the same run failed in two ways, and both pass from
-d73aaa2 on. TENANT_STATUS and IRQ_STATUS.TENANT_LIMIT were set one cycle
-after the cycle of the DRFM trigger, so ``irq_o`` rose one cycle after the
-model's in ``tenant_counts``. The RTL assertion ``a_request_stable`` failed
-at about 426,000 clock edges of every run while ``req_o`` agreed with the
-model, for instance while an RFM request stood unchanged for four cycles
-before its RFM.
+6.0 million cycles each and 10 min 4 s of processor time in all. No RTL
+assertion failed. The largest share of the victim bound was 0.81 and of the
+row bound 0.89.
 
 The following are not checked by this testbench: the observe inputs of the
-first cycle after reset (the stand-ins send nothing there), a refresh count
-above a newly written, smaller window, TRACK_THRESHOLD of 1 with an entry
-taken over, the saturation of the 32-bit tenant counts and of the 17-bit
-progress, a command in the cycle in which the reset is asserted beyond the
-stack's count, and the bounds with T_RC below 12 DRAM clocks.
+first cycle after reset (the stand-ins send nothing there), a TRACK_WINDOW
+write with LOG2 above ``row_bits``, the saturation of the 32-bit tenant
+counts and of the 17-bit progress, a command in the cycle in which the reset
+is asserted beyond the stack's count, and the bounds with T_RC below 12 DRAM
+clocks. The clear-count check has not been seen to fail, as neither switch of
+section 13.3 breaks it.
