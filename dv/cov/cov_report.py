@@ -218,7 +218,7 @@ def main():
         def percent(hit, total):
             return 100.0 * hit / total if total else 0.0
 
-        say("Coverage of rtl/, stk_axi and stk_nat runs merged")
+        say("Coverage of rtl/, stk_axi, stk_nat and stk_rfm runs merged")
         say()
         say(f"{'Unit':<8} {'Lines hit':>10} {'of':>6} {'%':>7}   {'Branches hit':>12} {'of':>6} {'%':>7}")
         units = sorted(set(unit_lines) | set(unit_branches))

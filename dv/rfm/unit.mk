@@ -7,7 +7,7 @@ UNIT_TESTS += test-rfm
 LONG_TESTS += test-rfm-long
 
 RFM_BUILD := $(BUILD)/rfm
-RFM_RTL   := $(shell $(FLIST) rtl/stk_rfm.f 2>/dev/null)
+RFM_RTL   ?= $(shell $(FLIST) rtl/stk_rfm.f 2>/dev/null)
 RFM_TB    := dv/rfm/tb_rfm_if.sv \
              dv/rfm/tb_rfm_pkg.sv \
              dv/rfm/tb_rfm.sv
@@ -56,9 +56,9 @@ $(RFM_BIN): $(RFM_RTL) $(RFM_TB) $(RFM_INC) rtl/stk_rfm.f dv/rfm/unit.mk
 	@mkdir -p $(RFM_BUILD)
 	@$(VERILATOR) $(UNIT_VFLAGS) --binary --timing --assert -j 2 --build-jobs 2 \
 	  -Wno-fatal -Wno-lint -Wno-style $(LINT_WAIVERS) \
-	  --x-assign unique --x-initial unique -CFLAGS -O1 -Idv/rfm \
+	  --x-assign unique --x-initial unique -CFLAGS -O1 -Idv/rfm $(COV_VFLAGS) \
 	  -Mdir $(RFM_BUILD)/obj --top-module tb_rfm \
-	  -f rtl/stk_rfm.f $(RFM_TB) > $(RFM_BUILD)/build.log 2>&1 \
+	  $(RFM_RTL) $(RFM_TB) > $(RFM_BUILD)/build.log 2>&1 \
 	  || { tail -40 $(RFM_BUILD)/build.log; echo "FAIL: test-rfm build"; exit 1; }
 
 TEST_MODELS_test-rfm := $(RFM_BIN)
@@ -66,7 +66,8 @@ TEST_MODELS_test-rfm := $(RFM_BIN)
 test-rfm: $(RFM_BIN)
 	@for seed in $(RFM_SEEDS); do \
 	  log=$(RFM_BUILD)/run.$$seed.log; \
-	  $(RFM_RUN) > $$log 2>&1 || true; \
+	  rm -f $(RFM_BUILD)/run.$$seed.dat; \
+	  $(RFM_RUN) +verilator+coverage+file+$(RFM_BUILD)/run.$$seed.dat > $$log 2>&1 || true; \
 	  $(RFM_CHECK) || { echo "FAIL: test-rfm (seed $$seed, see $$log)"; exit 1; }; \
 	done
 	@echo "PASS: test-rfm"
@@ -74,7 +75,7 @@ test-rfm: $(RFM_BIN)
 test-rfm-long: $(RFM_BIN)
 	@for seed in $(RFM_LONG_SEEDS); do \
 	  log=$(RFM_BUILD)/long.$$seed.log; \
-	  $(RFM_RUN) +long > $$log 2>&1 || true; \
+	  $(RFM_RUN) +long +verilator+coverage+file+$(RFM_BUILD)/long.$$seed.dat > $$log 2>&1 || true; \
 	  $(RFM_CHECK) || { echo "FAIL: test-rfm-long (seed $$seed, see $$log)"; exit 1; }; \
 	done
 	@echo "PASS: test-rfm-long"
