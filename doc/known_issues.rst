@@ -417,6 +417,25 @@ states.
        random:1 (``make gate-top``). ``make gate`` runs in Icarus and keeps
        the platform's cells.
 
+   * - Refresh-management tests leave some cases unchecked
+     - Verification gap
+     - ``make test-rfm`` does not drive the observe inputs in the first cycle
+       after reset, does not saturate the 32-bit tenant counts (the two lines
+       of ``stk_rfm_cnt`` that saturate them are the only lines of rtl/rfm
+       not reached in ``make coverage``) or the 17-bit progress, and does not
+       run the bounds with T_RC below 12 DRAM clocks. A TRACK_WINDOW write
+       with LOG2 above ``row_bits`` cannot be made at 15 row bits. The check
+       that at most 1 + 2R clears fall in a victim's interval has not been
+       seen to fail. ``make formal-rfm`` proves one channel at 2 banks and
+       2 entries and leaves out the tenant and saturation events.
+   * - The tracker bound is loose for a full tracking window
+     - Weakness
+     - With 8 entries per bank and the reference window of 8,192 refreshes,
+       the floor(A / N) term of the row bound (refresh-management datasheet,
+       section 5.2) reaches about 176,000 ACTs, so the tracker alone bounds
+       a victim only for short windows and for hammers on few rows. The RAA
+       path is the mitigation at realistic device thresholds.
+
 2 Missed or unmeasured targets
 ==============================
 
@@ -595,5 +614,26 @@ below with its best figure and the make target that measured it.
 3 Features not yet built
 ========================
 
-Every required feature is built. Features whose tests are limited are listed
-in section 1.
+Every feature of the controller itself is built. Features whose tests are
+limited are listed in section 1. Of the three companion blocks that the
+requirements ask for next, the refresh-management unit (``stk_rfm``) is built
+and tested alone, and the two below are not yet built or instantiated.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Feature
+     - State
+   * - Refresh management in stk_axi and stk_nat
+     - ``stk_rfm`` is not instantiated by either block. The PHY row lane does
+       not issue RFM or DRFM, the timing set has no T_RFM or T_DRFM, the
+       scheduler takes no hold mask, init issues no RFMs after a reset, and
+       the top-level stack model keeps no activation counts
+       (refresh-management datasheet, section 9, lists what a controller
+       must do). The opcodes and the observe and request types are in
+       ``stk_pkg``, and ``rfm_en`` is 0 in both shipped configurations.
+   * - Cross-controller bandwidth regulator
+     - Not built
+   * - Die-to-die memory link adapter
+     - Not built

@@ -13,6 +13,13 @@ erased byte lanes with 2e + f <= 8. The block ends at a decoded PHY command
 interface with a 1:4 clock ratio. The reference flow is ASAP7 at one 360 MHz
 clock.
 
+The repository also holds the first companion block, the row-hammer
+refresh-management unit `stk_rfm`, which is usable alone with its own top,
+APB registers, testbench and layout (doc/rfm.rst). It watches the row-lane
+commands of each pseudo-channel and asks, per bank, for RFM and DRFM
+mitigations and holds banks that must take no ACT. stk_axi and stk_nat do not
+instantiate it yet (Known Issues, section 3).
+
 ```
  AXI4 ports (4, stk_axi) or native ports (8, stk_nat)
    stk_port + stk_amap, queues per channel and tenant ──┐
@@ -54,6 +61,7 @@ feature that no test exercises is stated in its row.
 | Patrol scrub of the lines of SCRUB_RANGE with write-back of corrected lines, error log with four-entry queues per channel and group ahead of a four-to-one arbiter with a correction cap, and a drop counter | stk_scrub, stk_elog_queue, stk_elog_arb, stk_elog | `make test-scrub` (walk, complete, elog), `make test-top` (scrub_correct, m2_scrub_race, r5_elog, poison_record_scrub). A pass over every row is checked only at a reduced geometry of one bank and two columns (complete). At the shipped geometry `walk` and the top-level runs scrub part of the rows, and a whole pass runs only in `make test-top-pending` (poison_record), with no recorded result. |
 | Per-port channel response queues and a round-robin channel-to-port matching | stk_chan_rsp, stk_xbar | `make test-chan` (rsp, xbar, xbar_nat, chan), `make test-top` (r1_busy_channel, r10_stream) |
 | APB registers with PSLVERR checks, a refresh rule on every timing commit, interrupts, ECC and PHY error counters, per-tenant line counters and 16-bin read-latency histograms with snapshot and clear, C header (rtl/regs/stk_hbmc_regs.h) | stk_regs | `make test-regs` (header, refresh rule, events, counters), `make test-top` (apb_errors, refresh_overrun, r7_read_valid, apb_counter_snapshot), `make test-top-nat` (r13_counters, counters_snap, counters_reset). At stk_nat a snapshot taken under traffic is checked only within a band of line counts (Known Issues, "Native tenant line counts under traffic are bounded, not exact"), and saturation of the counts is tested only by `make test-regs`. |
+| stk_rfm: rolling activation counts per bank with RFM requests and an ACT hold at the stack's limit, a space-saving aggressor table of 8 entries per bank in a RAM with DRFM requests and a table hold, one request per bank, window clears from the refresh count, per-tenant ACT, RFM and DRFM trigger counts with a DRFM limit interrupt, APB registers with refused writes, C header (rtl/rfm/stk_rfm_regs.h) | stk_rfm, stk_rfm_chan, stk_rfm_raa, stk_rfm_track, stk_rfm_regs, stk_rfm_cnt | `make test-rfm` (25 phases against a reference model and a stack model that checks the row and victim bounds of the datasheet, section 5.2, at every ACT), `make formal-rfm` (counting, hold, requests and release of a held bank in one channel at 2 banks and 2 entries), more seeds in `make test-rfm-long`. Not instantiated by stk_axi or stk_nat (Known Issues, section 3). |
 | RAM wrappers that map arrays above 4,096 bits to the ASAP7 register-file macros in synthesis | stk_ram_1r1w, stk_ram_tiles | `make test-ram` (buffer shapes on the register-file macro models). No test checks which arrays map to the macros in synthesis. |
 
 Which units are laid out, and the top-level test of the synthesized
@@ -84,9 +92,9 @@ meet in full are listed below, each with its entry in the known issues.
 
 | Folder | Contents |
 |---|---|
-| rtl/ | RTL by unit, file lists rtl/stk_axi.f, rtl/stk_nat.f and rtl/stk_core.f, register header |
-| dv/ | Unit testbenches, the top-level testbenches of stk_axi (dv/top) and stk_nat (dv/top_nat), the ordering models (dv/model), the mutant table (dv/mutants) |
-| doc/ | Specification (interface.rst) and unit datasheets, design review, verification plan, known issues |
+| rtl/ | RTL by unit, file lists rtl/stk_axi.f, rtl/stk_nat.f, rtl/stk_core.f and rtl/stk_rfm.f, register headers |
+| dv/ | Unit testbenches, the top-level testbenches of stk_axi (dv/top) and stk_nat (dv/top_nat), the stk_rfm testbench (dv/rfm), the ordering models (dv/model), the mutant table (dv/mutants) |
+| doc/ | Specification (interface.rst), unit datasheets, the stk_rfm datasheet (rfm.rst), design review, verification plan, known issues |
 | syn/ | One OpenROAD flow configuration and SDC for every unit |
 
 ## Use
@@ -99,14 +107,14 @@ Icarus Verilog.
 
 | Target | What it runs |
 |---|---|
-| `make lint` | Verilator -Wall and slang on each shipped build, and no `ref` argument in the slang AST |
+| `make lint` | Verilator -Wall and slang on each shipped build (stk_axi, stk_nat and stk_rfm), and no `ref` argument in the slang AST |
 | `make elab` | Yosys reads the whole design and finds no latch, initial value, loop, undriven or multiply driven net |
 | `make test` | Every unit test and the top-level tests on fixed seeds |
 | `make test-long` | More seeds and the 200,000-cycle share runs |
 | `make test-top-pending` | Top-level runs that wait on a listed issue, with the tenant counter check |
-| `make formal` | SymbiYosys proofs without a depth bound: scheduler order, the scheduler's bounded wait at two entries, the AXI port's read release (per-ID order, one line per slot, start rule), the channel response buffer and crossbar, and stk_rmw's old-data slots and poison (the bounded wait by abc pdr runs alone by `make formal-sched-live`) |
+| `make formal` | SymbiYosys proofs without a depth bound: scheduler order, the scheduler's bounded wait at two entries, the AXI port's read release (per-ID order, one line per slot, start rule), the channel response buffer and crossbar, stk_rmw's old-data slots and poison, and one stk_rfm channel (the bounded wait by abc pdr runs alone by `make formal-sched-live`) |
 | `make mutants` | The deliberate one-line faults of dv/mutants/mutants.tsv, each against its test, and the equivalence proofs of `make mutants-equiv` |
-| `make coverage` | Line, branch and cover-point coverage of both top-level testbenches, merged from the runs of `make test-top` and `make test-top-nat` |
+| `make coverage` | Line, branch and cover-point coverage of both top-level testbenches and of stk_rfm, merged from the runs of `make test-top`, `make test-top-nat` and `make test-rfm` |
 | `make ci` | All of the above from `make lint` to `make coverage`, as `.ci/run` calls it |
 | `make model` | Murphi models of the ordering protocol, outside CI |
 | `make synth SYN_TOP=<module> SYN_F=<list>` | ASAP7 synthesis and pre-placement timing of one unit |
