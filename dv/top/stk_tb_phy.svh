@@ -140,6 +140,27 @@ typedef enum int {
   LANE_CATEGORIES
 } stk_tb_lane_e;
 
+// Why a cycle of LANE_NO_MISS holds no ACT, judged in the cycle of the row
+// choice. The first reason in this order that some queued miss shows is
+// taken, and the queue-short reasons apply only when no settled miss is
+// queued.
+typedef enum int {
+  NOACT_ROW_CMD,
+  NOACT_LANE_BANK,
+  NOACT_SPARE_BANK,
+  NOACT_REFRESH,
+  NOACT_DIRECTION,
+  NOACT_POLICY,
+  NOACT_PRE_TIMING,
+  NOACT_ACT_TIMING,
+  NOACT_KEPT,
+  NOACT_DEPENDENCY,
+  NOACT_STAGED,
+  NOACT_ADMISSION,
+  NOACT_NO_REQUEST,
+  NOACT_REASONS
+} stk_tb_noact_e;
+
 class stk_tb_phy_chan;
   typedef enum int {
     PH_OFF,
@@ -270,6 +291,8 @@ class stk_tb_phy_chan;
   int unsigned       lane_last_act_group;
   longint            lane_last_refpb_t;
   longint            lane_act_t                  [              $];
+  longint            noact_count                 [NOACT_REASONS];
+  longint            noact_pending_sum;
 
   function new(int unsigned channel, longint unsigned seed, stk_tb_setup setup);
     this.channel = channel;
@@ -329,6 +352,8 @@ class stk_tb_phy_chan;
     end
     foreach (cmd_rd_tenant[t]) cmd_rd_tenant[t] = 0;
     foreach (lane_count[k]) lane_count[k] = 0;
+    foreach (noact_count[k]) noact_count[k] = 0;
+    noact_pending_sum = 0;
   endfunction
 
   // ---- Owner of a cell -----------------------------------------------------------
@@ -1316,7 +1341,7 @@ class stk_tb_phy_chan;
   // dropped for a bank rule, and last no ACT held at all.
 
   function void row_lane(longint cycle, stk_row_cmd_t issued, bit held_act,
-                         int unsigned held_group);
+                         int unsigned held_group, stk_tb_noact_e noact, int unsigned pending);
     longint      last_t;
     longint      t;
     stk_tb_lane_e       kind;
@@ -1341,7 +1366,13 @@ class stk_tb_phy_chan;
     end else begin
       kind = LANE_NO_MISS;
     end
-    if (cycle >= window_start) lane_count[kind]++;
+    if (cycle >= window_start) begin
+      lane_count[kind]++;
+      if (kind == LANE_NO_MISS) begin
+        noact_count[noact]++;
+        noact_pending_sum += pending;
+      end
+    end
 
     if (issued.valid && issued.op == ROW_ACT) begin
       lane_last_act_t = t;

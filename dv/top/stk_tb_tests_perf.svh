@@ -218,6 +218,23 @@ function void report_row_lane(string what);
         100.0 * env.phy.chan[c].lane_count[LANE_FAW] / total,
         100.0 * env.phy.chan[c].lane_count[LANE_DROPPED] / total,
         100.0 * env.phy.chan[c].lane_count[LANE_NO_MISS] / total, total);
+    $display(
+        "INFO    %s ch%0d no ACT held: PRE or refresh held %.2f%%, miss in the bank of a held row command %.2f%%, miss in the bank of the spare refresh %.2f%%, urgent refresh %.2f%%, bank kept by the other direction %.2f%%, reservation or slot %.2f%%, PRE timing %.2f%%, ACT timing %.2f%%, bank kept by a hit %.2f%%, dependency %.2f%%, miss in the enqueue stage %.2f%%, request at admission %.2f%%, no request %.2f%%, mean pending %.1f",
+        what, c, 100.0 * env.phy.chan[c].noact_count[NOACT_ROW_CMD] / total,
+        100.0 * env.phy.chan[c].noact_count[NOACT_LANE_BANK] / total,
+        100.0 * env.phy.chan[c].noact_count[NOACT_SPARE_BANK] / total,
+        100.0 * env.phy.chan[c].noact_count[NOACT_REFRESH] / total,
+        100.0 * env.phy.chan[c].noact_count[NOACT_DIRECTION] / total,
+        100.0 * env.phy.chan[c].noact_count[NOACT_POLICY] / total,
+        100.0 * env.phy.chan[c].noact_count[NOACT_PRE_TIMING] / total,
+        100.0 * env.phy.chan[c].noact_count[NOACT_ACT_TIMING] / total,
+        100.0 * env.phy.chan[c].noact_count[NOACT_KEPT] / total,
+        100.0 * env.phy.chan[c].noact_count[NOACT_DEPENDENCY] / total,
+        100.0 * env.phy.chan[c].noact_count[NOACT_STAGED] / total,
+        100.0 * env.phy.chan[c].noact_count[NOACT_ADMISSION] / total,
+        100.0 * env.phy.chan[c].noact_count[NOACT_NO_REQUEST] / total,
+        (env.phy.chan[c].lane_count[LANE_NO_MISS] == 0) ? 0.0 :
+        real'(env.phy.chan[c].noact_pending_sum) / env.phy.chan[c].lane_count[LANE_NO_MISS]);
   end
 endfunction
 

@@ -57,11 +57,121 @@ module stk_tb_top;
   stk_row_cmd_t       probe_row_cmd  [NUM_CHANNELS];
   logic               probe_held_act [NUM_CHANNELS];
   logic [BANK_ID_W-1:0] probe_held_bank[NUM_CHANNELS];
+  stk_tb_noact_e      probe_noact    [NUM_CHANNELS];
+  int unsigned        probe_pending  [NUM_CHANNELS];
 
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_probe
+    localparam int unsigned DEPTH = STK_CFG_AXI.queue_depth;
+
+    stk_tb_noact_e noact;
+    stk_tb_noact_e noact_q;
+    int unsigned   pending;
+    int unsigned   pending_q;
+
     assign probe_row_cmd[c]   = dut.u_core.g_chan[c].u_chan.u_sched.row_cmd_o;
     assign probe_held_act[c]  = dut.u_core.g_chan[c].u_chan.u_sched.u_select.u_row.act_chosen_o;
     assign probe_held_bank[c] = dut.u_core.g_chan[c].u_chan.u_sched.u_select.u_row.act_bank_o;
+
+    // Reason of the row choice made in this cycle, used in the next one
+    // A masked miss whose bank takes the registered command in the choice
+    // cycle waits on that bank's own timing. Otherwise the mask alone held it.
+    function automatic stk_tb_noact_e lane_reason(logic fired, logic spare);
+      if (fired) return NOACT_ACT_TIMING;
+      return spare ? NOACT_SPARE_BANK : NOACT_LANE_BANK;
+    endfunction
+
+    logic [NUM_BANKS-1:0] lane_fired;
+    logic [NUM_BANKS-1:0] lane_spare;
+
+    always_comb begin
+      logic [NUM_BANKS-1:0] keep_batch;
+      logic                 any_miss;
+      logic                 any_staged;
+      logic                 any_request;
+      noact = NOACT_NO_REQUEST;
+      for (int unsigned b = 0; b < NUM_BANKS; b++) begin
+        lane_fired[b] = dut.u_core.g_chan[c].u_chan.u_sched.u_select.u_row.row_cmd_o.valid &&
+            ({dut.u_core.g_chan[c].u_chan.u_sched.u_select.u_row.row_cmd_o.bank_group,
+              dut.u_core.g_chan[c].u_chan.u_sched.u_select.u_row.row_cmd_o.bank} == BANK_ID_W'(b));
+        lane_spare[b] = dut.u_core.g_chan[c].u_chan.u_sched.u_select.u_row.spare_bank_mask[b];
+      end
+      keep_batch = '0;
+      any_miss = 1'b0;
+      any_staged = 1'b0;
+      pending = 0;
+      for (int unsigned i = 0; i < DEPTH; i++) begin
+        if (dut.u_core.g_chan[c].u_chan.u_sched.u_select.pend_q[i] &&
+            dut.u_core.g_chan[c].u_chan.u_sched.u_select.settled_q[i] &&
+            dut.u_core.g_chan[c].u_chan.u_sched.u_select.hit_q[i] &&
+            dut.u_core.g_chan[c].u_chan.u_sched.u_select.dep_clear[i] &&
+            !dut.u_core.g_chan[c].u_chan.u_sched.u_select.resv_col_block[i] &&
+            (dut.u_core.g_chan[c].u_chan.u_sched.u_select.aged[i] ||
+             (dut.u_core.g_chan[c].u_chan.u_sched.u_select.lc_q[i] &&
+              dut.u_core.g_chan[c].u_chan.u_sched.u_select.entry_is_read[i]) ||
+             (dut.u_core.g_chan[c].u_chan.u_sched.u_select.write_mode ?
+                  dut.u_core.g_chan[c].u_chan.u_sched.u_select.phase_write[i] :
+                  dut.u_core.g_chan[c].u_chan.u_sched.u_select.phase_read[i])))
+          keep_batch[dut.u_core.g_chan[c].u_chan.u_sched.u_select.bank_q[i]] = 1'b1;
+      end
+      for (int unsigned i = 0; i < DEPTH; i++) begin
+        stk_tb_noact_e        reason;
+        logic [BANK_ID_W-1:0] bank;
+        bank = dut.u_core.g_chan[c].u_chan.u_sched.u_select.bank_q[i];
+        if (dut.u_core.g_chan[c].u_chan.u_sched.u_select.pend_q[i]) pending++;
+        if (dut.u_core.g_chan[c].u_chan.u_sched.u_select.pend_q[i] &&
+            !dut.u_core.g_chan[c].u_chan.u_sched.u_select.settled_q[i])
+          any_staged = 1'b1;
+        if (!dut.u_core.g_chan[c].u_chan.u_sched.u_select.pend_q[i] ||
+            !dut.u_core.g_chan[c].u_chan.u_sched.u_select.settled_q[i] ||
+            dut.u_core.g_chan[c].u_chan.u_sched.u_select.hit_q[i] ||
+            dut.u_core.g_chan[c].u_chan.u_sched.u_select.phase_wait[i])
+          continue;
+        any_miss = 1'b1;
+        if (!dut.u_core.g_chan[c].u_chan.u_sched.u_select.dep_clear[i]) begin
+          reason = NOACT_DEPENDENCY;
+        end else if (dut.u_core.g_chan[c].u_chan.u_sched.u_select.resv_row_block[i] ||
+                     (dut.u_core.g_chan[c].u_chan.u_sched.u_select.entry_is_rmw[i] &&
+                      dut.u_core.g_chan[c].u_chan.u_sched.u_select.phase_read[i] &&
+                      !dut.u_core.g_chan[c].u_chan.u_sched.u_select.rmw_slot_avail)) begin
+          reason = NOACT_POLICY;
+        end else if (dut.u_core.g_chan[c].u_chan.u_sched.u_select.u_row.urgent_banks[bank]) begin
+          reason = NOACT_REFRESH;
+        end else if (dut.u_core.g_chan[c].u_chan.u_sched.u_select.entry_bank_open[i]) begin
+          if (dut.u_core.g_chan[c].u_chan.u_sched.u_select.bank_keep[bank]) begin
+            reason = keep_batch[bank] ? NOACT_KEPT : NOACT_DIRECTION;
+          end else if (!dut.u_core.g_chan[c].u_chan.u_sched.u_select.entry_pre_next[i]) begin
+            reason = NOACT_PRE_TIMING;
+          end else begin
+            reason = lane_reason(lane_fired[bank], lane_spare[bank]);
+          end
+        end else if (!dut.u_core.g_chan[c].u_chan.u_sched.u_select.entry_act_next[i]) begin
+          reason = NOACT_ACT_TIMING;
+        end else if (dut.u_core.g_chan[c].u_chan.u_sched.u_select.u_row.lane_bank_mask[bank]) begin
+          reason = lane_reason(lane_fired[bank], lane_spare[bank]);
+        end else begin
+          reason = NOACT_POLICY;
+        end
+        if (reason < noact) noact = reason;
+      end
+      any_request = 1'b0;
+      foreach (dut.u_core.g_chan[c].u_qos.req_valid_i[p])
+        any_request = any_request || (dut.u_core.g_chan[c].u_qos.req_valid_i[p] != '0);
+      if (!any_miss) begin
+        noact = any_staged ? NOACT_STAGED : (any_request ? NOACT_ADMISSION : NOACT_NO_REQUEST);
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      noact_q   <= noact;
+      pending_q <= pending;
+    end
+
+    // A registered command other than an ACT that does not issue is its own
+    // reason, seen in the cycle itself
+    assign probe_noact[c] = (dut.u_core.g_chan[c].u_chan.u_sched.u_select.u_row.cmd_q.valid &&
+                             !dut.u_core.g_chan[c].u_chan.u_sched.u_select.u_row.act_chosen_o) ?
+        NOACT_ROW_CMD : noact_q;
+    assign probe_pending[c] = pending_q;
   end
 
   // ---- Clock -----------------------------------------------------------------
@@ -135,7 +245,8 @@ module stk_tb_top;
       env.sample(cycle, axi_rsp, apb_rsp, irq, phy_cmd, phy_wdata, phy_init_req);
       foreach (probe_row_cmd[c]) begin
         env.phy.chan[c].row_lane(cycle, probe_row_cmd[c], probe_held_act[c],
-                                 probe_held_bank[c][BANK_ID_W-1:BA_W]);
+                                 probe_held_bank[c][BANK_ID_W-1:BA_W], probe_noact[c],
+                                 probe_pending[c]);
       end
     end
   endtask
