@@ -122,7 +122,20 @@ module stk_sched_row
     end
   end
 
-  assign pick_block_o = lane_bank_mask | urgent_banks;
+  // A registered ACT that its readiness refuses in this cycle cannot issue,
+  // so its bank is offered to the row select again. Otherwise an ACT dropped
+  // for T_RRD_S, the usual case after an ACT, keeps its own bank out of the
+  // next choice and can leave the row lane empty for a cycle.
+  logic [NUM_BANKS-1:0] act_refused;
+
+  always_comb begin
+    for (int unsigned b = 0; b < NUM_BANKS; b++) begin
+      act_refused[b] = cmd_q.valid && (cmd_q.op == ROW_ACT) && (32'(cmd_q.bank) == b) &&
+          !ready_now_i[b].act.ok;
+    end
+  end
+
+  assign pick_block_o = (lane_bank_mask & ~(act_refused & ~spare_bank_mask)) | urgent_banks;
 
   // ---- Issue of the registered command ---------------------------------------
 
