@@ -219,7 +219,7 @@ function void report_row_lane(string what);
         100.0 * env.phy.chan[c].lane_count[LANE_DROPPED] / total,
         100.0 * env.phy.chan[c].lane_count[LANE_NO_MISS] / total, total);
     $display(
-        "INFO    %s ch%0d no ACT held: PRE or refresh held %.2f%%, miss in the bank of a held row command %.2f%%, miss in the bank of the spare refresh %.2f%%, urgent refresh %.2f%%, bank kept by the other direction %.2f%%, reservation or slot %.2f%%, PRE timing %.2f%%, ACT timing %.2f%%, bank kept by a hit %.2f%%, dependency %.2f%%, miss in the enqueue stage %.2f%%, request at admission %.2f%%, no request %.2f%%, mean pending %.1f",
+        "INFO    %s ch%0d no ACT held: PRE or refresh held %.2f%%, miss in the bank of a held row command %.2f%%, miss in the bank of the spare refresh %.2f%%, urgent refresh %.2f%%, bank kept by the other direction %.2f%%, reservation or slot %.2f%%, PRE timing %.2f%%, ACT timing %.2f%%, bank kept by a hit %.2f%%, dependency %.2f%%, miss in the enqueue stage %.2f%%, request at admission %.2f%%, no request %.2f%%, mean pending %.1f, peak REFPB owed %0d",
         what, c, 100.0 * env.phy.chan[c].noact_count[NOACT_ROW_CMD] / total,
         100.0 * env.phy.chan[c].noact_count[NOACT_LANE_BANK] / total,
         100.0 * env.phy.chan[c].noact_count[NOACT_SPARE_BANK] / total,
@@ -234,7 +234,8 @@ function void report_row_lane(string what);
         100.0 * env.phy.chan[c].noact_count[NOACT_ADMISSION] / total,
         100.0 * env.phy.chan[c].noact_count[NOACT_NO_REQUEST] / total,
         (env.phy.chan[c].lane_count[LANE_NO_MISS] == 0) ? 0.0 :
-        real'(env.phy.chan[c].noact_pending_sum) / env.phy.chan[c].lane_count[LANE_NO_MISS]);
+        real'(env.phy.chan[c].noact_pending_sum) / env.phy.chan[c].lane_count[LANE_NO_MISS],
+        env.phy.chan[c].owed_refpb_peak);
   end
 endfunction
 
