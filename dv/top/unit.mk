@@ -51,7 +51,7 @@ TOP_CI_RUNS := \
   apb_setup_value:1 apb_setup_value:2
 
 # Runs that fail at this revision, each listed in doc/known_issues.rst
-TOP_KNOWN_FAIL := random_util:1
+TOP_KNOWN_FAIL :=
 
 # Runs that wait on a listed issue and run only by test-top-pending.
 # poison_record needs a scrub pass over all 2^15 rows, about 8.4 million
@@ -79,6 +79,7 @@ TOP_FIRST := lc_isolation:1 refresh_overrun:1 qos_commit:1 r6_refresh_limit:1 \
 
 TOP_LONG_RUNS := $(TOP_CI_RUNS) \
   random:4 random:5 random:6 random:7 random_hot:2 random_hot:3 \
+  random_util:2 random_util:3 random_util:4 random_util:5 \
   r3_conflict:2 r3_conflict:3 r3_conflict_all_bank:4 \
   r6_refresh_limit_per_bank:2 r6_refresh_limit_long:2 \
   erasure_errors:2 timing_commit:2 reset_mid:2 reset_mid:3 random_init:8 random_init:9 \
