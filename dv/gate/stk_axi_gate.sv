@@ -71,23 +71,83 @@ module stk_axi #(
   );
 
   // ---- Row-lane probe ----------------------------------------------------------------
-  // The testbench reads the scheduler's row command and held ACT by
-  // hierarchical name for the lane breakdown of random_util. The netlist has
-  // no such names, so the probe reads an idle lane here. No check of smoke
-  // or random uses it.
+  // The testbench reads the scheduler's row command, held ACT and entry state,
+  // and the admission requests, by hierarchical name for the lane breakdown
+  // of random_util. The netlist has no such names, so the probe reads an idle
+  // lane and an empty queue here. No check of smoke or random uses it.
+
+  localparam int unsigned DEPTH = CFG.queue_depth;
 
   if (1) begin : u_core
     for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_chan
+      if (1) begin : u_qos
+        logic [NUM_TENANTS-1:0] req_valid_i[NUM_PORTS];
+        always_comb begin
+          foreach (req_valid_i[p]) req_valid_i[p] = '0;
+        end
+      end
       if (1) begin : u_chan
         if (1) begin : u_sched
           stk_row_cmd_t row_cmd_o;
           assign row_cmd_o = '0;
           if (1) begin : u_select
+            logic [DEPTH-1:0]     pend_q;
+            logic [DEPTH-1:0]     settled_q;
+            logic [DEPTH-1:0]     hit_q;
+            logic [DEPTH-1:0]     dep_clear;
+            logic [DEPTH-1:0]     resv_col_block;
+            logic [DEPTH-1:0]     resv_row_block;
+            logic [DEPTH-1:0]     aged;
+            logic [DEPTH-1:0]     lc_q;
+            logic [DEPTH-1:0]     entry_is_read;
+            logic [DEPTH-1:0]     entry_is_rmw;
+            logic [DEPTH-1:0]     phase_read;
+            logic [DEPTH-1:0]     phase_write;
+            logic [DEPTH-1:0]     phase_wait;
+            logic [DEPTH-1:0]     entry_bank_open;
+            logic [DEPTH-1:0]     entry_act_next;
+            logic [DEPTH-1:0]     entry_pre_next;
+            logic [NUM_BANKS-1:0] bank_keep;
+            logic                 write_mode;
+            logic                 rmw_slot_avail;
+            logic [BANK_ID_W-1:0] bank_q         [DEPTH];
+            assign pend_q          = '0;
+            assign settled_q       = '0;
+            assign hit_q           = '0;
+            assign dep_clear       = '0;
+            assign resv_col_block  = '0;
+            assign resv_row_block  = '0;
+            assign aged            = '0;
+            assign lc_q            = '0;
+            assign entry_is_read   = '0;
+            assign entry_is_rmw    = '0;
+            assign phase_read      = '0;
+            assign phase_write     = '0;
+            assign phase_wait      = '0;
+            assign entry_bank_open = '0;
+            assign entry_act_next  = '0;
+            assign entry_pre_next  = '0;
+            assign bank_keep       = '0;
+            assign write_mode      = 1'b0;
+            assign rmw_slot_avail  = 1'b0;
+            always_comb begin
+              foreach (bank_q[i]) bank_q[i] = '0;
+            end
             if (1) begin : u_row
               logic                 act_chosen_o;
               logic [BANK_ID_W-1:0] act_bank_o;
-              assign act_chosen_o = 1'b0;
-              assign act_bank_o   = '0;
+              stk_row_cmd_t         row_cmd_o;
+              stk_row_cmd_t         cmd_q;
+              logic [NUM_BANKS-1:0] urgent_banks;
+              logic [NUM_BANKS-1:0] lane_bank_mask;
+              logic [NUM_BANKS-1:0] spare_bank_mask;
+              assign act_chosen_o    = 1'b0;
+              assign act_bank_o      = '0;
+              assign row_cmd_o       = '0;
+              assign cmd_q           = '0;
+              assign urgent_banks    = '0;
+              assign lane_bank_mask  = '0;
+              assign spare_bank_mask = '0;
             end
           end
         end

@@ -386,6 +386,10 @@ module stk_sched_row
   a_entry_not_blocked :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       entry_valid_i |-> !pick_block_o[entry_bank_i]);
+  a_entry_lane_refused :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (entry_valid_i && lane_bank_mask[entry_bank_i]) |->
+      ((cmd_q.op == ROW_ACT) && !fire && !spare_bank_mask[entry_bank_i]));
   a_choice_op :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       cmd_q.valid |-> cmd_q.op inside {ROW_ACT, ROW_PRE, ROW_PREA, ROW_REFAB, ROW_REFPB});
