@@ -2334,8 +2334,9 @@ package stk_sched_tb_pkg;
 
     // ---- ACT dropped at issue ---------------------------------------------------
     // Readiness refuses the registered ACT of Y in the cycle of X's enqueue.
-    // The ACT is chosen again one cycle after the drop, so X is a miss until
-    // that ACT and then the last hit of the row.
+    // A refused ACT leaves its bank to the row select of the same cycle, so
+    // the ACT is chosen again in the drop cycle and issues in the next one,
+    // which is X's staging cycle. X then hits and is the last hit of the row.
     task automatic hit_act_drop_case();
       sched_req y = directed_req(K_READ, 0, 3, 0, 1'b0);
       sched_req x = directed_req(K_READ, 0, 3, 1, 1'b0);
@@ -2346,9 +2347,9 @@ package stk_sched_tb_pkg;
       banks.act_refuse = 1'b1;
       cycle(x);
       banks.act_refuse = 1'b0;
-      expect_cmd(x.enq_cycle + 2, act_cmd(0, 3));
-      expect_cmd(x.enq_cycle + 3, col_cmd("COL_RD", y));
-      expect_cmd(x.enq_cycle + 4, col_cmd("COL_RDA", x));
+      expect_cmd(x.enq_cycle + 1, act_cmd(0, 3));
+      expect_cmd(x.enq_cycle + 2, col_cmd("COL_RD", y));
+      expect_cmd(x.enq_cycle + 3, col_cmd("COL_RDA", x));
       trace_finish();
     endtask
 
