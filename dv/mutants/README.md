@@ -50,6 +50,11 @@ row now holds the statement's present text with the same operator change
 (`!=` to `==` on the self-refresh state) and its present line. m37 took its new
 line number with its text unchanged.
 
+When the row select came to take the bank of a registered ACT that readiness
+refuses, stk_sched_row gained the refused-ACT mask ahead of the issue check.
+m14, m36, m39 and m42 took their new line numbers with their text unchanged,
+and no row's line changed.
+
 `make mutants` (`run.py`) builds the models of each row's test in the mutant
 copy (`make mutant-models-<test>`, from the list `TEST_MODELS_<test>` beside
 each test) and then runs the test, which must build nothing more. `run.py
