@@ -108,8 +108,8 @@ violation, specification violation or target missed.
        by all-bank refresh at 65.7%.
      - target missed
      - Ceilings stated. Throughput tests use per-bank refresh.
-     - ``random_util`` (59.4 % lowest channel on seed 1 at a534c9a, below
-       the target, known issues)
+     - ``random_util`` (60.4 % lowest channel on seed 1 at dfbbedd, with a
+       margin below the spread between runs, known issues)
    * - R12
      - Writers fill the four-activate window and a latency-critical read waits
        behind them.

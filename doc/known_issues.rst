@@ -27,39 +27,34 @@ states.
    * - Issue
      - Kind
      - Reason
-   * - Random 2:1 traffic misses 60 % of the data bus on seed 1
-     - Missed target, 0.6 % short on one of three seeds
-     - ``random_util`` measures 59.4 % on the lowest channel (channel 1) and
-       59.8 % mean on seed 1 (``make test-top``, revision a534c9a, RTL of
-       ffa15b3, target 60 %), so ``random_util:1`` is in the known-failure list
-       of ``make test-top``. Seeds 2 and 3 give 60.4 % and 60.6 % on the
-       lowest channel (60.6 % and 60.9 % mean). Before the registered APB
-       read of ffa15b3, seed 1 gave 60.1 % and 60.7 % mean. The change moves
-       the steps of the testbench by about two cycles, and the same seed then
-       draws its traffic against another refresh phase, so the figure moves
-       within a spread of about 1 % between runs. Nearly every access is a
-       row miss, so the activate rate bounds the data bus. T_RRD_S of the
-       reference set (6 DRAM clocks) allows two ACTs in three cycles, a
-       ceiling of 66.7 %, and every REFPB stops ACTs for T_RREFD (12 clocks).
-       A per-bank REFPB is requested as soon as it is owed and its bank has
-       no queued work, and issues only in a row-lane cycle that carries no
-       other command, so it starts T_RREFD one or two clocks after the ACT
-       before it. The row-lane counters of the testbench give the shares of
-       the window below for seed 1.
-
-       ======= ====== ======= ================ ======= ============== =====
-       Channel ACT    T_RRD_S REFPB or T_RREFD T_RRD_L No ACT held    PRE
-       ======= ====== ======= ================ ======= ============== =====
-       0       59.9 % 30.7 %  3.5 %            0.6 %   5.1 %          0.1 %
-       1       59.3 % 30.5 %  3.5 %            0.5 %   6.1 %          0.0 %
-       ======= ====== ======= ================ ======= ============== =====
-
-       The cycles with no ACT held are those in which no queued miss has its
-       bank closed and ready, and no change of the row ranking or the idle
-       close was made for them. With the per-bank REFPB change ``r10_stream``
-       fell from 93.7 % to 92.2 % on seed 1 (target 85 %), and to 91.1 % once
-       a read also waits for all its lines to be admitted before it starts on
-       R. The cause of either step was not traced.
+   * - Random 2:1 traffic meets 60 % of the data bus by less than 1 %
+     - Weakness, margin smaller than the spread between runs
+     - ``random_util`` measures 60.4 % on the lowest channel (channel 1) and
+       61.0 % mean on seed 1 (``make test-top``, revision dfbbedd, target
+       60 %), and 60.8, 61.4, 60.5 and 61.4 % on the lowest channel on seeds
+       2 to 5 (``make test-top-long``). Nearly every access is a row miss, so
+       the ACT rate bounds the data bus. T_RRD_S of the reference set allows
+       two ACTs in three cycles, a ceiling of 66.7 %, and every REFPB holds
+       the next ACT for T_RREFD. A change that moves the steps of the
+       testbench by a cycle or two draws the same seed against another
+       refresh phase, and earlier revisions moved the figure by about 1 %
+       in this way, which is more than the margin of seed 1. The row-lane
+       shares of the window and the reasons of the cycles with no ACT held
+       are given in the channel scheduler datasheet, section 7.6. Of the
+       5.0 % of channel 1 with no ACT held, 3.5 % are cycles in which the
+       first reason shown is a miss whose bank is held open only by hits of
+       the other direction, and in 1.4 % the misses wait for banks inside
+       T_RC, T_RP or T_RFC_PB or just opened. No change of the row
+       ranking, the row hits that keep a bank or the batch rules was made
+       for them. The per-bank owed count of the testbench peaks at 8 REFPBs
+       in every channel, the postponement limit, so part of the refreshes of
+       this run turn urgent (0.03 % to 0.07 % of the window lost to an urgent
+       refresh of a miss's bank). The peak before the change of section 7.1
+       of that datasheet was not recorded. With the per-bank REFPB change of
+       an earlier revision ``r10_stream`` fell from 93.7 % to 92.2 % on
+       seed 1 (target 85 %), and to 91.1 % once a read also waits for all its
+       lines to be admitted before it starts on R. The cause of either step
+       was not traced.
    * - Tenants that share an AXI ID stall the port
      - Weakness, bounded by the other tenant's transactions
      - A port holds an AR or AW while its ID has outstanding transactions of

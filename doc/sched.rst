@@ -315,7 +315,16 @@ REFPB     ``refpb.ok``, bank closed, per-bank refresh of that bank requested
 Nothing issues while ``enable_i`` is low or ``hold_i`` is high, and nothing is
 chosen for the next cycle. While a command is registered, the picker chooses
 no other command for its bank, and no all-bank command at all. The same holds
-for the bank of the registered spare-cycle refresh (section 7.5).
+for the bank of the registered spare-cycle refresh (section 7.5). A registered
+ACT that ``ready_now_i`` refuses in the cycle is the exception. It cannot
+issue, so its bank is offered to the row select again, and the same ACT or
+another one for the bank can be registered for the next cycle.
+
+The exception matters after an ACT. ``ready_next_i`` of cycle N does not yet
+see the ACT that issues in cycle N, so the ACT chosen in that cycle is often
+refused for T_RRD_S in cycle N + 1. If its bank were kept out of the choice
+made in cycle N + 1, the lane would stay empty in cycle N + 2 whenever no
+other bank had a ready miss.
 
 7.2 Priority
 ------------
@@ -434,6 +443,61 @@ cause to the next ACT. Once the request turns urgent, item 1 of section 7.2
 takes over. The spare choice needs one extra select from the registered
 command's issue check into the command output, and adds nothing to the path
 from the readiness inputs into either pick. No synthesis has been run with it.
+
+7.6 Row-lane use under random traffic
+-------------------------------------
+
+Under random 64-byte traffic nearly every access is a row miss, so the ACT
+rate bounds the data bus. T_RRD_S of the reference set (6 DRAM clocks) allows
+two ACTs in three cycles, and every REFPB holds the next ACT for T_RREFD. The
+testbench of ``make test-top`` puts every cycle of the row lane in one
+category (ACT, PRE, REFPB or T_RREFD, T_RRD_S, T_RRD_L, T_FAW, ACT dropped,
+no ACT held), and it splits the cycles with no ACT held by their reason. A
+registered command other than an ACT that does not issue is its own reason.
+Otherwise the reason is taken from what the row choice of the cycle before
+saw: the first reason in the order of the table below that some queued miss
+shows, and the queue reasons only when no settled miss is queued.
+
+The shares of the whole window for channel 1, the lowest channel, in run
+``random_util`` of ``make test-top`` on seed 1 are listed below. The column
+before holds the rule of section 7.1 without the exception for a refused ACT
+(testbench of revision 88bea7e on the RTL of 72a1e33), and the column after
+holds the present rule (revision dfbbedd).
+
+============================================================================ ======== ========
+Reason a cycle holds no ACT                                                  Before   After
+============================================================================ ======== ========
+A PRE or refresh registered and not issued                                   0.00 %   0.01 %
+A ready miss in the bank of a registered ACT that timing held (section 7.1)  2.29 %   0.00 %
+A ready miss in the bank of the spare refresh (section 7.5)                  0.00 %   0.00 %
+The miss's bank under urgent refresh                                         0.01 %   0.03 %
+Bank open and held only by hits of the other direction (section 8.2)         2.72 %   3.51 %
+Reservation or old-data slot (sections 7.3 and 8.4)                          0.00 %   0.04 %
+Bank open and its PRE not yet legal                                          0.00 %   0.00 %
+Bank inside T_RC, T_RP or T_RFC_PB, or opened or refreshed at the choice     1.09 %   1.39 %
+Bank open and held by a hit of the batch direction                           0.00 %   0.00 %
+Dependency on an older entry                                                 0.00 %   0.00 %
+Queue short, the miss still in the enqueue stage                             0.00 %   0.00 %
+Queue short, a request waiting at admission                                  0.00 %   0.00 %
+Queue short, no request offered by the ports                                 0.00 %   0.00 %
+Total, no ACT held                                                           6.1 %    5.0 %
+Data bus of channel 1                                                        59.4 %   60.4 %
+============================================================================ ======== ========
+
+In the cycles with no ACT held the queue held between 45 and 61 pending
+entries on average, by channel, before and after, and no such cycle had its
+cause in admission, the port limits or the testbench's issue rate. The
+exception of section 7.1 removed every cycle lost to a refused ACT. Part of
+them moved to misses whose banks are held open by hits of the other
+direction, and to banks still inside their row cycle.
+
+A spare-cycle REFPB that waits for a cycle in which the row select has no
+candidate was also measured on seeds 1 to 5, against 60.4, 60.8, 61.4, 60.5
+and 61.4 % on the lowest channel without it. Waiting until the request turns
+urgent gave 61.0, 60.8, 61.3, 60.9 and 61.5 %, and waiting only while the
+owed count is at least three below the postponement limit gave 60.5, 61.1,
+61.2, 60.6 and 60.8 %. Neither gain stands out from the spread between seeds,
+so the rule of section 7.5 was kept.
 
 8 Policies
 ==========
@@ -665,7 +729,11 @@ Registered window count        The activate window counts the registered row
 ============================== ===================================================
 
 The row picker works from registered state and ``ready_next_i``, and so does
-the urgent-refresh mask of the column picker (section 6.2). The dependency
+the urgent-refresh mask of the column picker (section 6.2). The one exception
+is the refused ACT of section 7.1. ``ready_now_i[b].act.ok`` of the bank of
+the registered ACT clears that bank's mask bit, one gate beside the
+``ready_next_i`` term of the same row candidates, and it reaches only the row
+command register, never ``row_cmd_o`` or ``col_cmd_o``. The dependency
 compare has its own stage (section 4.1). The row select ranks by level and
 age in its own rank matrix (section 7.2), so on the path from ``ready_next_i``
 through the row candidates to the row command register the select is as deep
@@ -892,8 +960,9 @@ aging       Random traffic to two banks with caps of 16, 40 and 60 cycles, LC_PA
             Y's ACT (``hitacte``) or one cycle earlier, so that the ACT falls in X's
             staging cycle (``hitacts``). Y must issue RD and X RDA. With X on row 10
             (``hitactoe``, ``hitactos``) Y issues RDA and X takes its own ACT. In
-            ``hitactd`` readiness refuses Y's registered ACT in X's enqueue cycle, and
-            the ACT issues two cycles later.
+            ``hitactd`` readiness refuses Y's registered ACT in X's enqueue cycle. The
+            ACT is chosen again in that cycle (section 7.1) and issues in X's staging
+            cycle, so Y issues RD and X RDA.
 ``hitpre*`` A miss to row 10 precharges open row 3, and a read of row 3 is enqueued
             (``hitpree``) or staged (``hitpres``) in the cycle of the PRE. Both must take
             their ACT and RDA in age order. In ``hitpreos`` the PRE goes to another
@@ -942,4 +1011,5 @@ reserved entry that is never itself blocked. For the spare-cycle refresh they
 check that it issues only when the registered command does not, only as
 requested and to a bank without pending entries, a REFPB only to a closed bank,
 a PRE only to a bank the column picker skips, and that its bank is never the
-bank of the chosen row entry.
+bank of the chosen row entry. A row entry in the bank of the registered
+command is chosen only when that command is an ACT that does not issue.

@@ -2113,10 +2113,11 @@ its own (dv/gate/stk_axi_gate.sv) for the RTL file list. It takes the CFG
 parameter and ignores it, packs the struct ports and connects them to
 ``stk_gate_axi`` (dv/gate/stk_gate_axi.sv), which is the synthesis top: the
 RTL ``stk_axi`` at ``STK_CFG_GATE`` behind packed ports. The testbench reads
-the scheduler's row command and held ACT by hierarchical name for the lane
-breakdown of ``random_util``. The netlist has no such path, so the wrapper
-gives that probe an idle lane. No check of ``smoke`` or ``random``
-reads it.
+the scheduler's row command, held ACT and entry state and the admission
+requests by hierarchical name for the lane breakdown of ``random_util``. The
+netlist has no such names, so the wrapper gives that probe an idle lane and
+an empty queue. No check of ``smoke`` or ``random`` reads it. The wrapper
+with the entry-state names has not been built against a netlist.
 
 Elaboration gives every instance its own copy of its module, so a
 hierarchical synthesis alone would still synthesize each channel. Before

@@ -73,7 +73,6 @@ meet in full are listed below, each with its entry in the known issues.
 
 | Check | State at this release | Known Issues |
 |---|---|---|
-| Random 64-byte 2:1 traffic at 60 % of the data bus | 59.4 % on the lowest channel on seed 1, 60.4 % and 60.6 % on seeds 2 and 3 (`make test-top`, random_util) | Section 1, "Random 2:1 traffic misses 60 % of the data bus on seed 1" |
 | Every unit through `make pnr` | Every other unit, or its submodules and the logic beside them, passes. stk_sched missed setup by 11.7 ps at WC on its second attempt. stk_port_nat (hold repair, then detailed placement) and stk_port_axi_rest (a full disk, then hold repair) missed on two attempts each (`make pnr`) | Section 2, "Every unit routed with no DRC violation and no negative slack" |
 | 360 MHz for the whole block after placement | Met before placement (+50.4 ps stk_axi, +258.6 ps stk_nat, `make synth-block-sta`). The block is laid out unit by unit only | Section 2, "360 MHz at the slow ASAP7 corner, whole design, after placement" |
 | Write isolation of tenants on one AXI port | `write_isolation` of `make test-port` fails. The stall is bounded by the throttled tenant's token rate | Section 1, "Writes of a throttled tenant stall the port's later writes" |
@@ -134,7 +133,7 @@ A figure recorded earlier was not printed again by that run. The runs of `make t
 | Streaming-read data-bus utilization, lowest channel | 85 % | 91.1 % | `make test-top` (r10_stream) | 25c0323, 6,000 cycles |
 | Shares of four saturating tenants at quanta 4:3:2:1 over 200,000 cycles, at the data bus | within 5 % | 40.00 / 30.00 / 20.00 / 10.00 % | `make test-top-long` (fair_share) | be71e33, passed. Tenants confined to channel 0, one third writes, per-bank refresh, 193,329 data-bus cycles in the window (channel 0 busy 96.7 %). The run was started alone by dv/top/run_top.sh on the model of `make test-top-long`. |
 | Latency-class p99 read latency, idle against three row-thrashing writers | rise of at most 20 % | 82 to 89 cycles, 8.5 % | `make test-top` (lc_isolation) | 57928f9, 3,000 reads per phase, per-bank refresh |
-| Random 64-byte 2:1 read/write traffic, lowest channel | 60 % | 59.4 % (mean 59.8 %), missed, known issue | `make test-top` (random_util) | a534c9a, 20,000 cycles, per-bank refresh |
+| Random 64-byte 2:1 read/write traffic, lowest channel | 60 % | 60.4 % (mean 61.0 %) on seed 1, and 60.8, 61.4, 60.5 and 61.4 % on seeds 2 to 5. The margin is smaller than the spread between runs (Known Issues, section 1) | `make test-top` (random_util:1), `make test-top-long` (random_util:2 to 5) | dfbbedd, 20,000 cycles, per-bank refresh |
 | Shares at quanta 1:1, then 3:1 after a QoS commit under traffic | within 5 % | 50.04 / 49.96 %, 75.00 / 25.00 % | `make test-top` (qos_commit) | 1700ea8, 15,000 cycles per phase |
 | p99 read latency of a tenant beside a throttled tenant on its AXI port, against the same tenant alone | rise of at most 20 % | 157 to 156 cycles, -0.6 % | `make test-top` (tenant_r_isolation) | e1cb769, two windows of 10,000 cycles |
 | stk_nat shares at quanta 4:3:2:1, reads only, 20,000 cycles | within 5 % | 39.82 / 29.85 / 20.06 / 10.27 % | `make test-top-nat` (fair_share_read_short) | fff227b |
