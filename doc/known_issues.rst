@@ -54,7 +54,8 @@ states.
        an earlier revision ``r10_stream`` fell from 93.7 % to 92.2 % on
        seed 1 (target 85 %), and to 91.1 % once a read also waits for all its
        lines to be admitted before it starts on R. The cause of either step
-       was not traced.
+       was not traced. At dfbbedd, where the row select takes the bank of a
+       refused ACT again, ``r10_stream`` gives 93.8 %.
    * - Tenants that share an AXI ID stall the port
      - Weakness, bounded by the other tenant's transactions
      - A port holds an AR or AW while its ID has outstanding transactions of

@@ -2117,7 +2117,8 @@ the scheduler's row command, held ACT and entry state and the admission
 requests by hierarchical name for the lane breakdown of ``random_util``. The
 netlist has no such names, so the wrapper gives that probe an idle lane and
 an empty queue. No check of ``smoke`` or ``random`` reads it. The wrapper
-with the entry-state names has not been built against a netlist.
+with the entry-state names passes a Verilator lint of the file set of ``make
+gate-top-rtl`` (revision dfbbedd), and has not been built against a netlist.
 
 Elaboration gives every instance its own copy of its module, so a
 hierarchical synthesis alone would still synthesize each channel. Before

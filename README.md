@@ -122,17 +122,20 @@ which it was recorded. Simulation figures use the reference timing set
 (interface specification, section 12.3) and seed 1. Synthesis figures are at
 the slow ASAP7 corner before placement, with a clock of 2.78 ns. The runs of
 `make test-ecc`, `make test-top` and `make test-top-nat` fail when their figure
-misses its target, and those targets passed in `.ci/run` at revisions 8beba5b and 17eb72f,
-whose RTL is that of this revision.
-A figure recorded earlier was not printed again by that run. The runs of `make test-top-long` and
+misses its target, and those targets passed in `.ci/run` at revisions 8beba5b and 17eb72f.
+The RTL has since changed only in the row select of stk_sched (2480848, with an
+assertion in dfbbedd). At dfbbedd `make test-top` and `make test-top-nat` passed
+again, alone and not in `.ci/run`, and `make test-ecc`, whose RTL is unchanged,
+was not run again.
+A figure recorded earlier was not printed again by those runs. The runs of `make test-top-long` and
 `make test-top-nat-long` are not part of CI.
 
 | Figure | Target | Measured | Make target | Revision and conditions |
 |---|---|---|---|---|
 | ECC decoder latency | at most 12 cycles | 8 cycles | `make test-ecc` | 94cb77c, 8,700 decoder vectors. rtl/ecc has changed since only by the split of stk_ecc_correct into 64 lane units (d05b5a2), proved equivalent by Yosys, and `make test-ecc` passed at 8beba5b. |
-| Streaming-read data-bus utilization, lowest channel | 85 % | 91.1 % | `make test-top` (r10_stream) | 25c0323, 6,000 cycles |
+| Streaming-read data-bus utilization, lowest channel | 85 % | 93.8 % | `make test-top` (r10_stream) | dfbbedd, 6,000 cycles. 91.1 % at 25c0323, before the row select took the bank of a refused ACT |
 | Shares of four saturating tenants at quanta 4:3:2:1 over 200,000 cycles, at the data bus | within 5 % | 40.00 / 30.00 / 20.00 / 10.00 % | `make test-top-long` (fair_share) | be71e33, passed. Tenants confined to channel 0, one third writes, per-bank refresh, 193,329 data-bus cycles in the window (channel 0 busy 96.7 %). The run was started alone by dv/top/run_top.sh on the model of `make test-top-long`. |
-| Latency-class p99 read latency, idle against three row-thrashing writers | rise of at most 20 % | 82 to 89 cycles, 8.5 % | `make test-top` (lc_isolation) | 57928f9, 3,000 reads per phase, per-bank refresh |
+| Latency-class p99 read latency, idle against three row-thrashing writers | rise of at most 20 % | 84 to 88 cycles, 4.8 % | `make test-top` (lc_isolation) | dfbbedd, 3,000 reads per phase, per-bank refresh. 82 to 89 cycles, 8.5 % at 57928f9 |
 | Random 64-byte 2:1 read/write traffic, lowest channel | 60 % | 60.4 % (mean 61.0 %) on seed 1, and 60.8, 61.4, 60.5 and 61.4 % on seeds 2 to 5. The margin is smaller than the spread between runs (Known Issues, section 1) | `make test-top` (random_util:1), `make test-top-long` (random_util:2 to 5) | dfbbedd, 20,000 cycles, per-bank refresh |
 | Shares at quanta 1:1, then 3:1 after a QoS commit under traffic | within 5 % | 50.04 / 49.96 %, 75.00 / 25.00 % | `make test-top` (qos_commit) | 1700ea8, 15,000 cycles per phase |
 | p99 read latency of a tenant beside a throttled tenant on its AXI port, against the same tenant alone | rise of at most 20 % | 157 to 156 cycles, -0.6 % | `make test-top` (tenant_r_isolation) | e1cb769, two windows of 10,000 cycles |
