@@ -49,8 +49,10 @@ states.
        for them. The per-bank owed count of the testbench peaks at 8 REFPBs
        in every channel, the postponement limit, so part of the refreshes of
        this run turn urgent (0.03 % to 0.07 % of the window lost to an urgent
-       refresh of a miss's bank). The peak before the change of section 7.1
-       of that datasheet was not recorded. With the per-bank REFPB change of
+       refresh of a miss's bank). The peak is also 8 in every channel with
+       the row select before the change of section 7.1 of that datasheet
+       (RTL of 72a1e33 with the testbench of c9a40b1, seed 1), so the
+       urgent refreshes do not come from that change. With the per-bank REFPB change of
        an earlier revision ``r10_stream`` fell from 93.7 % to 92.2 % on
        seed 1 (target 85 %), and to 91.1 % once a read also waits for all its
        lines to be admitted before it starts on R. The cause of either step
