@@ -733,7 +733,12 @@ the urgent-refresh mask of the column picker (section 6.2). The one exception
 is the refused ACT of section 7.1. ``ready_now_i[b].act.ok`` of the bank of
 the registered ACT clears that bank's mask bit, one gate beside the
 ``ready_next_i`` term of the same row candidates, and it reaches only the row
-command register, never ``row_cmd_o`` or ``col_cmd_o``. The dependency
+command register, never ``row_cmd_o`` or ``col_cmd_o``. With it, ``make synth
+SYN_TOP=stk_sched`` (``STK_CFG_PNR``, revision 449effb) gives a worst setup
+slack of +158.0 ps at WC on a port-to-port path from ``ready_now_i`` to
+``wr_issue_o``, +719.6 ps into the row command register, +1,366.5 ps register
+to register and a worst hold slack of +31.9 ps at BC, before placement, against
++107.8 ps worst setup at 8a9baf8. The dependency
 compare has its own stage (section 4.1). The row select ranks by level and
 age in its own rank matrix (section 7.2), so on the path from ``ready_next_i``
 through the row candidates to the row command register the select is as deep
