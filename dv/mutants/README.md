@@ -50,6 +50,11 @@ row now holds the statement's present text with the same operator change
 (`!=` to `==` on the self-refresh state) and its present line. m37 took its new
 line number with its text unchanged.
 
+When the row select came to take the bank of a registered ACT that readiness
+refuses, stk_sched_row gained the refused-ACT mask ahead of the issue check.
+m14, m36, m39 and m42 took their new line numbers with their text unchanged,
+and no row's line changed.
+
 A third draw added m47 to m54, 4 control and 4 data lines of the
 refresh-management unit (rtl/rfm), with the same operators and its test
 test-rfm, when that unit's own tests first ran.
