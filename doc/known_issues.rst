@@ -608,6 +608,17 @@ below with its best figure and the make target that measured it.
        bit as well. At this revision it has run on the routed netlists of
        five units and on the synthesized netlists of all (verification plan,
        section 10.1).
+   * - stk_rfm laid out at its present RTL (``make pnr SYN_TOP=stk_rfm``)
+     - Passed at revision 24466bb at one channel: 46,090 cells, +337.8 ps
+       setup at WC, +21.8 ps hold at BC, no router DRC violation, and its
+       netlist passes ``make gate``
+     - The layout took 84 minutes. Since 24466bb, ``stk_rfm_cnt`` counts
+       the tenant events in their own cycle instead of one cycle later, and
+       the register block names a field afresh and refuses three more
+       writes. The four-channel unit at the present RTL meets 360 MHz before
+       placement (+80.6 ps, ``make synth SYN_TOP=stk_rfm``), with the worst
+       path from ``obs_i`` into a tenant count. The present RTL has not been
+       laid out.
 
 3 Features not yet built
 ========================

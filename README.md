@@ -171,6 +171,10 @@ A figure recorded earlier was not printed again by those runs. The runs of `make
 | Whole stk_nat (four channels, eight ports, RAMs on register-file macros) | 0 ps or more | 2,584,600 cells, 403,134 um^2, 340 macros, +258.6 ps | `make synth-block SYN_TOP=stk_nat`, timed by `make synth-block-sta SYN_TOP=stk_nat` | d4bb66e, whose RTL is that of this revision. Synthesis 25 minutes (Yosys 23 minutes at 2.4 GB), with the flow's database step stopped, timing 3 minutes (below) |
 | stk_chan, stk_axi configuration: 64-entry scheduler, timing checker, refresh, RMW and decoder | 0 ps or more | 352,320 cells, 48,643 um^2, +157.9 ps (register to register +336.9 ps) | `make synth SYN_TOP=stk_chan SYN_F=rtl/chan/stk_chan.f SYNTH_HIERARCHICAL=1` | 0ce73cd, before the readiness merge of `stk_bank_ready` was synthesized (Known Issues, section 1), so the figure is optimistic. The channels of the whole-block rows are of the present RTL. |
 | stk_chan, stk_nat configuration (eight ports) | 0 ps or more | 354,128 cells, 48,853 um^2, +157.9 ps (register to register +336.9 ps) | `make synth SYN_TOP=stk_chan SYN_F=rtl/chan/stk_chan.f SYNTH_HIERARCHICAL=1 VERILOG_TOP_PARAMS="CFG stk_pkg::STK_CFG_NAT"` | As above. Optimistic, as above. |
+| stk_rfm, four channels (refresh-management unit, tables on 40 register-file macros) | 0 ps or more | 139,265 cells, 20,018 um^2, +80.6 ps (register to register +922.8 ps) | `make synth SYN_TOP=stk_rfm SYN_F=rtl/stk_rfm.f VERILOG_TOP_PARAMS=` | 453b129. The worst path runs from `obs_i`, given 30 % of the period as input delay, through the tenant decode into a tenant count of `stk_rfm_cnt`. |
+| stk_rfm unit test: outputs and APB checked against the reference model in every cycle, row and victim bounds checked at every ACT | no mismatch, no bound passed | 25 phases pass, 4,805,148 cycles, 3,471,794 bound checks, largest share of the victim bound 0.81 and of the row bound 0.83 | `make test-rfm` | 526c32c, seed 1. `make test-rfm-long` passed seeds 2 to 4 at 4ac8df9, whose unit RTL is the same. |
+| stk_rfm channel proofs | every task proved or its cover points reached | every task passed | `make formal-rfm` | 88cfa88, 2 banks and 2 entries (verification plan, section 9.10) |
+| stk_rfm lines and branches, from its own test | 90 % | 99.1 % of lines, 99.4 % of branches | `make coverage` (run of `make test-rfm`) | 453b129. The two lines missed saturate the 32-bit tenant counts. |
 
 The whole-block rows keep the hierarchy. `make synth-block` first points
 identical module copies at one module, so the four channels, with the decoder
@@ -287,10 +291,16 @@ floorplan to finish, with two threads on the shared machine.
 | stk_port_tq (tenant queues of stk_port_axi, `STK_CFG_AXI_PORT_PNR`, revision c249c1f) | 20,799 | 2,933.5 | +567.1 ps | +38.9 ps | 0 | 45 min wall (beside other layouts and netlist builds) | `make pnr SYN_TOP=stk_port_tq` |
 | stk_port_release (read release of stk_port_axi, `STK_CFG_AXI_PORT_PNR`, revision c249c1f) | 17,212 | 2,417.2 | +611.7 ps | +38.6 ps | 0 | 55 min wall (about 25 min of it paused for other work) | `make pnr SYN_TOP=stk_port_release` |
 | stk_port_txq (AR tracker queue of stk_port_axi, N 8, revision c249c1f) | 8,569 | 1,184.0 | +286.0 ps | +46.3 ps | 0 | 18 min wall | `make pnr SYN_TOP=stk_port_txq` |
+| stk_rfm at one channel (`STK_CFG_RFM_PNR`, registers and tenant counts whole, 10 register-file macros, revision 24466bb) | 46,090 | 6,727.4 | +337.8 ps | +21.8 ps | 0 | 84 min wall (three threads, beside unit builds) | `make pnr SYN_TOP=stk_rfm` |
 
 The block is laid out unit by unit because it is far past 40,000 cells.
 Larger units are laid out by their submodules, with layout tops for the logic
 beside them, or at reduced configurations (verification plan, section 12).
+The routed netlist of stk_rfm passes `make gate` with the comparison of
+revision 7cea706, run beside the RTL of 24466bb from which it was built.
+Since 24466bb, `stk_rfm_cnt` counts the tenant events in their own cycle
+instead of one cycle later, and that change has not been laid out (Known
+Issues, section 2).
 The units that have not passed a layout are stk_sched (setup -11.7 ps at WC
 on its second attempt, revision 8a9baf8), stk_port_axi_rest and the whole
 port stk_port_nat (Known Issues, section 2).
