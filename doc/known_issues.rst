@@ -614,8 +614,7 @@ below with its best figure and the make target that measured it.
        netlist passes ``make gate``
      - The layout took 84 minutes. Since 24466bb, ``stk_rfm_cnt`` counts
        the tenant events in their own cycle instead of one cycle later, and
-       the register block names a field afresh and refuses three more
-       writes. The four-channel unit at the present RTL meets 360 MHz before
+       the register block only renames a signal. The four-channel unit at the present RTL meets 360 MHz before
        placement (+80.6 ps, ``make synth SYN_TOP=stk_rfm``), with the worst
        path from ``obs_i`` into a tenant count. The present RTL has not been
        laid out.
