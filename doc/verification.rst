@@ -3448,6 +3448,24 @@ stk_ecc_forney   821   89.5       +1,105.6 ps       +116.3 ps        4 min
 
 Every run had no unrouted net and no router DRC violation.
 
+12.7 Refresh-management unit
+-----------------------------
+
+``stk_rfm`` synthesizes to 139,265 cells with its four channels (``make synth
+SYN_TOP=stk_rfm SYN_F=rtl/stk_rfm.f VERILOG_TOP_PARAMS=``, revision 453b129),
+about 32,000 of them in each channel, so ``make pnr SYN_TOP=stk_rfm`` lays it
+out at one channel (``STK_CFG_RFM_PNR``) with its register block and tenant
+counts whole. Each channel's table is one RAM of 16 words of 440 bits on ten
+32x46 register-file macros. The layout of revision 24466bb took 84 minutes
+with three threads, and its detailed route peaked at about 14.7 GB with no
+other large job on the machine. It passed every check of ``make pnr`` (46,090
+cells, +337.8 ps setup slack at WC, +21.8 ps hold slack at BC, no router DRC
+violation), and ``make gate`` passed on its routed netlist with the
+comparison of revision 7cea706 beside the RTL of 24466bb (seed 1, 329 output
+bits, of which 34 were seen at both values). The RTL changed after the layout
+only in ``stk_rfm_cnt``, which now counts the tenant events in their own
+cycle, and that change has not been laid out.
+
 13 stk_rfm unit testbench
 =========================
 
