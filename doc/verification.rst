@@ -3724,3 +3724,8 @@ the unit's RTL was read once, which found that it ends a window when the
 refresh count is at or above 2^LOG2 - 1, where the datasheet says at it. The
 two differ only for a count left above a shortened window, which a
 TRACK_WINDOW write never leaves, because the write restarts every count.
+
+The eight mutant rows of the unit (m47 to m54 of dv/mutants/mutants.tsv, four
+control and four data lines, deliberate test bugs applied to copies) were
+run against ``make test-rfm`` by ``dv/mutants/run.py --units rfm`` at revision
+1f70bfd, whose unit RTL is that of this revision, and all eight were killed.
