@@ -74,9 +74,12 @@ A whole scrub pass is tested at a reduced geometry (`make test-scrub`, run
 
 ## Release
 
-This is release 1.0. Every feature of the requirements is built and tested
-as the feature table states, and the known issues hold no known data
-corruption and no known hang. The sign-off checks that this release does not
+The controller is at release 1.0. Every feature of the controller's
+requirements is built and tested as the feature table states, and the known
+issues hold no known data corruption and no known hang. Of the companion
+blocks that come after the release, the refresh-management unit is built and
+tested alone and is not yet instantiated by stk_axi or stk_nat (Known Issues,
+section 3). The sign-off checks that this release does not
 meet in full are listed below, each with its entry in the known issues.
 
 | Check | State at this release | Known Issues |
