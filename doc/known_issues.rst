@@ -608,6 +608,13 @@ below with its best figure and the make target that measured it.
        bit as well. At this revision it has run on the routed netlists of
        five units and on the synthesized netlists of all (verification plan,
        section 10.1).
+   * - CI within its limit on two cores, measured at this revision
+     - 50.7 minutes at e0fca22 (``.ci/run`` under ``taskset -c 0,1``)
+     - CI now also runs ``make test-rfm``, ``make formal-rfm`` and eight
+       more mutant rows. The eight-core run at 344f299 took 24.3 minutes
+       and about 133 minutes of processor time, against 113 minutes for the
+       eight-core run at e0fca22, so a two-core run is expected near 60
+       minutes. No two-core run was made at this revision.
    * - stk_rfm laid out at its present RTL (``make pnr SYN_TOP=stk_rfm``)
      - Passed at revision 24466bb at one channel: 46,090 cells, +337.8 ps
        setup at WC, +21.8 ps hold at BC, no router DRC violation, and its

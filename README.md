@@ -155,13 +155,13 @@ A figure recorded earlier was not printed again by those runs. The runs of `make
 | stk_nat shares at quanta 4:3:2:1, reads only, 20,000 cycles | within 5 % | 39.82 / 29.85 / 20.06 / 10.27 % | `make test-top-nat` (fair_share_read_short) | fff227b |
 | stk_nat shares at quanta 4:3:2:1, half writes, over 200,000 cycles | within 5 % | 40.03 / 29.85 / 19.97 / 10.15 % | `make test-top-nat-long` (fair_share) | be71e33, passed, 558,890 data-bus cycles over four channels in the window. The figures equal those recorded at 7e3ca29. The run was started alone by dv/top/run_top.sh on the model of `make test-top-nat-long`. |
 | stk_nat shares at quanta 4:3:2:1, half writes, 20,000 cycles | within 5 % | 39.66 / 29.96 / 20.25 / 10.13 % | `make test-top-nat` (fair_share_short) | fff227b |
-| Line coverage of rtl/, both top-level testbenches | 90 % | 99.3 % (2,375 of 2,392) | `make coverage` | 8beba5b inside `.ci/run`, 87 stk_axi and 15 stk_nat runs, no exclusion besides assertions |
-| Branch coverage of rtl/, both top-level testbenches | 90 % | 97.8 % (1,302 of 1,331) | `make coverage` | As above |
-| Cover points | every point hit | 66 of 66 | `make coverage` | As above |
-| Mutants of dv/mutants/mutants.tsv | every row killed or proved equivalent | 34 of 37 killed, m03, m37 and m44 proved equivalent | `make mutants` | 8beba5b inside `.ci/run`. The proofs hold at the stk_axi configuration and the default parameters. |
-| Formal proofs of `make formal` | every task proved or its cover points reached | every task passed | `make formal` | 8beba5b inside `.ci/run`. The bounded wait is proved at two entries only, and `make formal-sched-live` (abc pdr) is undecided after 45 minutes and fails. |
-| CI time of the six targets on 8 cores | about 30 minutes | 14.6 minutes | `.ci/run` (`make ci`) | 17eb72f, clean clone, empty HOME, passed, alone on the machine (verification plan, section 11.3) |
-| CI time of the six targets on 2 cores | within 120 minutes, aim about 70 | 50.7 minutes | `.ci/run` (`make ci`) under `taskset -c 0,1` | e0fca22, clean clone, empty HOME, passed, with no other build, test or layout on the machine (verification plan, section 11.3) |
+| Line coverage of rtl/, both top-level testbenches and the stk_rfm test | 90 % | 99.3 % (2,600 of 2,619) | `make coverage` | 344f299 inside `.ci/run`, the stk_axi and stk_nat runs of `make test-top` and `make test-top-nat` and seed 1 of `make test-rfm`, no exclusion besides assertions |
+| Branch coverage of rtl/, both top-level testbenches and the stk_rfm test | 90 % | 98.0 % (1,470 of 1,500) | `make coverage` | As above |
+| Cover points | every point hit | 66 of 66 | `make coverage` | As above. The stk_rfm testbench counts its own cover points and fails when one is zero (`make test-rfm`). |
+| Mutants of dv/mutants/mutants.tsv | every row killed or proved equivalent | 42 of 45 killed, m03, m37 and m44 proved equivalent | `make mutants` | 344f299 inside `.ci/run`, with the eight rows of stk_rfm (m47 to m54). The proofs hold at the stk_axi configuration and the default parameters. |
+| Formal proofs of `make formal` | every task proved or its cover points reached | every task passed | `make formal` | 344f299 inside `.ci/run`, with `formal-rfm`. The bounded wait is proved at two entries only, and `make formal-sched-live` (abc pdr) is undecided after 45 minutes and fails. |
+| CI time of the six targets on 8 cores | about 30 minutes | 24.3 minutes (119.5 minutes of user and 13.3 of system processor time) | `.ci/run` (`make ci`) | 344f299, clean clone, empty HOME, passed, beside a whole-block synthesis of stk_axi. Alone on the machine at 17eb72f, before `make test-rfm`, `make formal-rfm` and eight more mutant rows, it took 14.6 minutes (verification plan, section 11.3) |
+| CI time of the six targets on 2 cores | within 120 minutes, aim about 70 | 50.7 minutes at e0fca22, not measured at this revision | `.ci/run` (`make ci`) under `taskset -c 0,1` | e0fca22, clean clone, empty HOME, passed, with no other build, test or layout on the machine (verification plan, section 11.3). The eight-core run at 344f299 used about 133 minutes of processor time against 113 for the eight-core run at e0fca22, so a two-core run is expected near 60 minutes, but none was made (Known Issues, section 2). |
 | stk_ecc_dec: cells, worst setup slack | 0 ps or more | 120,968 cells, +1,047 ps | `make synth SYN_TOP=stk_ecc_dec` | 94cb77c. rtl/ecc is unchanged since. |
 | stk_ecc_enc: cells, worst setup slack | 0 ps or more | 9,271 cells, +1,368 ps | `make synth SYN_TOP=stk_ecc_enc` | 94cb77c |
 | stk_bank: cells, worst setup slack | 0 ps or more | 35,488 cells, 4,303.7 um^2, +915.0 ps (register to register +1,433.2 ps) | `make synth SYN_TOP=stk_bank SYN_F=rtl/bank/stk_bank.f` | 662a71e. The earlier figure (30,291 cells, +1,050.7 ps at 8e28ef0) was of a netlist that had lost the readiness merge of `stk_bank_ready` (Known Issues, section 1). |
