@@ -2954,6 +2954,10 @@ Cores     Revision   Elapsed    Result
 8         17eb72f    14.6 min   Passed, alone. No other build, test or layout ran.
                                 6,856 s of processor time, 3.9 GB peak, lowest
                                 available memory 16.1 GB
+8         344f299    24.3 min   Passed, with ``make test-rfm``, ``make formal-rfm``
+                                and the mutant rows m47 to m54 added, beside the
+                                whole-block synthesis of stk_axi. 7,970 s of
+                                processor time. No two-core run was made
 ========= ========== ========== =======================================================
 
 The eight-core runs of eef869d and e0fca22 had the machine to themselves and
