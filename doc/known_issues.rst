@@ -448,12 +448,13 @@ below with its best figure and the make target that measured it.
      - Best figure
      - Reason
    * - 360 MHz at the slow ASAP7 corner, whole design, after placement
-     - Met before placement: stk_axi +50.4 ps (revision a702cb5) and stk_nat
-       +258.6 ps (revision d4bb66e) worst setup slack at WC (``make
+     - Met before placement: stk_axi +96.1 ps (revision 344f299) and stk_nat
+       +258.6 ps (revision d4bb66e, before the row select change of
+       stk_sched_row, not synthesized again) worst setup slack at WC (``make
        synth-block`` and ``make synth-block-sta``, README, Measured results).
        Not laid out whole.
      - Both blocks are synthesized and timed whole before placement, and
-       the paths between units meet. The margin of stk_axi is 50 ps, inside
+       the paths between units meet. The margin of stk_axi is 96 ps, inside
        each channel from the scheduler's pickers into the bank timers, and
        placement adds wire delay across the block, so the whole block is not
        known to close after layout. The blocks are laid out unit by unit
@@ -532,8 +533,8 @@ below with its best figure and the make target that measured it.
        feeds the PHY command register and, in the same cycle, stk_bank,
        stk_bank_ready, stk_power and stk_poison_rec. A register on
        ``col_cmd_o`` would therefore change the command timing, and the path
-       is timed as a whole only by the block synthesis (stk_axi +50.4 ps at
-       revision a702cb5, before placement). No third attempt was made.
+       is timed as a whole only by the block synthesis (stk_axi +96.1 ps at
+       revision 344f299, before placement). No third attempt was made.
        stk_ecc_correct synthesizes to 49,453 cells, 5,200.6 um^2 and
        +798.7 ps at WC before placement (``make synth
        SYN_TOP=stk_ecc_correct SYN_F=rtl/ecc/stk_ecc.f``, revision 36106aa),

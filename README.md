@@ -85,7 +85,7 @@ meet in full are listed below, each with its entry in the known issues.
 | Check | State at this release | Known Issues |
 |---|---|---|
 | Every unit through `make pnr` | Every other unit, or its submodules and the logic beside them, passes. stk_sched missed setup by 11.7 ps at WC on its second attempt. stk_port_nat (hold repair, then detailed placement) and stk_port_axi_rest (a full disk, then hold repair) missed on two attempts each (`make pnr`) | Section 2, "Every unit routed with no DRC violation and no negative slack" |
-| 360 MHz for the whole block after placement | Met before placement (+50.4 ps stk_axi, +258.6 ps stk_nat, `make synth-block-sta`). The block is laid out unit by unit only | Section 2, "360 MHz at the slow ASAP7 corner, whole design, after placement" |
+| 360 MHz for the whole block after placement | Met before placement (+96.1 ps stk_axi at 344f299, +258.6 ps stk_nat at d4bb66e, `make synth-block-sta`). The block is laid out unit by unit only | Section 2, "360 MHz at the slow ASAP7 corner, whole design, after placement" |
 | Write isolation of tenants on one AXI port | `write_isolation` of `make test-port` fails. The stall is bounded by the throttled tenant's token rate | Section 1, "Writes of a throttled tenant stall the port's later writes" |
 | Bounded wait proved without a depth bound | Proved at two entries and one old-data slot (`make formal`). `make formal-sched-live` is undecided after 45 minutes | Section 1, "Bounded-wait proof only at two entries" |
 | Poison record after a scrub pass at the shipped geometry | Checked at a reduced geometry by `make test-scrub` (complete). The run at the shipped geometry, `make test-top-pending` (poison_record, about 8.4 million cycles), has no result. A run of 2.5 hours was stopped unfinished | Section 1, "Poison record capacity" |
@@ -170,7 +170,7 @@ A figure recorded earlier was not printed again by those runs. The runs of `make
 | stk_qos at eight ports (stk_nat): cells, worst setup slack | 0 ps or more | 17,990 cells, 2,240 um^2, +223.2 ps (register to register +1,635.3 ps) | `make synth SYN_TOP=stk_qos SYN_F=rtl/qos/stk_qos.f VERILOG_TOP_PARAMS="CFG stk_pkg::STK_CFG_NAT"` | As above |
 | stk_port_axi with its RAM macros: cells, worst setup slack | 0 ps or more | 232,328 cells, 37,866 um^2, 30 macros, +128.1 ps (register to register +320.9 ps) | `make synth SYN_TOP=stk_port_axi SYN_F=rtl/port/stk_port_axi.f SYNTH_HIERARCHICAL=1 VERILOG_TOP_PARAMS=` | 9482b4d. The port RTL has since gained only an assertion outside synthesis. |
 | stk_port_nat with its RAM macros: cells, worst setup slack | 0 ps or more | 110,836 cells, 21,471 um^2, 26 macros, +711.2 ps (register to register +773.9 ps) | `make synth SYN_TOP=stk_port_nat SYN_F=rtl/port/stk_port_nat.f SYNTH_HIERARCHICAL=1 VERILOG_TOP_PARAMS=` | As above |
-| Whole stk_axi (four channels, four ports, RAMs on register-file macros) | 0 ps or more | 2,576,078 cells, 375,818 um^2, 252 macros, +50.4 ps | `make synth-block SYN_TOP=stk_axi`, timed by `make synth-block-sta SYN_TOP=stk_axi` | a702cb5, whose RTL is that of this revision. Synthesis 31 minutes on one core (Yosys 29 minutes at 2.6 GB), with the flow's database step stopped, timing 3 minutes at 7.8 GB. The netlist of a61bbd1, before the registered crossbar take, gave 2,575,952 cells and the same slack (below) |
+| Whole stk_axi (four channels, four ports, RAMs on register-file macros) | 0 ps or more | 2,587,425 cells, 378,902 um^2, 252 macros, +96.1 ps | `make synth-block SYN_TOP=stk_axi`, timed by `make synth-block-sta SYN_TOP=stk_axi` | 344f299, whose RTL is that of this revision, with the row select of the random 2:1 change. Synthesis 33 minutes, timing 5 minutes. At a702cb5, before that change, it gave 2,576,078 cells and +50.4 ps (synthesis 31 minutes on one core, Yosys 29 minutes at 2.6 GB, timing 3 minutes at 7.8 GB) |
 | Whole stk_nat (four channels, eight ports, RAMs on register-file macros) | 0 ps or more | 2,584,600 cells, 403,134 um^2, 340 macros, +258.6 ps | `make synth-block SYN_TOP=stk_nat`, timed by `make synth-block-sta SYN_TOP=stk_nat` | d4bb66e, whose RTL is that of this revision. Synthesis 25 minutes (Yosys 23 minutes at 2.4 GB), with the flow's database step stopped, timing 3 minutes (below) |
 | stk_chan, stk_axi configuration: 64-entry scheduler, timing checker, refresh, RMW and decoder | 0 ps or more | 352,320 cells, 48,643 um^2, +157.9 ps (register to register +336.9 ps) | `make synth SYN_TOP=stk_chan SYN_F=rtl/chan/stk_chan.f SYNTH_HIERARCHICAL=1` | 0ce73cd, before the readiness merge of `stk_bank_ready` was synthesized (Known Issues, section 1), so the figure is optimistic. The channels of the whole-block rows are of the present RTL. |
 | stk_chan, stk_nat configuration (eight ports) | 0 ps or more | 354,128 cells, 48,853 um^2, +157.9 ps (register to register +336.9 ps) | `make synth SYN_TOP=stk_chan SYN_F=rtl/chan/stk_chan.f SYNTH_HIERARCHICAL=1 VERILOG_TOP_PARAMS="CFG stk_pkg::STK_CFG_NAT"` | As above. Optimistic, as above. |
@@ -189,8 +189,9 @@ paths between units are timed as well, and it gives the worst setup slack by
 pair of start unit and end unit. It times setup at WC only. Hold before
 placement was not timed for these netlists. In stk_axi the worst paths stay
 inside each channel, from the scheduler's pickers into the bank timers
-(+50.4 ps), and the worst path between units runs from a port's tenant queue
-into a channel's scheduler (+278.6 ps). In stk_nat the worst paths run from
+(+96.1 ps at 344f299, +50.4 ps at a702cb5), and at a702cb5 the worst path
+between units ran from a port's tenant queue into a channel's scheduler
+(+278.6 ps). stk_nat was not synthesized again after the row select change. In stk_nat the worst paths run from
 a port's tenant queue into a channel's scheduler (+258.6 ps).
 
 Two faults of the block were found by the first whole-block runs of this
