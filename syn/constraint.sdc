@@ -4,9 +4,10 @@
 # ============================================================================
 
 # ---- Clock -------------------------------------------------------------------
-# ASAP7 libraries are in picoseconds and femtofarads.
+# ASAP7 libraries are in picoseconds and femtofarads. The period of the
+# 360 MHz controller clock is rounded down to a whole picosecond.
 
-set clock_period   2780
+set clock_period   2777
 set clock_port     [get_ports clk_i]
 
 create_clock -name clk -period $clock_period $clock_port

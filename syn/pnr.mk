@@ -217,6 +217,7 @@ pnr-report:
 	  || { tail -20 $(SYN_WORK)/pnr_timing.log; echo "FAIL: pnr $(SYN_TOP) timing"; exit 1; }
 	@test -f $(PNR_REPORT) || { tail -20 $(SYN_WORK)/pnr_timing.log; echo "FAIL: pnr $(SYN_TOP): no $(PNR_REPORT)"; exit 1; }
 	@test -f $(PNR_DRC) || { echo "FAIL: pnr $(SYN_TOP): no router DRC report $(PNR_DRC)"; exit 1; }
+	@$(call SYN_CHECK_PERIOD,$(PNR_REPORT))
 	@field() { awk -v k="$$1" -v c="$$2" '($$1 == k && NF == 2) || ($$1 == "corner" && $$2 == c && $$3 == k) \
 	           {print $$NF}' $(PNR_REPORT); }; \
 	 cells=$$(field cells); area=$$(field cell_area); die=$$(field die_area); \

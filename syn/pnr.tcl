@@ -71,6 +71,7 @@ set die_area [expr {double([$die dx]) * [$die dy] / ($dbu * $dbu)}]
 
 set report  $::env(PNR_REPORT)
 set channel [open $report w]
+puts $channel [format "clock_period %.1f" [get_property [get_clocks clk] period]]
 puts $channel [format "cells %d" $cells]
 puts $channel [format "cell_area %.1f" $area]
 puts $channel [format "die_area %.1f" $die_area]

@@ -37,6 +37,7 @@ if { [llength $reset_sync] > 0 } {
 # ---- Worst slack -------------------------------------------------------------
 
 set report [open $::env(SYN_STA_REPORT) w]
+puts $report [format "clock_period %.1f" [get_property [get_clocks clk] period]]
 set worst  [lindex [find_timing_paths -path_delay max -sort_by_slack -group_path_count 1] 0]
 puts $report [format "corner WC worst_setup_slack %.1f" [get_property $worst slack]]
 puts $report [format "corner WC total_negative_slack %.1f" [total_negative_slack -max]]

@@ -36,6 +36,18 @@ SYN_FLOW           = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 
 .PHONY: synth synth-netlist synth-block
 
+# Every timing report gives the clock period it was timed at, and a report
+# timed at a longer period than the 360 MHz controller clock's fails.
+SYN_PERIOD_MAX := 2777.8
+
+define SYN_CHECK_PERIOD
+period=$$(awk '$$1 == "clock_period" {print $$2}' $(1)); \
+test -n "$$period" || { echo "FAIL: no clock period in $(1)"; exit 1; }; \
+awk -v p="$$period" 'BEGIN {exit !(p + 0 <= $(SYN_PERIOD_MAX))}' \
+  || { echo "FAIL: $(1) is timed at $$period ps, above $(SYN_PERIOD_MAX) ps"; exit 1; }; \
+echo "timing: clock period $$period ps in $(notdir $(1))"
+endef
+
 # ---- One unit ----------------------------------------------------------------
 
 synth: synth-netlist
@@ -121,6 +133,7 @@ synth-block-sta:
 	   sta -no_splash -exit syn/sta_block.tcl > $(SYN_WORK)/sta.log 2>&1 \
 	   || { tail -20 $(SYN_WORK)/sta.log; echo "FAIL: synth-block-sta $(SYN_TOP)"; exit 1; }; \
 	 echo "synth-block-sta: $(SYN_TOP) timed in $$(( ($$(date +%s) - start + 30) / 60 )) min"
+	@$(call SYN_CHECK_PERIOD,$(SYN_STA_REPORT))
 	@slack=$$(awk '$$1 == "corner" && $$3 == "worst_setup_slack" {print $$4}' $(SYN_STA_REPORT)); \
 	 test -n "$$slack" || { echo "FAIL: synth-block-sta $(SYN_TOP): no slack in $(SYN_STA_REPORT)"; exit 1; }; \
 	 echo "synth-block-sta: $(SYN_TOP) worst setup slack $$slack ps at WC (before placement)"; \
@@ -166,6 +179,8 @@ for corner in WC BC; do \
     || { tail -20 $(SYN_WORK)/timing_$$name.log; echo "FAIL: timing $(SYN_TOP) at $$corner"; exit 1; }; \
 done; \
 echo "synth: timing of $(SYN_TOP) took $$(( ($$(date +%s) - start + 30) / 60 )) min"; \
+$(call SYN_CHECK_PERIOD,$(SYN_TIMING)); \
+$(call SYN_CHECK_PERIOD,$(SYN_TIMING_HOLD)); \
 cells=$$(awk '/cells$$/ && $$1 ~ /^[0-9]+$$/ {n = $$1} END {print n}' $(SYN_REPORTS)/synth_stat.txt); \
 area=$$(awk '/Chip area/ {a = $$NF} END {print a}' $(SYN_REPORTS)/synth_stat.txt); \
 test -n "$$cells" -a -n "$$area" || { echo "FAIL: synth $(SYN_TOP): no cell count in synth_stat.txt"; exit 1; }; \

@@ -157,7 +157,9 @@ proc report_setup { report } {
 # so that one process holds the arrivals of one corner only.
 
 set report $::env(SYN_TIMING_REPORT)
-close [open $report w]
+set channel [open $report w]
+puts $channel [format "clock_period %.1f" [get_property [get_clocks clk] period]]
+close $channel
 if { "BC" in $::env(CORNERS) } {
   report_hold $report
 }
