@@ -51,6 +51,12 @@ written at that entry in cycle T+1. The entry is held until ``wbuf_free``. A
 WR can issue in cycle T+1 at the earliest, and its buffer read falls in cycle
 T+2 or later, so the read always sees the line.
 
+The write buffer, the RMW buffer (section 2.4) and the channel response buffer
+(section 4) are each one ``stk_ram_1r1w``. In synthesis an array of more than
+4,096 bits is built from register-file macros by ``stk_ram_tiles``, and a
+smaller one from flops. In both, read data follows ``rd_en_i`` by one cycle,
+and a read and a write of one address in the same cycle return the old word.
+
 2.2 Issue pipeline
 ------------------
 

@@ -237,6 +237,11 @@ PHY_ERROR status (section 12).
 the training time-out (INIT_TRAIN_TIMEOUT) expires. Done leads to the
 mode-register sequence, and error or time-out leads to INIT_FAIL.
 
+Training must leave the stack with every bank closed and out of power-down and
+self-refresh, whatever state a reset left it in. The controller cannot know
+the state of the stack after its own reset, and the first MRS of init, which
+follows training, needs that state (section 12.3).
+
 3 Address map
 =============
 
@@ -286,8 +291,9 @@ STATUS.MAP_CONFLICT is set while any of the following holds:
 
 * two map selects are equal,
 * an enabled tenant's row range passes row 2^15 - 1,
-* two enabled tenants share a cell (a channel and a bank that both may use) and
-  their row ranges overlap.
+* two enabled tenants share a cell (a channel and a bank that both tenants'
+  CONFINE allows, whatever lines their windows reach) and their row ranges
+  overlap.
 
 While MAP_CONFLICT is set the host ports accept nothing. So no line of one
 tenant can reach another tenant's memory. The check is pipelined, and
@@ -589,7 +595,8 @@ credits with ``wr_credit``, one credit per pulse and at most one pulse of each
 kind per cycle. A request may be sent only against an unused credit of its kind,
 and sending it uses that credit. A credit can be used from the cycle in which its
 pulse is high. The credit of a request is given back to the port when the
-request's response is delivered, and the port may then grant it again.
+request's response is delivered, and the port may then grant it again. The
+credit of a response delivered in cycle N can be granted again from cycle N + 2.
 
 The port grants credits only while it is open, that is from the cycle after the
 first cycle in which STATUS.INIT_DONE is set and STATUS.MAP_CONFLICT is clear. No
@@ -1198,9 +1205,10 @@ ECC_CLEAN                                              no          none
 
 Each channel has two event queues of four entries ahead of the log, one for
 each group. A logged event arrives at the queue of its channel and group in the
-cycle after its decoder result. It is dropped there when the queue holds four
-events and none of them leaves in that cycle. An event that arrives at an empty
-queue can be taken in the cycle it arrives.
+cycle after its decoder result, so an event whose line reached the PHY
+read-data port in cycle R arrives at its queue in cycle R + 11. It is dropped
+there when the queue holds four events and none of them leaves in that cycle.
+An event that arrives at an empty queue can be taken in the cycle it arrives.
 
 At most one event enters the log per cycle, taken from the head of a queue.
 When a queue of the first group holds an event, a first-group head is taken,
@@ -1242,7 +1250,9 @@ The log is a FIFO read from its head. ELOG_ADDR and ELOG_INFO describe the
 oldest entry while ELOG_STATUS.HEAD_VALID is set, and a write of 1 to ELOG_POP
 removes it. The class field holds the class as reported, so a line held by the
 poison record is logged as ECC_POISON with the poison-record bit set, and
-errors and erasures are the decoder's counts (errors 0 for a record hit).
+errors and erasures are the decoder's counts (errors 0 for a record hit). For a
+line whose read-valid was missing the decoder is handed a word that is not the
+line's, so the class, errors and erasures of its entry carry no meaning.
 
 9.3 Poison record
 -----------------
@@ -1336,16 +1346,21 @@ QoS set with a tenant never admitted (6.2) PSLVERR on the COMMIT write, active s
 Static register written at the wrong time  PSLVERR, register unchanged
 ========================================== =================================================
 
+A line whose read-valid was missing is counted only by CNT_PHY_ERROR and sets
+only IRQ_STATUS.PHY_ERROR, whatever the decoder reports for it. Its error-log
+entry is described in section 9.2.
+
 11 Reset and init
 =================
 
 While ``rst_ni`` is low, and after it until init has completed, no host port
 accepts a transfer (AXI ready low, no native credits). Reset clears every queue,
 buffer state and register to its reset value, and the PHY must be trained
-again. Memory contents are whatever the stack holds. The block leaves reset two
-cycles after ``rst_ni`` rises. An APB access started before that, including one
-in the first cycle after ``rst_ni`` rises, is held with PREADY low and completes
-in the first cycle out of reset.
+again (section 2.5). No refresh issues from reset until init completes, so
+memory contents survive a reset only if the stack keeps them that long without
+refresh. The block leaves reset two cycles after ``rst_ni`` rises. An APB
+access started before that, including one in the first cycle after ``rst_ni``
+rises, is held with PREADY low and completes in the first cycle out of reset.
 
 Init runs as follows:
 
@@ -1378,7 +1393,8 @@ STATUS.INIT_DONE are both clear. Map registers (MAP) can be written only while
 no request is outstanding in the block. A write of zero to a timing register is
 illegal.
 
-Offsets with PADDR[1:0] not zero or at or above 0x1000 are unmapped.
+Offsets not listed in section 12, offsets with PADDR[1:0] not zero and
+offsets at or above 0x1000 are unmapped.
 Reserved bits read 0 and writes to them are ignored. Legality is judged on the
 field value alone, so a value whose field bits are all zero is a write of zero.
 A COMMIT write is refused whole when any channel it names has a mask of more
@@ -1413,7 +1429,7 @@ Offset  Name             Access Reset       Fields
 0x004   CONFIG           RO     build       [3:0] ports, [7:4] channels, [11:8] tenants
 0x008   CTRL             RW     0           [0] INIT_START (write 1 starts init, reads 0)
 0x00C   COMMIT           WO     0           [0] TIMING, [1] QOS, [7:4] ERASURE per channel
-0x010   STATUS           RO     0           [0] INIT_DONE, [1] INIT_BUSY, [2] INIT_FAIL,
+0x010   STATUS           RO     0x00002000  [0] INIT_DONE, [1] INIT_BUSY, [2] INIT_FAIL,
                                             [3] TIMING_PENDING, [7:4] ERASURE_PENDING,
                                             [11:8] ERASURE_FULL, [12] MAP_CONFLICT,
                                             [13] IDLE (no request outstanding)
@@ -1511,6 +1527,11 @@ Offset  Name         Access Reset     Fields
 0x188   IDLE_CLOSE   RW     16        [7:0] cycles before an idle open row is closed, 0 never
 ======= ============ ====== ========= ==========================================================
 
+When WL > RL, T_WR2RD_S and T_WR2RD_L must be at least 4 x (WL - RL + 1) DRAM
+clocks, so that the data of a RD is due after the data of every earlier WR has
+been driven and a RD after a WR to its line returns the written data (section
+5.1). Other sets are not supported, and the block does not refuse them.
+
 12.5 Init registers
 -------------------
 
@@ -1551,6 +1572,8 @@ Offset           Name             Access Reset       Fields
 A window base that is not aligned to its size is illegal (PSLVERR) when
 WIN_SIZE or WIN_BASE is written, checked against the other register's current
 value. Bank bits in CONFINE are ``{bank_group, bank}``, bank group high.
+PORT_CFG of a port that the build lacks (0x610 to 0x61C on ``stk_axi``) is
+unmapped.
 
 12.7 QoS registers
 ------------------
@@ -1618,6 +1641,8 @@ Offset           Name              Access Reset Fields
 ================ ================= ====== ===== ===============================================
 
 Lanes 0 to 63 are data bytes 0 to 63 and lanes 64 to 71 are check bytes 0 to 7.
+A line whose read-valid was missing is counted by CNT_PHY_ERROR alone (section
+10).
 
 12.9 Power and scrub registers
 ------------------------------
@@ -1657,7 +1682,8 @@ The error log holds 32 entries. ELOG_ADDR and ELOG_INFO show the oldest entry
 (the head) and read 0 while the log is empty. A write of 1 to ELOG_POP removes
 the head at the end of its access phase, so the next transfer already reads the
 next entry. ELOG_POP does nothing when the log is empty in its setup phase.
-The registers are listed below.
+An entry counts for ELOG_POP from the cycle after it is taken, one cycle before
+ELOG_STATUS shows it. The registers are listed below.
 
 ====== ============== ====== ===== ==================================================
 Offset Name           Access Reset Fields

@@ -446,10 +446,15 @@ A reset of the unit clears its counts while the stack keeps its own, which are
 at most RAA_STACK_LIMIT. Before the first ACT after a reset, the controller
 must therefore bring every bank's stack count to zero by issuing
 ``ceil(RAA_STACK_LIMIT / RAA_RFM_DEC)`` RFMs to every bank (16 at the reset
-value of RAA_RFM_DEC). The unit counts them, and its counts stay at zero. The
-table is empty after a reset, which the bound counts as a clear. A reset also
-returns BLAST_RADIUS and TRACK_WINDOW to their reset values, which the stack
-follows (section 5.1).
+value of RAA_RFM_DEC). The unit counts them, and its counts stay at zero.
+Training leaves every bank closed and out of power-down and self-refresh,
+whatever state the reset left the stack in (Stikine-HBMC Interface
+Specification, section 2.5), so these RFMs find their banks closed. The table
+is empty after a reset, which the bound counts as a clear. No refresh issues
+from the reset until init completes (Stikine-HBMC Interface Specification,
+section 11), so the last refresh of a victim before the reset stays its last
+refresh until then. A reset also returns BLAST_RADIUS and TRACK_WINDOW to
+their reset values, which the stack follows (section 5.1).
 
 7 Registers
 ===========

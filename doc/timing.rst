@@ -425,7 +425,10 @@ or failed has no effect. A start in cycle 0 gives the following sequence.
 (section 4).
 
 ``busy_o`` is high from cycle 1 until the cycle before ``done_o`` or
-``fail_o``. An INIT_LEN above the table depth plays the whole table.
+``fail_o``. The INIT_LEN register refuses a value above 32 with PSLVERR
+(Stikine-HBMC Interface Specification, section 12.5), so a length above the
+table depth reaches the unit only at its own input (``len_i``), where it plays
+the whole table.
 
 7 Verification
 ==============

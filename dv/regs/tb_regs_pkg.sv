@@ -489,6 +489,7 @@ package tb_regs_pkg;
     int unsigned        errors;
 
     localparam addr_t STATUS = 16'h010;
+    localparam data_t STATUS_IDLE = 32'h0000_2000;
     localparam addr_t IRQ_STATUS = 16'h014;
     localparam addr_t IRQ_ENABLE = 16'h018;
     localparam addr_t PHY_ERROR = 16'h01C;
@@ -634,12 +635,15 @@ package tb_regs_pkg;
       end
     endtask
 
+    // The table gives the top-level STATUS, with IDLE set. This testbench
+    // holds idle low through reset, so the unit reads it clear.
     function void reset_expected();
       foreach (table_.entries[i]) begin
         for (int unsigned k = 0; k < table_.entries[i].count; k++) begin
           expected[table_.entries[i].address(k)] = table_.entries[i].reset;
         end
       end
+      expected[STATUS] &= ~STATUS_IDLE;
     endfunction
 
     task automatic drive_inputs_low();

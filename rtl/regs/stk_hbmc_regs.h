@@ -37,7 +37,7 @@
 #define STK_COMMIT_ERASURE_MASK         0x000000F0u
 
 #define STK_STATUS_OFFSET               0x010u
-#define STK_STATUS_RESET                0x00000000u
+#define STK_STATUS_RESET                0x00002000u
 #define STK_STATUS_INIT_DONE_SHIFT      0u
 #define STK_STATUS_INIT_DONE_MASK       0x00000001u
 #define STK_STATUS_INIT_BUSY_SHIFT      1u

@@ -146,15 +146,15 @@ A figure recorded earlier was not printed again by those runs. The runs of `make
 | Figure | Target | Measured | Make target | Revision and conditions |
 |---|---|---|---|---|
 | ECC decoder latency | at most 12 cycles | 8 cycles | `make test-ecc` | 94cb77c, 8,700 decoder vectors. rtl/ecc has changed since only by the split of stk_ecc_correct into 64 lane units (d05b5a2), proved equivalent by Yosys, and `make test-ecc` passed at 8beba5b. |
-| Streaming-read data-bus utilization, lowest channel | 85 % | 93.8 % | `make test-top` (r10_stream) | dfbbedd, 6,000 cycles. 91.1 % at 25c0323, before the row select took the bank of a refused ACT |
-| Shares of four saturating tenants at quanta 4:3:2:1 over 200,000 cycles, at the data bus | within 5 % | 40.00 / 30.00 / 20.00 / 10.00 % | `make test-top-long` (fair_share) | be71e33, passed. Tenants confined to channel 0, one third writes, per-bank refresh, 193,329 data-bus cycles in the window (channel 0 busy 96.7 %). The run was started alone by dv/top/run_top.sh on the model of `make test-top-long`. |
-| Latency-class p99 read latency, idle against three row-thrashing writers | rise of at most 20 % | 84 to 88 cycles, 4.8 % | `make test-top` (lc_isolation) | dfbbedd, 3,000 reads per phase, per-bank refresh. 82 to 89 cycles, 8.5 % at 57928f9 |
+| Streaming-read data-bus utilization, lowest channel, with 64-beat (4 KiB) INCR bursts | 85 % | 93.8 % | `make test-top` (r10_stream) | dfbbedd, 6,000 cycles. One tenant reads a 4,096-line region from all four ports, each port keeping six 64-beat INCR bursts outstanding, per-bank refresh. The figure holds only for 64-beat bursts. 91.1 % at 25c0323, before the row select took the bank of a refused ACT |
+| Shares of four saturating tenants at quanta 4:3:2:1 over 200,000 cycles, at the data bus | within 5 % of each share (0.95 to 1.05 of it) | 40.00 / 30.00 / 20.00 / 10.00 % | `make test-top-long` (fair_share) | be71e33, passed. Tenants confined to channel 0, one third writes, per-bank refresh, 193,329 data-bus cycles in the window (channel 0 busy 96.7 %). The run was started alone by dv/top/run_top.sh on the model of `make test-top-long`. |
+| Latency-class p99 read latency, idle against three row-thrashing writers, with the latency-critical tenant confined to banks of its own and the QoS registers at reset apart from its LATENCY_CLASS | rise of at most 20 % | 84 to 88 cycles, 4.8 % | `make test-top` (lc_isolation) | dfbbedd, 3,000 reads per phase, per-bank refresh. Tenant 0 has LATENCY_CLASS set, with LC_RESERVE 0, LC_WAIT 32 and LC_PASS_MAX 4 at reset, and sends single-line reads from port 0, 1 to 24 cycles apart, to bank groups 0 and 1 of every channel. Tenants 1 to 3 write full lines to random lines of their windows in bank groups 2 and 3, each from its own port with 12 single-line writes kept queued. A latency-critical tenant that shares banks with row-thrashing writers is not held to a 20 % rise. 82 to 89 cycles, 8.5 % at 57928f9 |
 | Random 64-byte 2:1 read/write traffic, lowest channel | 60 % | 60.4 % (mean 61.0 %) on seed 1, and 60.8, 61.4, 60.5 and 61.4 % on seeds 2 to 5. The margin is smaller than the spread between runs (Known Issues, section 1) | `make test-top` (random_util:1), `make test-top-long` (random_util:2 to 5) | dfbbedd, 20,000 cycles, per-bank refresh |
-| Shares at quanta 1:1, then 3:1 after a QoS commit under traffic | within 5 % | 50.04 / 49.96 %, 75.00 / 25.00 % | `make test-top` (qos_commit) | 1700ea8, 15,000 cycles per phase |
+| Shares at quanta 1:1, then 3:1 after a QoS commit under traffic | within 5 % of each share (0.95 to 1.05 of it) | 50.04 / 49.96 %, 75.00 / 25.00 % | `make test-top` (qos_commit) | 1700ea8, 15,000 cycles per phase |
 | p99 read latency of a tenant beside a throttled tenant on its AXI port, against the same tenant alone | rise of at most 20 % | 157 to 156 cycles, -0.6 % | `make test-top` (tenant_r_isolation) | e1cb769, two windows of 10,000 cycles |
-| stk_nat shares at quanta 4:3:2:1, reads only, 20,000 cycles | within 5 % | 39.82 / 29.85 / 20.06 / 10.27 % | `make test-top-nat` (fair_share_read_short) | fff227b |
-| stk_nat shares at quanta 4:3:2:1, half writes, over 200,000 cycles | within 5 % | 40.03 / 29.85 / 19.97 / 10.15 % | `make test-top-nat-long` (fair_share) | be71e33, passed, 558,890 data-bus cycles over four channels in the window. The figures equal those recorded at 7e3ca29. The run was started alone by dv/top/run_top.sh on the model of `make test-top-nat-long`. |
-| stk_nat shares at quanta 4:3:2:1, half writes, 20,000 cycles | within 5 % | 39.66 / 29.96 / 20.25 / 10.13 % | `make test-top-nat` (fair_share_short) | fff227b |
+| stk_nat shares at quanta 4:3:2:1, reads only, 20,000 cycles | within 5 % of each share (0.95 to 1.05 of it) | 39.82 / 29.85 / 20.06 / 10.27 % | `make test-top-nat` (fair_share_read_short) | fff227b |
+| stk_nat shares at quanta 4:3:2:1, half writes, over 200,000 cycles | within 5 % of each share (0.95 to 1.05 of it) | 40.03 / 29.85 / 19.97 / 10.15 % | `make test-top-nat-long` (fair_share) | be71e33, passed, 558,890 data-bus cycles over four channels in the window. The figures equal those recorded at 7e3ca29. The run was started alone by dv/top/run_top.sh on the model of `make test-top-nat-long`. |
+| stk_nat shares at quanta 4:3:2:1, half writes, 20,000 cycles | within 5 % of each share (0.95 to 1.05 of it) | 39.66 / 29.96 / 20.25 / 10.13 % | `make test-top-nat` (fair_share_short) | fff227b |
 | Line coverage of rtl/, both top-level testbenches and the stk_rfm test | 90 % | 99.3 % (2,600 of 2,619) | `make coverage` | 344f299 inside `.ci/run`, the stk_axi and stk_nat runs of `make test-top` and `make test-top-nat` and seed 1 of `make test-rfm`, no exclusion besides assertions |
 | Branch coverage of rtl/, both top-level testbenches and the stk_rfm test | 90 % | 98.0 % (1,470 of 1,500) | `make coverage` | As above |
 | Cover points | every point hit | 66 of 66 | `make coverage` | As above. The stk_rfm testbench counts its own cover points and fails when one is zero (`make test-rfm`). |
