@@ -989,6 +989,21 @@ Test                  Stimulus and checks
                       within 5 % of its share. ``fair_share_short`` runs it over
                       20,000 cycles, and ``fair_share_read`` and
                       ``fair_share_read_short`` send reads only.
+``lc_isolation``      The ``stk_axi`` run of section 4 on the native ports. Tenant 0
+                      is latency-critical (TENANT_QOS.LATENCY_CLASS, committed), in
+                      bank groups 0 and 1 of every channel, on port 0. Tenants 1 to
+                      3 are in bank groups 2 and 3, on ports 1, 4 and 7, 2 and 5,
+                      and 3 and 6 (PORT_CFG), and write full lines to random rows,
+                      every port with a write queued in every cycle. 3,000
+                      single-line reads of tenant 0 (``+lc_reads``), one every 1 to
+                      24 cycles, with the writers idle, then 3,000 more from 2,000
+                      cycles after the writers start, per-bank refresh. The
+                      99th-percentile latency from send to response may rise by at
+                      most 20 %. Every read must be answered ``NAT_OK`` and have
+                      its 64 bytes compared. Each writing tenant must be answered
+                      at least half of its third of the row-miss rate of the
+                      writer banks, 32 banks each taking one ACT per T_RC (0.33
+                      line a cycle at the reference set).
 ``r13_counters``      Every port sends 96 reads of tenant 2, one in sixteen outside
                       the window, while response credits are withheld. Then all
                       eight ports receive a response credit in every cycle from

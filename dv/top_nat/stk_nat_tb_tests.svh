@@ -152,6 +152,7 @@ class stk_nat_tb_tests;
       "latency_limit":   latency_limit();
       "counters_closed": counters_closed();
       "reset_first_cycle": reset_first_cycle();
+      "lc_isolation":    lc_isolation();
       default: begin
         stk_tb_log::error({"unknown test ", name});
       end
@@ -720,4 +721,5 @@ class stk_nat_tb_tests;
   endtask
 
   `include "stk_nat_tb_tests_counters.svh"
+  `include "stk_nat_tb_tests_perf.svh"
 endclass

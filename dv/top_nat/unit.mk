@@ -21,11 +21,12 @@ TOP_NAT_CFLAGS := --output-split-cfuncs 2000 --output-split 20000 --output-group
 # Each entry is test:seed. random_init is random under
 # +verilator+rand+reset+2. fair_share_short is the share check over 20,000
 # cycles with half of the requests full writes, and the _read variants send
-# reads only. Every run ends with the tenant counter check.
+# reads only. lc_isolation measures the latency-class p99 rise over 3,000
+# reads per phase. Every run ends with the tenant counter check.
 TOP_NAT_CI_RUNS := \
   smoke:1 random:1 random:2 random_init:3 order:1 poison:1 decerr:1 reset_mid:1 \
   fair_share_short:1 fair_share_read_short:1 r13_counters:1 counters_snap:1 \
-  counters_reset:1 counters_closed:1 reset_first_cycle:1
+  counters_reset:1 counters_closed:1 reset_first_cycle:1 lc_isolation:1
 
 # Runs that fail at this revision, each listed in doc/known_issues.rst
 TOP_NAT_KNOWN_FAIL :=
@@ -36,7 +37,7 @@ TOP_NAT_PENDING_RUNS :=
 TOP_NAT_JOBS ?= $(JOBS_QUARTER)
 
 # The longest runs start first, as for stk_axi
-TOP_NAT_FIRST := fair_share_short:1 fair_share_read_short:1 counters_snap:1 \
+TOP_NAT_FIRST := lc_isolation:1 fair_share_short:1 fair_share_read_short:1 counters_snap:1 \
   reset_first_cycle:1 order:1
 
 # fair_share measures the shares over 200,000 cycles, which takes longer
@@ -44,7 +45,7 @@ TOP_NAT_FIRST := fair_share_short:1 fair_share_read_short:1 counters_snap:1 \
 TOP_NAT_LONG_RUNS := $(TOP_NAT_CI_RUNS) \
   random:3 random:4 random:5 random_init:8 order:2 order:3 poison:2 decerr:2 \
   reset_mid:2 reset_mid:3 fair_share:1 fair_share_read:1 r13_counters:2 counters_snap:2 \
-  counters_snap:3 counters_reset:2 latency_limit:1
+  counters_snap:3 counters_reset:2 latency_limit:1 lc_isolation:2 lc_isolation:3
 
 .PHONY: test-top-nat test-top-nat-long test-top-nat-pending
 
