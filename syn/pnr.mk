@@ -47,6 +47,10 @@ $(foreach unit,$(PNR_REGS_UNITS),$(eval SYN_F_$(unit) := rtl/regs/stk_regs.f))
 SYN_F_stk_regs_cnt := rtl/regs/stk_regs.f
 $(foreach unit,$(PNR_PORT_UNITS),$(eval SYN_F_$(unit) := syn/stk_port_pnr.f))
 
+# The token buckets depend on num_channels alone, which is 4 at STK_CFG_AXI
+# and at STK_CFG_NAT, so the layout at the default stands for both builds.
+SYN_F_stk_qos_tokens := rtl/qos/stk_qos.f
+
 # ---- Reduced configurations --------------------------------------------------
 # Units past about 50,000 cells are synthesized and laid out from the same RTL
 # at the queue and tracker depths of syn/stk_pnr_pkg.sv (queue_depth 16,
@@ -100,30 +104,64 @@ PNR_PARAMS_stk_port_txq     := N 8
 PNR_PARAMS_stk_port_release := CFG stk_pnr_pkg::STK_CFG_AXI_PORT_PNR
 
 # ---- Logic beside laid-out units ----------------------------------------------
-# stk_regs_cnt_rest, stk_chan_rest and stk_port_axi_rest (syn/) wrap their
-# parents, and syn/stk_rest.tcl removes the units named here after
-# elaboration, so that the pins of those units become ports and only the
-# logic around them is laid out. Outputs that are only wires from inputs are
-# dropped with them. stk_chan keeps its own registers, the PHY
-# boundary, the command steering and the read path of stk_chan_rd around the
-# decoder. stk_port_axi keeps the split, the AW queue, the write merge, the
-# write and response buffers with their 25 macros and the write responses.
+# stk_regs_cnt_rest, stk_chan_rest, stk_port_axi_rest, stk_ecc_dec_rest and
+# stk_regs_rest (syn/) wrap their parents, and syn/stk_rest.tcl removes the
+# units named here after elaboration, so that the pins of those units become
+# ports and only the logic around them is laid out. Outputs that are only
+# wires from inputs are dropped with them. stk_chan keeps its own registers,
+# the PHY boundary, the command steering and the read path of stk_chan_rd
+# around the decoder. stk_port_axi keeps the split, the AW queue, the write
+# merge, the write and response buffers with their 25 macros and the write
+# responses. stk_ecc_dec keeps the valid, tag and data delay beside its
+# stages, with the tag that stk_chan_rd gives it (the read tag with its
+# missing and record flags), the same in both builds. stk_regs (at
+# STK_CFG_AXI) keeps the APB decode, the access rules and write enables, the
+# init and interrupt registers, the status and the read select. stk_regs_cnt
+# is removed whole, because it is laid out as stk_regs_cnt_tenant and
+# stk_regs_cnt_rest.
 SYN_F_stk_regs_cnt_rest          := syn/stk_regs_cnt_rest.f
 SYN_F_stk_chan_rest              := syn/stk_chan_rest.f
 SYN_F_stk_port_axi_rest          := syn/stk_port_axi_rest.f
+SYN_F_stk_ecc_dec_rest           := syn/stk_ecc_dec_rest.f
+SYN_F_stk_regs_rest              := syn/stk_regs_rest.f
 PNR_REST_UNITS_stk_regs_cnt_rest := stk_regs_cnt_tenant
 PNR_REST_UNITS_stk_chan_rest     := stk_bank stk_ref stk_power stk_sched stk_rmw \
                                     stk_poison_rec stk_chan_rsp stk_ecc_dec
 PNR_REST_UNITS_stk_port_axi_rest := stk_amap stk_port_tq stk_port_txq stk_port_release
+PNR_REST_UNITS_stk_ecc_dec_rest  := stk_ecc_syndrome stk_ecc_erasure stk_ecc_init \
+                                    stk_ecc_bm_stage stk_ecc_chien stk_ecc_correct
+PNR_REST_UNITS_stk_regs_rest     := stk_regs_timing stk_regs_map stk_regs_conflict stk_regs_qos \
+                                    stk_regs_err stk_regs_cnt stk_regs_ecc
 PNR_PARAMS_stk_port_axi_rest     := CFG stk_pnr_pkg::STK_CFG_AXI_PORT_PNR
-ifneq ($(PNR_REST_UNITS_$(SYN_TOP)),)
-export PNR_REST_UNITS         := $(PNR_REST_UNITS_$(SYN_TOP))
+
+# ---- Layout variants ---------------------------------------------------------
+# make pnr SYN_TOP=<module> PNR_VARIANT=<name> lays out the unit at another
+# configuration, from the same sources, in build/syn/<module>_<name> and
+# build/gate/<module>_<name>. The per-unit settings (PNR_PARAMS_,
+# PNR_UTIL_, PNR_HOLD_BUFFERS_, PNR_PIN_TRACKS_, PNR_REST_UNITS_) are then
+# read under <module>_<name>, and a variant must give its parameters.
+# The nat variants are the units whose size follows num_ports, at the eight
+# ports of stk_nat.
+PNR_KEY = $(SYN_TOP)$(PNR_VARIANT:%=_%)
+
+PNR_PARAMS_stk_xbar_nat     := CFG stk_pkg::STK_CFG_NAT
+PNR_PARAMS_stk_qos_nat      := CFG stk_pkg::STK_CFG_NAT
+PNR_PARAMS_stk_chan_rsp_nat := CFG stk_pkg::STK_CFG_NAT
+
+ifneq ($(PNR_VARIANT),)
+ifeq ($(PNR_PARAMS_$(PNR_KEY)),)
+$(error PNR_VARIANT $(PNR_VARIANT) of $(SYN_TOP) has no PNR_PARAMS_$(PNR_KEY))
+endif
+endif
+
+ifneq ($(PNR_REST_UNITS_$(PNR_KEY)),)
+export PNR_REST_UNITS         := $(PNR_REST_UNITS_$(PNR_KEY))
 export SYNTH_CANONICALIZE_TCL := $(abspath syn/stk_rest.tcl)
 endif
 
-PNR_PARAMS = $(PNR_PARAMS_$(SYN_TOP))
-ifneq ($(PNR_PARAMS_$(SYN_TOP)),)
-export VERILOG_TOP_PARAMS ?= $(PNR_PARAMS_$(SYN_TOP))
+PNR_PARAMS = $(PNR_PARAMS_$(PNR_KEY))
+ifneq ($(PNR_PARAMS_$(PNR_KEY)),)
+export VERILOG_TOP_PARAMS ?= $(PNR_PARAMS_$(PNR_KEY))
 endif
 
 # Units whose port count, not their cells, sets the die size take a lower
@@ -132,10 +170,13 @@ PNR_UTIL_stk_xbar      := 5
 PNR_UTIL_stk_core_wsel := 5
 
 # Ports and pin counts of the layout tops of the logic beside laid-out units
-# (stk_port_axi_rest has 7,515 port bits)
+# (stk_port_axi_rest has 7,515 port bits, stk_regs_rest 2,143 and
+# stk_ecc_dec_rest 1,810)
 PNR_UTIL_stk_regs_cnt_rest := 20
 PNR_UTIL_stk_chan_rest     := 12
 PNR_UTIL_stk_port_axi_rest := 6
+PNR_UTIL_stk_ecc_dec_rest  := 30
+PNR_UTIL_stk_regs_rest     := 20
 
 # stk_chan_rest keeps 5,448 port bits once its feedthroughs are dropped. At
 # the placer's default spacing of two tracks they need a die of about 200 um,
@@ -148,6 +189,18 @@ PNR_UTIL_stk_port_axi_rest := 6
 # buffers, 48 % of the instances, so its limit is raised to 60 %.
 PNR_PIN_TRACKS_stk_chan_rest   := 1
 PNR_HOLD_BUFFERS_stk_chan_rest := 60
+
+# At eight ports stk_xbar has 6,314 port bits and 1,383 um^2 of cells, and
+# stk_qos has 3,397 port bits and 2,240 um^2. At the placer's two tracks the
+# pins of stk_xbar would need a die of about 210 um (3 %), whose long wires
+# cost setup slack and route time, so both place their pins one track apart
+# on dies of about 130 um (8 %) and 95 um (25 %). The first layout of
+# stk_xbar at eight ports was stopped by the kernel for memory in detailed
+# route, at 10.9 GB beside other layouts, so it needs about 11 GB free.
+PNR_UTIL_stk_xbar_nat       := 8
+PNR_PIN_TRACKS_stk_xbar_nat := 1
+PNR_UTIL_stk_qos_nat        := 25
+PNR_PIN_TRACKS_stk_qos_nat  := 1
 
 # The write ports of the stk_rmw buffers take 1,089 data bits straight from
 # unit inputs, whose minimum input delay (139 ps) counts from an ideal launch
@@ -164,17 +217,23 @@ PNR_HOLD_BUFFERS_stk_rmw := 80
 # the flow's limit with -158 ps left on those pins.
 PNR_HOLD_BUFFERS_stk_port_nat := 80
 
+# stk_ecc_dec_rest loads 1,037 input bits (the raw data and the tag) straight
+# into its first delay stage. Its first attempt stopped in clock-tree
+# synthesis at the flow's limit, after 1,467 hold buffers with -2.3 ps left
+# on those registers. At 40 % it inserts 1,521.
+PNR_HOLD_BUFFERS_stk_ecc_dec_rest := 40
+
 PNR_SOURCES        = $(PNR_SOURCES_$(SYN_TOP))
-PNR_UTIL           = $(PNR_UTIL_$(SYN_TOP))
-PNR_HOLD_BUFFERS   = $(PNR_HOLD_BUFFERS_$(SYN_TOP))
-PNR_PIN_TRACKS     = $(PNR_PIN_TRACKS_$(SYN_TOP))
+PNR_UTIL           = $(PNR_UTIL_$(PNR_KEY))
+PNR_HOLD_BUFFERS   = $(PNR_HOLD_BUFFERS_$(PNR_KEY))
+PNR_PIN_TRACKS     = $(PNR_PIN_TRACKS_$(PNR_KEY))
 PNR_F              = $(or $(SYN_F),$(if $(PNR_SOURCES),$(SYN_WORK)/sources.f))
 PNR_RESULTS        = $(SYN_WORK)/results/asap7/$(SYN_TOP)/base
 PNR_LOGS           = $(SYN_WORK)/logs/asap7/$(SYN_TOP)/base
 PNR_REPORT         = $(SYN_WORK)/pnr.rpt
 PNR_DRC            = $(SYN_REPORTS)/5_route_drc.rpt
 GATE_NETLIST      ?= $(PNR_RESULTS)/6_final.v
-GATE_WORK          = $(abspath $(BUILD)/gate/$(SYN_TOP))
+GATE_WORK          = $(abspath $(BUILD)/gate/$(PNR_KEY))
 GATE_SEED         ?= 1
 GATE_CELLS         = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
                      $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v \
@@ -275,7 +334,7 @@ gate:
 	    | awk '!seen[$$0]++' > $(GATE_WORK)/rtl.f; fi
 	@GATE_TOP=$(SYN_TOP) GATE_FILES="$$(cat $(GATE_WORK)/rtl.f)" GATE_OUT=$(GATE_WORK)/rtl.v \
 	  GATE_MACRO_LIBS="$(GATE_MACRO_LIBS)" GATE_REST_TCL=$(abspath syn/stk_rest.tcl) \
-	  VERILOG_TOP_PARAMS="$(VERILOG_TOP_PARAMS)" PNR_REST_UNITS="$(PNR_REST_UNITS_$(SYN_TOP))" \
+	  VERILOG_TOP_PARAMS="$(VERILOG_TOP_PARAMS)" PNR_REST_UNITS="$(PNR_REST_UNITS_$(PNR_KEY))" \
 	  $(GATE_RUN) $(YOSYS) -q -l $(GATE_WORK)/rtl.log -c dv/gate/stk_gate_rtl.tcl > /dev/null \
 	  || { tail -20 $(GATE_WORK)/rtl.log; echo "FAIL: gate $(SYN_TOP) RTL"; exit 1; }
 	@grep '^stk_gate_rtl:' $(GATE_WORK)/rtl.log
@@ -309,7 +368,7 @@ gate:
 #                  by <new>, the netlist unchanged
 
 GATE_FAULTS     := dv/gate/faults.tsv
-GATE_FAULT_WORK  = $(abspath $(BUILD)/gate_faults/$(SYN_TOP))
+GATE_FAULT_WORK  = $(abspath $(BUILD)/gate_faults/$(PNR_KEY))
 
 .PHONY: gate-faults
 

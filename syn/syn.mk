@@ -9,7 +9,8 @@
 # The file list names the sources in dependency order, and rtl/common/stk_pkg.sv
 # is put first when the list does not name it. A line "-f <list>" includes
 # another list (syn/stk_flist.sh). Hold slack before placement is
-# reported but not enforced, because the clock is still ideal.
+# reported but not enforced, because the clock is still ideal. A layout
+# variant (PNR_VARIANT, syn/pnr.mk) has a work folder of its own.
 
 SYN_TOP           ?= stk_axi
 SYN_F_stk_axi     := rtl/stk_axi.f
@@ -18,7 +19,7 @@ SYN_F_stk_ecc_dec := rtl/ecc/stk_ecc.f
 SYN_F_stk_ecc_enc := rtl/ecc/stk_ecc.f
 SYN_F             ?= $(SYN_F_$(SYN_TOP))
 SYN_CORES         ?= 2
-SYN_WORK           = $(abspath $(BUILD)/syn/$(SYN_TOP))
+SYN_WORK           = $(abspath $(BUILD)/syn/$(SYN_TOP)$(PNR_VARIANT:%=_%))
 SYN_LIST           = $(if $(SYN_F),$(shell $(FLIST) $(SYN_F)))
 SYN_PKG            = $(if $(filter rtl/common/stk_pkg.sv,$(SYN_LIST)),,rtl/common/stk_pkg.sv)
 SYN_FILES          = $(abspath $(SYN_PKG) $(SYN_LIST) rtl/common/stk_ram_tiles.sv)

@@ -1,0 +1,2 @@
+-f rtl/ecc/stk_ecc.f
+syn/stk_ecc_dec_rest.sv

@@ -1,0 +1,2 @@
+-f rtl/regs/stk_regs.f
+syn/stk_regs_rest.sv
