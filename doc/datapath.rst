@@ -260,7 +260,7 @@ writes it into its response buffer at its slot.
 The four turns of the matching are in series, so its depth grows with the
 number of ports. With the take decided in the same cycle, the path ran from
 the port line counts of a channel through the matching to the RAM read address
-of every channel, and missed the 2.78 ns clock at eight ports. Registering the
+of every channel, and missed the clock at eight ports. Registering the
 take removes the RAM read address and the read pointer multiplexer from that
 path, and the one-hot pick lets each turn mask the ports already used without
 a decoder. A shallower request-and-grant matching was not chosen, because a
@@ -494,7 +494,7 @@ Whole port                      234,619   38,058.0      30
 ----------
 
 ``make synth-block-sta`` reads the Yosys netlist of a block into OpenSTA with
-the block's constraints: the clock at 2.78 ns and 30 % of the period as
+the block's constraints: the clock at 2,777 ps and 30 % of the period as
 maximum and 5 % as minimum delay at every port. Every path is timed, those
 between units included, at the slow corner (WC) for setup. The reset input
 and the output of the reset synchronizer are left out, because their nets

@@ -398,7 +398,7 @@ Target                    Run                               Result
 
 Both modules were synthesized with ``tag_t`` = ``logic`` by the OpenROAD flow
 on ASAP7 (``make synth SYN_TOP=stk_ecc_dec`` and
-``make synth SYN_TOP=stk_ecc_enc``) with the shared constraints: a 2.78 ns
+``make synth SYN_TOP=stk_ecc_enc``) with the shared constraints: a 2,777 ps
 clock (360 MHz) and 30 percent of the period at most and 5 percent at least
 for the delays of every input and output port. Timing is taken before
 placement with ideal wires and clock, at the slow corner (WC) for setup and
@@ -410,30 +410,34 @@ reports the hold slack without enforcing it. The results are listed below.
 Module         Cells    Area       Setup slack  Hold slack   Worst path
                         (um^2)     (WC, ps)     (BC, ps)
 ============== ======== ========== ============ ============ ===========
-stk_ecc_dec    120968   15894      +1046.7      +30.8        word_i to
+stk_ecc_dec    121420   15925      +1014.6      +30.8        word_i to
                                                              syndrome
-stk_ecc_enc    9271     1590       +1367.5      +130.4       data_i to
+stk_ecc_enc    9271     1590       +1365.4      +130.3       data_i to
                                                              check byte
 ============== ======== ========== ============ ============ ===========
 
-Both worst paths start at an input port with its 834 ps external delay and run
+Both worst paths start at an input port with its 833 ps external delay and run
 through the constant-multiplier XOR tree of the first stage. The worst setup
 slack of the decoder by endpoint stage is listed below.
 
-===================== ============= ==========================================
-Endpoints             Slack (WC)    Path
-===================== ============= ==========================================
-``u_syndrome``        +1046.7 ps    word_i, syndrome XOR tree, zero flag
-``u_erasure``         +1507.4 ps    erasure_mask_i, lowest lane, locator step
-``u_correct``         +1624.8 ps    root count, checks, data select
-``g_bm[3]``           +1642.8 ps    two key-equation iterations in series
-``g_bm[2]``           +1657.5 ps    two key-equation iterations in series
-``g_bm[1]``           +1666.9 ps    two key-equation iterations in series
-``g_bm[0]``           +1675.3 ps    two key-equation iterations in series
-``u_init``            +1709.2 ps    bank select, window multipliers, poison
-``top``               +1901.7 ps    valid, tag and data delay
-``u_chien``           +1943.7 ps    locator and evaluator at every lane
-===================== ============= ==========================================
+===================== =============
+Endpoints             Slack (WC)
+===================== =============
+``u_syndrome``        +1014.6 ps
+``u_erasure``         +1454.8 ps
+``u_correct`` lanes   +1608.1 ps
+``g_bm[2]``           +1629.8 ps
+``g_bm[1]``           +1634.5 ps
+``u_correct``         +1640.8 ps
+``g_bm[3]``           +1641.5 ps
+``u_init``            +1675.8 ps
+``g_bm[0]``           +1710.2 ps
+``top``               +1899.6 ps
+``u_chien``           +1948.9 ps
+===================== =============
+
+The ``top`` row holds the valid, tag and data delay beside the stages, and
+the lanes row the 64 ``stk_ecc_forney`` units of the correction stage.
 
 These figures are taken before placement, so they include no wire delay.
 The encoder and every decoder stage are also laid out as units of their own

@@ -58,6 +58,17 @@ states.
        lines to be admitted before it starts on R. The cause of either step
        was not traced. At dfbbedd, where the row select takes the bank of a
        refused ACT again, ``r10_stream`` gives 93.8 %.
+   * - A latency-critical tenant that shares banks with row-thrashing writers
+     - Weakness, limit of the measured target
+     - The latency-class target is measured with the latency-critical tenant
+       confined to banks of its own (``lc_isolation`` of ``make test-top``
+       and ``make test-top-nat``, README, Measured results). When it shares
+       its banks with the writers, its reads wait behind their row misses in
+       the same banks, and the cause in the scheduler was not traced. A probe outside the make
+       targets on stk_nat, with LC_RESERVE 16, LC_WAIT 4 and LC_PASS_MAX 4
+       and three tenants writing random rows from seven ports at 0.3 lines
+       per port per cycle, measured a p99 rise of 31 % to 40 % over four
+       seeds in shared banks. No make target runs that case.
    * - Tenants that share an AXI ID stall the port
      - Weakness, bounded by the other tenant's transactions
      - A port holds an AR or AW while its ID has outstanding transactions of
@@ -448,9 +459,8 @@ below with its best figure and the make target that measured it.
      - Best figure
      - Reason
    * - 360 MHz at the slow ASAP7 corner, whole design, after placement
-     - Met before placement: stk_axi +96.1 ps (revision 344f299) and stk_nat
-       +258.6 ps (revision d4bb66e, before the row select change of
-       stk_sched_row, not synthesized again) worst setup slack at WC (``make
+     - Met before placement at 2,777 ps: stk_axi +93.1 ps and stk_nat
+       +265.7 ps worst setup slack at WC (revision ec2407a, ``make
        synth-block`` and ``make synth-block-sta``, README, Measured results).
        Not laid out whole.
      - Both blocks are synthesized and timed whole before placement, and
@@ -470,8 +480,18 @@ below with its best figure and the make target that measured it.
        optimistic. stk_bank alone was synthesized again at 662a71e and meets
        with +915.0 ps.
    * - Every unit routed with no DRC violation and no negative slack at
-       either corner (``make pnr``)
-     - stk_power, stk_ref, stk_init, stk_elog, stk_ecc_enc, stk_xbar,
+       either corner (``make pnr``) at 2,777 ps
+     - At 2,777 ps (revision ec2407a): stk_power, stk_ref, stk_init,
+       stk_elog, stk_xbar, stk_poison_rec, stk_qos, stk_amap, the register
+       groups and counter parts of stk_regs, the decoder stages stk_ecc_syndrome,
+       stk_ecc_init, stk_ecc_erasure, stk_ecc_bm_stage, stk_ecc_chien and the
+       lane unit stk_ecc_forney, stk_port_txq, and the new layout tops
+       stk_ecc_dec_rest, stk_regs_rest, stk_qos_tokens, stk_qos and
+       stk_chan_rsp at eight ports passed, with ``make gate`` on their routed
+       netlists. At 2,780 ps only:
+       stk_ecc_enc, stk_core_wsel, stk_chan_rsp (four ports), stk_scrub,
+       stk_rmw, stk_bank, stk_chan_rest, stk_port_tq, stk_port_release and
+       stk_rfm. The earlier layouts, all at 2,780 ps: stk_power, stk_ref, stk_init, stk_elog, stk_ecc_enc, stk_xbar,
        stk_core_wsel, stk_poison_rec, stk_chan_rsp, stk_qos, stk_amap,
        stk_scrub, stk_rmw, stk_bank, the register groups stk_regs_err, stk_regs_ecc,
        stk_regs_timing, stk_regs_map, stk_regs_qos, stk_regs_conflict and
@@ -485,7 +505,18 @@ below with its best figure and the make target that measured it.
        ``make pnr`` with the reset check that ``make gate`` made at their
        layouts (README, Layout)
      - The block is laid out unit by unit, and memory limits how many
-       layouts run at once. stk_rmw (14,281 cells with 21 register-file
+       layouts run at once. The units of the 2,780 ps list were not laid out
+       again at 2,777 ps for lack of time, and their setup slack at 2,780 ps
+       ranges from +337.8 ps to +1,467.6 ps. At 2,777 ps the four-port
+       stk_chan_rsp stopped in macro placement (MPL-0003, no valid tiling of
+       its macros), and stk_xbar at eight ports (11,163 cells before
+       placement, +656.7 ps setup after clock-tree synthesis) and stk_rfm
+       were stopped by the kernel for memory in detailed route, at 10.9 GB
+       and 13.5 GB beside other layouts. Neither was attempted again, and
+       stk_xbar at eight ports has not passed a layout. stk_qos at eight
+       ports meets setup by 35.4 ps on a port-to-port path from
+       ``req_valid_i`` to ``enq_req_o``, as at four ports (+70.2 ps), where
+       both ends carry the shared port delay of 833 ps. stk_rmw (14,281 cells with 21 register-file
        macros) stopped in clock-tree synthesis on its first attempt, where
        hold repair reached the flow's limit of inserted buffers (3,833) with
        -95.8 ps of hold slack left on the write-data pins of the macros. Those
@@ -516,7 +547,7 @@ below with its best figure and the make target that measured it.
        (``make pnr SYN_TOP=stk_sched``), each time on a port-to-port path
        through the column picker to ``col_cmd_o`` with no register on it.
        Both ends of such a path carry the shared port delay of 834 ps, so
-       the logic has 1.1 ns of the 2.78 ns period. The first attempt
+       the logic has 1.1 ns of the 2,780 ps period of those attempts. The first attempt
        (revision bee9f94, 36,622 cells, 104 minutes) routed every net with
        no DRC violation and met hold (+25.4 ps at BC), and missed setup by
        83.3 ps at WC from ``bank_state_i`` through the auto-precharge choice.
@@ -623,9 +654,11 @@ below with its best figure and the make target that measured it.
      - The layout took 84 minutes. Since 24466bb, ``stk_rfm_cnt`` counts
        the tenant events in their own cycle instead of one cycle later, and
        the register block only renames a signal. The four-channel unit at the present RTL meets 360 MHz before
-       placement (+80.6 ps, ``make synth SYN_TOP=stk_rfm``), with the worst
-       path from ``obs_i`` into a tenant count. The present RTL has not been
-       laid out.
+       placement at 2,777 ps (+78.5 ps, ``make synth SYN_TOP=stk_rfm``),
+       with the worst path from ``obs_i`` into a tenant count. A layout of
+       the present RTL at 2,777 ps was stopped by the kernel for memory in
+       detailed route at 13.5 GB, beside other layouts, so the present RTL
+       has not been laid out.
 
 3 Features not yet built
 ========================

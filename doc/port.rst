@@ -715,7 +715,7 @@ channel selects above WIN_LOG2, and checks that they share no line.
 ============
 
 Both ports are synthesized alone for ASAP7 with the shared synthesis set-up at
-a clock period of 2.78 ns (360 MHz), with their hierarchy kept. Input and
+a clock period of 2,777 ps (360 MHz), with their hierarchy kept. Input and
 output ports each keep 30 % of the period for the neighbouring units, and slack
 is taken at the slow (WC) corner before placement. Every ``stk_ram_1r1w``
 above 4,096 bits is built from register-file macros by ``stk_ram_tiles``, and
@@ -725,20 +725,13 @@ its full area. The results are listed below.
 ================================ ================================ ================================
 Quantity                         ``stk_port_axi``                 ``stk_port_nat``
 ================================ ================================ ================================
-Cells                            232,328                          110,836
-Area                             37,865.6 um2                     21,471.3 um2
+Cells                            232,328                          111,080
+Area                             37,865.6 um2                     21,534.9 um2
 Register-file macros             30                               26
-Flops                            31,635                           17,041
-Worst setup slack, WC            +128.1 ps                        +711.2 ps
-Worst path                       ``qos_cfg_i.rd_slot_cap``        ``map_cfg_i`` to the per-tenant
-                                 through the tenant room check    map registers of ``stk_amap``,
-                                 and the AR list choice to the    24 cells
-                                 read splitter, 38 cells
-Worst register-to-register slack +320.9 ps                        +773.9 ps
-Its path                         Free-slot vector of the response Tenant queue head stage through
-                                 buffer through the slot search   the write choice and the write
-                                 and the AR list choice to the    buffer release to the write
-                                 read splitter, 52 cells          credit counts, 38 cells
+Worst setup slack, WC            +126.0 ps                        +581.3 ps
+Worst path                       ``qos_cfg_i`` to the read        Tenant queue stage to the write
+                                 splitter                         credit counts
+Worst register-to-register slack +317.9 ps                        +581.3 ps
 Worst hold slack, BC             +15.1 ps                         -1.9 ps
 ================================ ================================ ================================
 
@@ -749,8 +742,9 @@ SYNTH_HIERARCHICAL=1``. The worst AXI path starts at a QoS register input,
 which the constraints give 30 % of the period although it comes from the
 committed register set of ``stk_regs``. Hold slack is reported with an ideal
 clock and is not enforced before placement, so the native port's -1.9 ps is
-left to clock tree synthesis and hold repair after placement. Timing after
-placement and routing has not been run.
+left to clock tree synthesis and hold repair after placement. Both columns
+were measured at revision ec2407a. The ports are laid out at reduced
+configurations or unit by unit (README, Layout).
 
 12.1 Cells by submodule
 -----------------------

@@ -426,8 +426,8 @@ of the requirements is measured here at the arbiter, and at the data bus by
 ===========
 
 The arbiter is synthesized for ASAP7 with the shared synthesis set-up at a
-clock period of 2.78 ns (360 MHz). Input and output ports each keep 30 % of the
-period for the neighbouring units, which leaves 1,112 ps for a path from an
+clock period of 2,777 ps (360 MHz). Input and output ports each keep 30 % of the
+period for the neighbouring units, which leaves 1,111 ps for a path from an
 input to an output. Slack is taken at the slow (WC) corner before placement.
 The results are listed below.
 
@@ -435,18 +435,18 @@ The results are listed below.
 Build            Requesters Cells  Area      Setup      Register to  Worst path
                                              slack      register
 ================ ========== ====== ========= ========== ============ ==============================
-stk_qos, AXI     33         10,473 1,282 um2 +226.0 ps  +1,664.9 ps  ``req_valid_i`` through the
+stk_qos, AXI     33         10,473 1,282 um2 +224.8 ps  +1,661.9 ps  ``req_valid_i`` through the
                                                                      starvation and tenant order
                                                                      to ``enq_req_o``
-stk_qos, native  65         17,990 2,240 um2 +223.2 ps  +1,635.3 ps  ``req_valid_i`` through the
+stk_qos, native  65         17,990 2,240 um2 +222.0 ps  +1,632.3 ps  ``req_valid_i`` through the
                                                                      starvation group order to
                                                                      ``grant_o``
 stk_qos_tokens   4 channels 8,908  977 um2   +896.1 ps  not recorded ``charge_i`` to the level
                                                                      registers
 ================ ========== ====== ========= ========== ============ ==============================
 
-Both arbiter rows were recorded at revision 0d9fab3 and the
-``stk_qos_tokens`` row at revision ff4fd1d, and rtl/qos is unchanged since. The
+Both arbiter rows were recorded at revision ec2407a and the
+``stk_qos_tokens`` row at revision ff4fd1d at 2,780 ps. The
 AXI row is measured by
 ``make synth SYN_TOP=stk_qos SYN_F=rtl/qos/stk_qos.f``
 and the native row by the same command with
@@ -457,4 +457,5 @@ other on the live heads, gave 18,127 cells and -10.5 ps. The buckets are
 measured with ``SYN_TOP=stk_qos_tokens`` and were not run again at this
 revision. The worst paths run from the head inputs, which the constraints give
 30 % of the period although they come from registers of the neighbouring
-units. Timing after placement and routing has not been run.
+units. The arbiter at both configurations and the buckets are laid out by
+``make pnr`` (README, Layout).

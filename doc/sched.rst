@@ -734,11 +734,10 @@ is the refused ACT of section 7.1. ``ready_now_i[b].act.ok`` of the bank of
 the registered ACT clears that bank's mask bit, one gate beside the
 ``ready_next_i`` term of the same row candidates, and it reaches only the row
 command register, never ``row_cmd_o`` or ``col_cmd_o``. With it, ``make synth
-SYN_TOP=stk_sched`` (``STK_CFG_PNR``, revision 449effb) gives a worst setup
-slack of +158.0 ps at WC on a port-to-port path from ``ready_now_i`` to
-``wr_issue_o``, +719.6 ps into the row command register, +1,366.5 ps register
-to register and a worst hold slack of +31.9 ps at BC, before placement, against
-+107.8 ps worst setup at 8a9baf8. The dependency
+SYN_TOP=stk_sched`` (``STK_CFG_PNR``, revision ec2407a, 2,777 ps) gives a worst
+setup slack of +156.8 ps at WC on a port-to-port path from ``ready_now_i`` to
+``wr_issue_o``, +1,363.5 ps register to register and a worst hold slack of
++31.9 ps at BC, before placement. The dependency
 compare has its own stage (section 4.1). The row select ranks by level and
 age in its own rank matrix (section 7.2), so on the path from ``ready_next_i``
 through the row candidates to the row command register the select is as deep
@@ -759,7 +758,8 @@ channel. The synthesis harness ``dv/sched/syn/stk_sched_syn.sv`` connects the
 two, with the queue depth as a parameter, and ``dv/sched/syn/stk_sched_syn_small.sv``
 sets it to 16 entries. The harness is not part of the product. Both are listed
 in ``dv/sched/syn/stk_sched_syn.f``. The runs use the shared ASAP7 set-up at
-360 MHz (2,780 ps), in which every port keeps 30 percent of the period. Port
+a period of 2,780 ps, before the SDC took the 2,777 ps of the 360 MHz clock, in
+which every port keeps 30 percent of the period. Port
 paths of the harness therefore have 40 percent of the period, less than the
 channel gives them, where ``enable_i``, ``ref_req_i`` and ``sched_cfg_i`` come
 from registers.

@@ -568,8 +568,8 @@ their drain.
 
 ``make test-bank`` does not check timing closure at 360 MHz. The synthesis of
 ``stk_bank`` alone (``make synth SYN_TOP=stk_bank SYN_F=rtl/bank/stk_bank.f``,
-slow ASAP7 corner, before placement, 2.78 ns with 30 % of the period at each
-port) gives the figures below, at revision 662a71e. The unit syntheses
+slow ASAP7 corner, before placement, 2,777 ps with 30 % of the period at each
+port) gives the figures below, at revision ec2407a. The unit syntheses
 before that had lost the readiness merge (Known Issues, section 1), and the
 readiness paths of the present netlist were not read.
 
@@ -577,14 +577,14 @@ readiness paths of the present netlist were not read.
 Figure                                          Value
 =============================================== ==========
 Cells                                           35,488
-Worst setup slack                               +915.0 ps
-Worst register-to-register setup slack          +1,433.2 ps
+Worst setup slack                               +912.9 ps
+Worst register-to-register setup slack          +1,430.2 ps
 =============================================== ==========
 
 8 Timing closure
 ================
 
-The block is timed at the slow ASAP7 corner before placement, at 2.78 ns
+The block is timed at the slow ASAP7 corner before placement, at 2,777 ps
 (360 MHz), with 30 % of the period as delay at every port and data pins only,
 because resets are unbuffered before placement. ``make synth-block``
 synthesizes each block whole with identical module copies shared, and ``make
@@ -592,7 +592,7 @@ synth-block-sta`` times it whole, so the paths from the ports and the
 registers into the channels are timed with the channels (Data Path
 datasheet, section 9.2). The figures are given in the README (Measured
 results). Within the channel the worst paths of stk_axi run from the
-scheduler's pickers into the bank timers (+50.4 ps at revision a702cb5).
+scheduler's pickers into the bank timers (+93.1 ps at revision ec2407a).
 
 The first whole-block run of stk_axi at this design's present boundary
 missed by 43.5 ps on paths from a port's tenant queue through the admission
