@@ -136,11 +136,8 @@ which it was recorded. Simulation figures use the reference timing set
 the slow ASAP7 corner before placement, with the 360 MHz clock rounded down to
 2,777 ps, except where a row gives 2,780 ps. The runs of
 `make test-ecc`, `make test-top` and `make test-top-nat` fail when their figure
-misses its target, and those targets passed in `.ci/run` at revisions 8beba5b and 17eb72f.
-The RTL has since changed only in the row select of stk_sched (2480848, with an
-assertion in dfbbedd). At dfbbedd `make test-top` and `make test-top-nat` passed
-again, alone and not in `.ci/run`, and `make test-ecc`, whose RTL is unchanged,
-was not run again.
+misses its target, and those targets passed in `.ci/run` at revision
+e170db1, whose RTL is that of this revision.
 A figure recorded earlier was not printed again by those runs. The runs of `make test-top-long` and
 `make test-top-nat-long` are not part of CI.
 
@@ -157,12 +154,12 @@ A figure recorded earlier was not printed again by those runs. The runs of `make
 | stk_nat shares at quanta 4:3:2:1, reads only, 20,000 cycles | within 5 % of each share (0.95 to 1.05 of it) | 39.82 / 29.85 / 20.06 / 10.27 % | `make test-top-nat` (fair_share_read_short) | fff227b |
 | stk_nat shares at quanta 4:3:2:1, half writes, over 200,000 cycles | within 5 % of each share (0.95 to 1.05 of it) | 40.03 / 29.85 / 19.97 / 10.15 % | `make test-top-nat-long` (fair_share) | be71e33, passed, 558,890 data-bus cycles over four channels in the window. The figures equal those recorded at 7e3ca29. The run was started alone by dv/top/run_top.sh on the model of `make test-top-nat-long`. |
 | stk_nat shares at quanta 4:3:2:1, half writes, 20,000 cycles | within 5 % of each share (0.95 to 1.05 of it) | 39.66 / 29.96 / 20.25 / 10.13 % | `make test-top-nat` (fair_share_short) | fff227b |
-| Line coverage of rtl/, both top-level testbenches and the stk_rfm test | 90 % | 99.3 % (2,600 of 2,619) | `make coverage` | 344f299 inside `.ci/run`, the stk_axi and stk_nat runs of `make test-top` and `make test-top-nat` and seed 1 of `make test-rfm`, no exclusion besides assertions |
-| Branch coverage of rtl/, both top-level testbenches and the stk_rfm test | 90 % | 98.0 % (1,470 of 1,500) | `make coverage` | As above |
+| Line coverage of rtl/, both top-level testbenches and the stk_rfm test | 90 % | 99.3 % (2,600 of 2,619) | `make coverage` | e170db1 inside `.ci/run`, the stk_axi and stk_nat runs of `make test-top` and `make test-top-nat` and seed 1 of `make test-rfm`, no exclusion besides assertions |
+| Branch coverage of rtl/, both top-level testbenches and the stk_rfm test | 90 % | 98.1 % (1,471 of 1,500) | `make coverage` | As above |
 | Cover points | every point hit | 66 of 66 | `make coverage` | As above. The stk_rfm testbench counts its own cover points and fails when one is zero (`make test-rfm`). |
 | Mutants of dv/mutants/mutants.tsv | every row killed or proved equivalent | 42 of 45 killed, m03, m37 and m44 proved equivalent | `make mutants` | 344f299 inside `.ci/run`, with the eight rows of stk_rfm (m47 to m54). The proofs hold at the stk_axi configuration and the default parameters. |
 | Formal proofs of `make formal` | every task proved or its cover points reached | every task passed | `make formal` | 344f299 inside `.ci/run`, with `formal-rfm`. The bounded wait is proved at two entries only, and `make formal-sched-live` (abc pdr) is undecided after 45 minutes and fails. |
-| CI time of the six targets on 8 cores | about 30 minutes | 24.3 minutes (119.5 minutes of user and 13.3 of system processor time) | `.ci/run` (`make ci`) | 344f299, clean clone, empty HOME, passed, beside a whole-block synthesis of stk_axi. Alone on the machine at 17eb72f, before `make test-rfm`, `make formal-rfm` and eight more mutant rows, it took 14.6 minutes (verification plan, section 11.3) |
+| CI time of the six targets on 8 cores | about 30 minutes | 19 minutes | `.ci/run` (`make ci`) | e170db1, clean clone, empty HOME, passed, beside two layouts and their gate checks. Alone on the machine at 17eb72f, before `make test-rfm`, `make formal-rfm`, eight more mutant rows and the stk_nat `lc_isolation` run, it took 14.6 minutes (verification plan, section 11.3) |
 | CI time of the six targets on 2 cores | within 120 minutes, aim about 70 | 50.7 minutes at e0fca22, not measured at this revision | `.ci/run` (`make ci`) under `taskset -c 0,1` | e0fca22, clean clone, empty HOME, passed, with no other build, test or layout on the machine (verification plan, section 11.3). The eight-core run at 344f299 used about 133 minutes of processor time against 113 for the eight-core run at e0fca22, so a two-core run is expected near 60 minutes, but none was made (Known Issues, section 2). |
 | stk_ecc_dec: cells, worst setup slack | 0 ps or more | 121,420 cells, +1,014.6 ps | `make synth SYN_TOP=stk_ecc_dec` | ec2407a, at 2,777 ps. The worst path runs from `word_i` into the syndrome stage. |
 | stk_ecc_enc: cells, worst setup slack | 0 ps or more | 9,271 cells, +1,365.4 ps | `make synth SYN_TOP=stk_ecc_enc` | ec2407a, at 2,777 ps |
