@@ -464,14 +464,12 @@ below with its best figure and the make target that measured it.
        synth-block`` and ``make synth-block-sta``, README, Measured results).
        Not laid out whole.
      - Both blocks are synthesized and timed whole before placement, and
-       the paths between units meet. The margin of stk_axi is 96 ps, inside
-       each channel from the scheduler's pickers into the bank timers, and
-       placement adds wire delay across the block, so the whole block is not
-       known to close after layout. The blocks are laid out unit by unit
-       (next row). Hold before placement was not timed for these netlists.
-       The first runs of this revision missed (stk_axi -43.5 ps, stk_nat
-       -391.9 ps) on paths between units that each met alone, and both were
-       fixed in the RTL (README, Measured results). Every synthesis holding
+       the paths between units meet. The margin of stk_axi is 93.1 ps at
+       2,777 ps, inside each channel from the scheduler's pickers into the
+       bank timers, and placement adds wire delay across the block, so the
+       whole block is not known to close after layout. The blocks are laid
+       out unit by unit (next row). Hold before placement was not timed for
+       these netlists. Every synthesis holding
        ``stk_bank_ready`` from revision bb3cc5a to 36106aa lost its
        readiness merge and the registers of its views, because read_slang
        dropped the writes of ``put`` (section 1). The unit figures measured
@@ -481,32 +479,26 @@ below with its best figure and the make target that measured it.
        with +915.0 ps.
    * - Every unit routed with no DRC violation and no negative slack at
        either corner (``make pnr``) at 2,777 ps
-     - At 2,777 ps (revision ec2407a): stk_power, stk_ref, stk_init,
-       stk_elog, stk_xbar, stk_poison_rec, stk_qos, stk_amap, the register
-       groups and counter parts of stk_regs, the decoder stages stk_ecc_syndrome,
-       stk_ecc_init, stk_ecc_erasure, stk_ecc_bm_stage, stk_ecc_chien and the
-       lane unit stk_ecc_forney, stk_port_txq, and the new layout tops
-       stk_ecc_dec_rest, stk_regs_rest, stk_qos_tokens, stk_qos and
-       stk_chan_rsp at eight ports passed, with ``make gate`` on their routed
-       netlists. At 2,780 ps only:
-       stk_ecc_enc, stk_core_wsel, stk_chan_rsp (four ports), stk_scrub,
-       stk_rmw, stk_bank, stk_chan_rest, stk_port_tq, stk_port_release and
-       stk_rfm. The earlier layouts, all at 2,780 ps: stk_power, stk_ref, stk_init, stk_elog, stk_ecc_enc, stk_xbar,
-       stk_core_wsel, stk_poison_rec, stk_chan_rsp, stk_qos, stk_amap,
-       stk_scrub, stk_rmw, stk_bank, the register groups stk_regs_err, stk_regs_ecc,
-       stk_regs_timing, stk_regs_map, stk_regs_qos, stk_regs_conflict and
-       the counter bank stk_regs_cnt_tenant, the logic beside the banks
-       stk_regs_cnt_rest, the logic of stk_chan beside its units
-       stk_chan_rest, the decoder stages stk_ecc_syndrome, stk_ecc_init,
-       stk_ecc_erasure, stk_ecc_bm_stage and stk_ecc_chien and the lane unit
-       stk_ecc_forney of stk_ecc_correct, and the tenant queues, AR tracker
-       queue and read release of the AXI port, stk_port_tq, stk_port_txq
-       and stk_port_release, passed
-       ``make pnr`` with the reset check that ``make gate`` made at their
-       layouts (README, Layout)
+     - Passed at 2,777 ps (revision ec2407a), 28 layouts whose routed
+       netlists pass the comparison of ``make gate``: stk_power, stk_ref,
+       stk_init, stk_elog, stk_xbar, stk_poison_rec, stk_qos, stk_amap, the
+       register groups stk_regs_err, stk_regs_ecc, stk_regs_timing,
+       stk_regs_map, stk_regs_qos and stk_regs_conflict, the counter parts
+       stk_regs_cnt_tenant and stk_regs_cnt_rest, the decoder stages
+       stk_ecc_syndrome, stk_ecc_init, stk_ecc_erasure, stk_ecc_bm_stage and
+       stk_ecc_chien, the lane unit stk_ecc_forney, stk_port_txq, and the
+       layout tops stk_ecc_dec_rest, stk_regs_rest, stk_qos_tokens, stk_qos
+       at eight ports and stk_chan_rsp at eight ports. Passed at 2,780 ps
+       only, at the revisions of their rows (README, Layout): stk_ecc_enc,
+       stk_core_wsel, stk_chan_rsp at four ports, stk_scrub, stk_rmw,
+       stk_bank, stk_chan_rest, stk_port_tq and stk_port_release, with the
+       reset check that ``make gate`` made at their layouts, and stk_rfm,
+       whose routed netlist passes the comparison of revision 7cea706. Not
+       passed: stk_sched, stk_port_axi_rest, stk_port_nat and stk_xbar at
+       eight ports
      - The block is laid out unit by unit, and memory limits how many
-       layouts run at once. The units of the 2,780 ps list were not laid out
-       again at 2,777 ps for lack of time, and their setup slack at 2,780 ps
+       layouts run at once. The units that passed at 2,780 ps only were not
+       laid out again at 2,777 ps for lack of time, and their setup slack at 2,780 ps
        ranges from +337.8 ps to +1,467.6 ps. At 2,777 ps the four-port
        stk_chan_rsp stopped in macro placement (MPL-0003, no valid tiling of
        its macros), and stk_xbar at eight ports (11,163 cells before
@@ -525,9 +517,7 @@ below with its best figure and the make target that measured it.
        late at BC and a macro hold time of 50 ps. It passed on its second
        attempt with the hold-buffer limit of that repair raised to 80 % for
        stk_rmw alone (9,726 buffers, verification plan, section 12.6), and its
-       detailed route then peaked at 9.9 GB. stk_ecc_chien was
-       stopped in detailed route on its first attempt to leave memory for
-       the netlist build of ``make gate-top`` and passed on its second.
+       detailed route then peaked at 9.9 GB.
        stk_port_tq, stk_port_txq and stk_port_release are laid out at the
        parameters of their instances in stk_port_axi at
        ``STK_CFG_AXI_PORT_PNR``. Earlier attempts of stk_port_txq at 32
@@ -564,22 +554,22 @@ below with its best figure and the make target that measured it.
        feeds the PHY command register and, in the same cycle, stk_bank,
        stk_bank_ready, stk_power and stk_poison_rec. A register on
        ``col_cmd_o`` would therefore change the command timing, and the path
-       is timed as a whole only by the block synthesis (stk_axi +96.1 ps at
-       revision 344f299, before placement). No third attempt was made.
+       is timed as a whole only by the block synthesis (stk_axi +93.1 ps at
+       2,777 ps, revision ec2407a, before placement). No third attempt was
+       made.
        stk_ecc_correct synthesizes to 49,453 cells, 5,200.6 um^2 and
        +798.7 ps at WC before placement (``make synth
        SYN_TOP=stk_ecc_correct SYN_F=rtl/ecc/stk_ecc.f``, revision 36106aa),
        and is laid out by one of its 64 identical lane units,
-       stk_ecc_forney (821 cells after layout). The logic it keeps beside
+       stk_ecc_forney (822 cells after layout). The logic it keeps beside
        the lanes (365 cells) is not laid out, and the lane's select input
        is timed from the shared input delay of 834 ps, whereas it reaches
        the lanes about 2.0 ns after the clock in a synthesis of that logic
        alone (verification plan, section 12.1).
        stk_regs_cnt (69,369 cells) is laid out by one of its eight identical
        tenant banks, stk_regs_cnt_tenant. The logic it keeps beside the
-       banks passed ``make pnr``, with the reset check of ``make gate`` of
-       its revision, as the layout top
-       stk_regs_cnt_rest (10,460 cells, revision bee9f94), and the logic of
+       banks passes ``make pnr`` as the layout top stk_regs_cnt_rest
+       (10,456 cells), and the logic of
        stk_chan beside its units passes them as the layout top stk_chan_rest
        (16,323 cells, revision 9445326), after it missed hold in clock-tree
        synthesis on its pin-limited die at 1 % and passed without its
@@ -630,16 +620,17 @@ below with its best figure and the make target that measured it.
        because its front end cut each tenant cap to the width of its credit
        counters. The caps now saturate at the port's own depth. No test at a
        reduced depth is part of a make target.
-       stk_ecc_syndrome passed on its second attempt and stk_chan_rsp on its
-       third, after both had been killed for lack of memory in detailed
+       At 2,780 ps the four-port stk_chan_rsp passed on its third attempt,
+       after earlier ones had been killed for lack of memory in detailed
        route. stk_xbar and stk_core_wsel are pin-limited and are laid out at
        a core utilization of 5 %. Detailed route took about 2.4 GB for units
        of 5,000 to 7,000 cells and 5 to 6 GB at 10,000 to 17,000 cells. The
        comparison of ``make gate`` checks every output bit against the RTL,
        so the decoder stages without a control output are compared bit for
-       bit as well. At this revision it has run on the routed netlists of
-       five units and on the synthesized netlists of all (verification plan,
-       section 10.1).
+       bit as well. It passes on the routed netlists of the 28 layouts at
+       2,777 ps and of stk_rfm, and it has not run on the routed netlists of
+       the other nine units that passed a layout at 2,780 ps (verification
+       plan, section 10.1).
    * - CI within its limit on two cores, measured at this revision
      - 50.7 minutes at e0fca22 (``.ci/run`` under ``taskset -c 0,1``)
      - CI now also runs ``make test-rfm``, ``make formal-rfm`` and eight

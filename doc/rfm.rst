@@ -3,9 +3,9 @@
 .. Row-hammer refresh-management unit datasheet
 .. ============================================================================
 
-#############################################
+##############################################
 Stikine-HBMC Refresh-Management Unit (stk_rfm)
-#############################################
+##############################################
 
 1 Design
 ========
@@ -101,20 +101,20 @@ them. An elaboration assertion checks these ranges.
 The ports of ``stk_rfm`` are listed below. ``C`` is ``CFG.num_channels`` and
 ``B`` is the number of banks per channel (16).
 
-=========== ====== ================================= =============================================
-Port        Dir    Type                              Meaning
-=========== ====== ================================= =============================================
-``clk_i``   in     logic                             Clock
-``rst_ni``  in     logic                             Reset, active low
-``apb_req_i`` in   ``apb_req_t``                     APB4 request (``stk_apb_req_t``)
-``apb_rsp_o`` out  ``apb_rsp_t``                     APB4 response (``stk_apb_rsp_t``)
-``irq_o``   out    logic                             Interrupt, a level
-``obs_i``   in     ``obs_t [C]``                     Row-lane command of each channel (``stk_rfm_obs_t``)
-``req_o``   out    ``req_t [C][B]``                  Mitigation asked of each bank (``stk_rfm_req_t``)
-``hold_o``  out    ``logic [C][B]``                  Bank held, no ACT may issue
-``radius_o`` out   ``logic [1:0]``                   BLAST_RADIUS, for the stack's DRFM setting
-``window_log2_o`` out ``logic [3:0]``                TRACK_WINDOW.LOG2, for the stack's refresh order
-=========== ====== ================================= =============================================
+================= === ================ ====================================================
+Port              Dir Type             Meaning
+================= === ================ ====================================================
+``clk_i``         in  logic            Clock
+``rst_ni``        in  logic            Reset, active low
+``apb_req_i``     in  ``apb_req_t``    APB4 request (``stk_apb_req_t``)
+``apb_rsp_o``     out ``apb_rsp_t``    APB4 response (``stk_apb_rsp_t``)
+``irq_o``         out logic            Interrupt, a level
+``obs_i``         in  ``obs_t [C]``    Row-lane command of each channel (``stk_rfm_obs_t``)
+``req_o``         out ``req_t [C][B]`` Mitigation asked of each bank (``stk_rfm_req_t``)
+``hold_o``        out ``logic [C][B]`` Bank held, no ACT may issue
+``radius_o``      out ``logic [1:0]``  BLAST_RADIUS, for the stack's DRFM setting
+``window_log2_o`` out ``logic [3:0]``  TRACK_WINDOW.LOG2, for the stack's refresh order
+================= === ================ ====================================================
 
 The type parameters are ``obs_t``, ``req_t``, ``apb_req_t`` and ``apb_rsp_t``,
 with the ``stk_pkg`` types as defaults, and ``CFG`` is the configuration.

@@ -2350,8 +2350,11 @@ stk_regs_err     139         113                      125
 stk_ecc_forney   8           8                        8
 ================ =========== ======================== ========================
 
-No other unit was laid out for this check, so the routed netlists of the
-other 27 units of the layout table have not run it. Every unit of the layout
+The 28 layouts of the layout table at 2,777 ps (revision ec2407a) ran the
+comparison on seed 1 inside ``make pnr``, and their routed netlists pass it.
+The routed netlist of stk_rfm passes the comparison of revision 7cea706
+(section 12.7). The routed netlists of the nine units laid out at 2,780 ps
+only have not run it. Every unit of the layout
 table was synthesized at this revision (``make synth-netlist
 SYN_TOP=<module>``, one at a time) and passes ``make gate
 SYN_TOP=<module> GATE_NETLIST=build/syn/<module>/results/asap7/<module>/base/1_2_yosys.v``
@@ -3406,42 +3409,17 @@ stk_regs_cnt, so that path holds no register. Its detailed route peaked at
 check (10,528 cells, +754.6 ps setup slack at WC) and failed only in ``make
 gate``, for lack of expected values.
 
-The stk_regs_timing row of the layout table replaces one of 3,498 cells and
-447.6 um^2, whose layout was recorded at d7b8376 without its own revision.
-The growth came with the refresh rule check of revision 4700f4d, not with
-the setup-phase read data of ffa15b3. ``make synth-netlist
-SYN_TOP=stk_regs_timing SYN_F=rtl/regs/stk_regs.f`` gives 2,112 cells
-(314.4 um^2) at 29b07e5, just before that check, 5,109 cells (647.9 um^2) at
-36106aa, just before ffa15b3, and 5,058 cells (645.0 um^2) at bee9f94. The
-worst setup path of the layout runs from the committed timing set into the
-flag of the refresh rule, register to register. Its detailed route peaked at
-3.5 GB.
-
 The stk_core_wsel row was measured at revision c6bfd2b beside two block
 syntheses and other layouts on the shared machine, and its detailed route
 took 37 of the 50 minutes and peaked at 6.6 GB. stk_ecc_enc ran while the
 machine held a load average of 10 to 40, and its detailed route (55 of its
 94 minutes) was restarted once after the run was stopped.
 
-The rows of the layout table from stk_poison_rec down were laid out from
-revision 0ce73cd while two syntheses, the CI measurement and other tests
-shared the machine. The reset check of ``make gate`` at that time passed
-on stk_poison_rec only after its expected values were corrected, because
-its read hit is the head of a FIFO without reset.
-
-The rows of the layout table from stk_ecc_syndrome to stk_regs_cnt_tenant
-were laid out from revision e8bccb3, whose RTL of these units is unchanged
-at this revision, with three layouts, the netlist build of ``make gate-top``
-and CI sharing the machine. stk_ecc_chien was stopped in detailed route at
-that time to leave memory for the netlist build, and passed on its second
-attempt at revision 51e49da, whose RTL of the decoder is that of e8bccb3.
-Its detailed route took 27 minutes and peaked at 7.0 GB.
-
-stk_ecc_forney was laid out from revision d05b5a2 with two threads beside
-the stk_bank layout and other jobs. Its detailed route took 2 minutes and
-peaked at 1.3 GB. The lane has no reset, so its row includes no reset
-recovery or removal, and the comparison of ``make gate`` checks its data
-register from the first cycle in which the RTL loads it.
+The rows of the layout table without a period were laid out at 2,777 ps
+from revision ec2407a, with two threads each and several layouts at once, and
+each ran the comparison of section 10.1 on seed 1 inside ``make pnr``. The
+lane stk_ecc_forney has no reset, so its row includes no reset recovery or
+removal.
 
 stk_power, stk_ref, stk_init, stk_regs_err and stk_ecc_forney were laid out
 again at revision 72a1e33, one or two at a time with two threads, to run the
@@ -3452,7 +3430,7 @@ was being written, so the ``make gate`` step inside them is not counted, and
 ``make gate`` was run again on each routed netlist with the comparison of
 revision e06b635 (section 10.1). The figures of these runs are listed
 below. The layout table
-of the README keeps the figures of the earlier layouts.
+of the README gives the figures of their layouts at 2,777 ps.
 
 ================ ===== ========== ================= ================ ========
 Unit             Cells Cell area  Setup slack, WC   Hold slack, BC   Run time

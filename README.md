@@ -292,13 +292,12 @@ removal. Run time is the sum of the flow steps from floorplan to finish.
 | stk_port_release (read release of stk_port_axi, `STK_CFG_AXI_PORT_PNR`, revision c249c1f), at 2,780 ps | 17,212 | 2,417.2 | +611.7 ps | +38.6 ps | 0 | 55 min wall (about 25 min of it paused for other work) | `make pnr SYN_TOP=stk_port_release` |
 | stk_port_txq (AR tracker queue of stk_port_axi, N 8) | 8,567 | 1,184.1 | +262.3 ps | +44.7 ps | 0 | 17 min wall (two threads, beside other layouts) | `make pnr SYN_TOP=stk_port_txq` |
 | stk_rfm at one channel (`STK_CFG_RFM_PNR`, registers and tenant counts whole, 10 register-file macros, revision 24466bb), at 2,780 ps | 46,090 | 6,727.4 | +337.8 ps | +21.8 ps | 0 | 84 min wall (three threads, beside unit builds) | `make pnr SYN_TOP=stk_rfm` |
-
 | stk_ecc_dec_rest (valid, tag and data delay of stk_ecc_dec beside its stages, core utilization 30 %, 1,521 hold buffers) | 8,069 | 1,846.7 | +892.1 ps | +27.0 ps | 0 | 20 min wall (two threads, beside other layouts) | `make pnr SYN_TOP=stk_ecc_dec_rest` |
 | stk_regs_rest (logic of stk_regs beside its register groups, core utilization 20 %) | 10,305 | 1,186.9 | +591.1 ps | +38.8 ps | 0 | 17 min wall (two threads, beside other layouts) | `make pnr SYN_TOP=stk_regs_rest` |
 | stk_qos_tokens (token buckets shared by the channels, the same at both builds) | 8,793 | 969.5 | +771.2 ps | +53.8 ps | 0 | 16 min wall (two threads, beside other layouts) | `make pnr SYN_TOP=stk_qos_tokens` |
 | stk_qos at eight ports (stk_nat configuration, core utilization 25 %) | 21,460 | 2,500.9 | +35.4 ps | +40.5 ps | 0 | 50 min wall (two threads, beside other layouts) | `make pnr SYN_TOP=stk_qos PNR_VARIANT=nat` |
 | stk_chan_rsp at eight ports (stk_nat configuration) | 6,452 | 1,861.5 | +649.1 ps | +29.5 ps | 0 | 18 min wall (two threads, beside other layouts) | `make pnr SYN_TOP=stk_chan_rsp PNR_VARIANT=nat` |
-The block is laid out unit by unit because it is far past 40,000 cells.
+
 Larger units are laid out by their submodules, with layout tops for the logic
 beside them, or at reduced configurations (verification plan, section 12).
 The routed netlist of stk_rfm passes `make gate` with the comparison of
