@@ -627,10 +627,7 @@ below with its best figure and the make target that measured it.
        of 5,000 to 7,000 cells and 5 to 6 GB at 10,000 to 17,000 cells. The
        comparison of ``make gate`` checks every output bit against the RTL,
        so the decoder stages without a control output are compared bit for
-       bit as well. It passes on the routed netlists of the 28 layouts at
-       2,777 ps and of stk_rfm, and it has not run on the routed netlists of
-       the other nine units that passed a layout at 2,780 ps (verification
-       plan, section 10.1).
+       bit as well (verification plan, section 10.1).
    * - CI within its limit on two cores, measured at this revision
      - 50.7 minutes at e0fca22 (``.ci/run`` under ``taskset -c 0,1``)
      - CI now also runs ``make test-rfm``, ``make formal-rfm`` and eight

@@ -3416,8 +3416,7 @@ machine held a load average of 10 to 40, and its detailed route (55 of its
 94 minutes) was restarted once after the run was stopped.
 
 The rows of the layout table without a period were laid out at 2,777 ps
-from revision ec2407a, with two threads each and several layouts at once, and
-each ran the comparison of section 10.1 on seed 1 inside ``make pnr``. The
+from revision ec2407a, with two threads each and several layouts at once. The
 lane stk_ecc_forney has no reset, so its row includes no reset recovery or
 removal.
 
